@@ -1,0 +1,19 @@
+// =============================================================================
+// sf_allow_if.sv : registered allowances and counts for thread select
+// =============================================================================
+
+interface sf_allow_if;
+  import sf_build_pkg::*;
+  import sf_pkg::*;
+
+  // per thread and resource, units of the resource
+  cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow;
+  // ROB entries still free in each thread's tail segment
+  logic [NUM_THREADS-1:0][OFF_W:0]     tail_room;
+  // less occupied integer queue, for steering at TS
+  logic                                int_b_first;
+
+  modport src (output allow, tail_room, int_b_first);
+  modport dst (input  allow, tail_room, int_b_first);
+
+endinterface

@@ -1,0 +1,29 @@
+// =============================================================================
+// sf_stat_if.sv : status and event counts into the configuration unit
+// =============================================================================
+
+interface sf_stat_if;
+  import sf_build_pkg::*;
+  import sf_pkg::*;
+
+  // per cycle events
+  logic   [NUM_THREADS-1:0][SLOT_W:0]    renamed;
+  logic   [NUM_THREADS-1:0][SLOT_W:0]    retired;
+  logic   [NUM_THREADS-1:0][2:0]         replayed;
+  stall_e [NUM_THREADS-1:0]              stall;
+  logic   [NUM_THREADS-1:0]              ckpt_fallback;
+
+  // occupancy per thread and resource
+  cnt_t   [NUM_THREADS-1:0][NUM_RES-1:0] occ;
+
+  // something issued to the port is still in flight or kept
+  logic   [NUM_PORTS-1:0]                port_busy;
+
+  modport ts     (output stall, ckpt_fallback);
+  modport disp   (output renamed, occ);
+  modport rob    (output retired);
+  modport replay (output replayed);
+  modport iq     (output port_busy);
+  modport cfg    (input  renamed, retired, replayed, stall, ckpt_fallback, occ, port_busy);
+
+endinterface
