@@ -1,0 +1,371 @@
+=======================================
+Safi-SMT Engine Configuration Registers
+=======================================
+
+1 Register Interface
+====================
+
+The configuration registers sit on one 32-bit APB4 slave port clocked by
+``clk`` and reset by ``rst_n``, the same clock and reset as the rest of the
+engine. Each transfer is decoded in its setup phase and answered from
+registers in its access phase, so ``pready`` is high in the first access
+cycle and a transfer takes two cycles. Transfers can follow each other with
+no idle cycle. A read returns the register as it stood in the setup phase,
+and a write takes effect at the end of the access phase.
+
+No transfer is accepted while ``rst_n`` is low. A transfer whose setup phase
+falls in reset and whose access phase is the first cycle after reset is
+decoded in that cycle and completes with one wait state. A transfer whose
+setup phase is the first cycle after reset has no wait state.
+
+A transfer completes with ``pslverr`` high, and has no other effect, in the
+cases below. Each case also sets its bit in ``ERROR``, and one refused write
+can set several bits.
+
+* The address is not a register of this map, or is not word aligned. A read
+  of such an address returns zero.
+* A write is addressed to a read-only register.
+* A write to ``MODE``, ``FENCE`` or ``APPLY`` is refused by the rules of
+  sections 5 to 7.
+
+Byte strobes are honoured. The bytes of a write whose strobe is low keep the
+value that a read would return. ``pprot`` is not checked. Reserved bits read
+as zero and ignore writes.
+
+2 Register Map
+==============
+
+The table below lists the global registers. Access is RW (read and write),
+RO (read only), W1C (write one to clear) or WO (write only, reads zero).
+
+======  ===============  ======  ==============  ===============================================
+Offset  Name             Access  Reset           Content
+======  ===============  ======  ==============  ===============================================
+0x000   ID               RO      0x5346534D      Block identifier
+0x004   VERSION          RO      see 3.1         Build of the engine
+0x008   MODE             RW      1               SMT mode
+0x00C   CTRL             RW      0               Stop policy
+0x010   DRAIN_BOUND      RW      1024            Drain bound in cycles
+0x014   STATUS           RO      0               Change in progress
+0x018   ERROR            W1C     0               Sticky error bits
+0x01C   IRQ_STATUS       W1C     0               Interrupt causes
+0x020   IRQ_ENABLE       RW      0               Interrupt mask
+0x024   THREAD_STATE     RO      0x00000001      State of each thread
+0x028   APPLY            WO      0               Apply the shadow partition
+0x02C   FENCE            RW      0               Fence request per port
+0x030   FENCE_STATE      RO      0               Fence state and busy flag per port
+0x034   REPLAY_THRESH    RW      64              Replay throttle threshold
+0x038   WEIGHT           RW      see 3.9         Shadow thread weights
+0x03C   STARVE_BOUND     RW      16              Shadow starvation bound
+0x040   WEIGHT_LIVE      RO      see 3.9         Thread weights in force
+0x044   STARVE_LIVE      RO      16              Starvation bound in force
+0x048   THREAD_REQ       RO      0               Thread requests and acknowledges
+======  ===============  ======  ==============  ===============================================
+
+The per-thread blocks below are 0x80 bytes apart, with ``t`` the thread and
+``r`` the resource index of section 4. Word ``i`` of the counter block is a
+counter index of section 8.
+
+===============================  ======  ============================================
+Offset                           Access  Content
+===============================  ======  ============================================
+0x200 + 0x80*t + 4*r             RW      Shadow limit of resource r
+0x240 + 0x80*t + 4*r             RW      Shadow reserve of resource r
+0x400 + 0x80*t + 4*r             RO      Limit of resource r in force
+0x440 + 0x80*t + 4*r             RO      Reserve of resource r in force
+0x600 + 0x80*t + 4*r             RO      Occupancy of resource r
+0x800 + 0x80*t + 4*i             RO      Event counter i
+===============================  ======  ============================================
+
+Every other address is unmapped, including the blocks of threads that the
+build does not have and resource indices at or above the build's count.
+
+3 Register Fields
+=================
+
+3.1 VERSION
+-----------
+
+The fields below describe the build. The register reads 0x000A2064 in the
+main build and 0x01071042 in the edge build.
+
+======  ========  ====================================
+Bits    Field     Content
+======  ========  ====================================
+3:0     THREADS   Hardware threads
+7:4     WIDTH     Rename and retire width
+15:8    CKPTS     Checkpoints
+23:16   PORTS     Issue ports
+24      EDGE      Set in the edge build
+======  ========  ====================================
+
+3.2 MODE, CTRL and DRAIN_BOUND
+------------------------------
+
+The fields below set the thread count and the stop policy.
+
+=============  =====  ======  ==========================================================
+Register       Bits   Field   Content
+=============  =====  ======  ==========================================================
+MODE           2:0    MODE    Threads allowed online: 1, 2 or 4 (1 or 2 in the edge build)
+CTRL           0      FLUSH   0 drains a stopping thread first, 1 flushes it at once
+DRAIN_BOUND    15:0   BOUND   Cycles a stopping thread may drain before it is flushed
+=============  =====  ======  ==========================================================
+
+A ``DRAIN_BOUND`` of zero behaves as one. A ``MODE`` write is checked on
+the whole 32-bit value, so a value with reserved bits set is refused.
+
+3.3 STATUS
+----------
+
+The bits below show the change in progress.
+
+======  =============  ==============================================
+Bit     Field          Content
+======  =============  ==============================================
+0       BUSY           A mode or fence change is in progress
+1       MODE_CHANGE    A mode change is in progress
+2       FENCE_CHANGE   A fence change is in progress
+======  =============  ==============================================
+
+3.4 ERROR
+---------
+
+Each bit below is set by a refused transfer and stays set until software
+writes a one to it.
+
+======  ==============  =================================================================
+Bit     Field           Set by
+======  ==============  =================================================================
+0       ADDR            An access to an unmapped or unaligned address
+1       READ_ONLY       A write to a read-only register
+2       MODE            A ``MODE`` write whose value the build does not support
+3       BUSY            A ``MODE``, ``FENCE`` or ``APPLY`` write while a change is in progress
+4       FENCE           A ``FENCE`` value that section 7 refuses
+5       RESERVE_LIMIT   An apply with a shadow reserve above its shadow limit
+6       RESERVE_POOL    An apply or a mode change whose reserves exceed a pool
+7       FLOOR           An apply with a shadow reserve below its floor
+8       LIMIT_POOL      An apply whose limits exceed a pool
+9       RANGE           An apply with a zero weight or a starvation bound outside 1 to 32
+======  ==============  =================================================================
+
+3.5 IRQ_STATUS and IRQ_ENABLE
+-----------------------------
+
+``cfg_irq`` is a level output. It is high while an enabled cause is set, and
+follows the causes with a delay of one cycle. The causes are listed below.
+
+======  ======  ==========================================================================
+Bit     Field   Content
+======  ======  ==========================================================================
+0       DONE    A change completed or an apply was accepted. W1C.
+1       ERROR   Any bit of ``ERROR`` is set. Read only, cleared through ``ERROR``.
+======  ======  ==========================================================================
+
+``IRQ_ENABLE`` has the same layout, and a one lets the cause raise
+``cfg_irq``.
+
+3.6 THREAD_STATE
+----------------
+
+Bits ``4*t+2:4*t`` hold the state of thread ``t`` with the encoding below.
+
+=====  ===========
+Value  State
+=====  ===========
+0      OFFLINE
+1      ACTIVE
+2      STOPPING
+3      PARKED
+4      RELEASING
+=====  ===========
+
+3.7 APPLY
+---------
+
+Writing a one to bit 0 applies the shadow partition as section 4 describes.
+A write with bit 0 clear has no effect.
+
+3.8 FENCE and FENCE_STATE
+-------------------------
+
+Bit ``p`` of ``FENCE`` requests a fence of port ``p``. In ``FENCE_STATE``,
+bit ``p`` is set when port ``p`` is fenced and has nothing in flight, and bit
+``16+p`` is the port's busy flag as the issue queues report it, registered
+once.
+
+3.9 WEIGHT, STARVE_BOUND and REPLAY_THRESH
+------------------------------------------
+
+Bits ``4*t+3:4*t`` of ``WEIGHT`` hold the weight of thread ``t``, and every
+weight resets to 1 (0x00001111 in the main build, 0x00000011 in the edge
+build). ``STARVE_BOUND`` bits 5:0 hold the starvation bound in cycles.
+Both are shadow registers, and ``WEIGHT_LIVE`` and ``STARVE_LIVE`` show the
+values in force. ``REPLAY_THRESH`` bits 7:0 hold the replay count per window
+above which the replay throttle acts on a thread. It takes effect at once.
+
+3.10 THREAD_REQ
+---------------
+
+The bits below show the control-unit requests, as registered at the input,
+and the acknowledges.
+
+=========  ============  =============================================
+Bits       Field         Content
+=========  ============  =============================================
+t          PARK          ``park_req`` of thread t
+8+t        PARK_ACK      ``park_ack`` of thread t
+16+t       OFFLINE       ``offline_req`` of thread t
+24+t       OFFLINE_ACK   ``offline_ack`` of thread t
+=========  ============  =============================================
+
+4 Partitions
+============
+
+Each thread has a limit and a reserve for every counted resource. Both are
+10-bit values in bits 9:0 of their registers. The values in force drive the
+allowances of thread select. Software writes the shadow registers, which
+change nothing by themselves, and then writes ``APPLY``. An apply that passes
+its checks copies every shadow limit, reserve, weight and the starvation
+bound into force in the cycle after the write, and sets ``IRQ_STATUS.DONE``.
+
+The table below gives the resource indices, their pools and their reset
+values. Limits reset to the pool and reserves to the floor, so mode 1 runs
+thread 0 at full size and every thread has valid floors in every mode.
+
+=====  =============  ==========  ==========  =====
+Index  Resource       Main pool   Edge pool   Floor
+=====  =============  ==========  ==========  =====
+0      ROB segments   40          24          2
+1      Integer regs   163         129         6
+2      FP regs        95          95          6
+3      Checkpoints    32          16          0
+4      Load credits   48          32          1
+5      Store credits  32          24          1
+6      INT_A queue    32          16          1
+7      INT_B queue    32          24          1
+8      MEM queue      32          24          1
+9      STD queue      16          none        1
+9      FP queue       none        16          1
+10     FP queue       32          none        1
+=====  =============  ==========  ==========  =====
+
+The register pools are the speculative pools with every thread online. An
+apply is refused, and nothing changes, when any rule below fails. The active
+threads are those below the current ``MODE``, whatever their state.
+
+* A shadow reserve is above the shadow limit of the same thread and resource
+  (RESERVE_LIMIT).
+* A shadow reserve is below its floor (FLOOR).
+* The shadow reserves of the active threads sum past a pool (RESERVE_POOL).
+* The shadow limits of the active threads sum past a pool, or any one shadow
+  limit is above its pool (LIMIT_POOL).
+* A shadow weight is zero, or the shadow starvation bound is zero or above 32
+  (RANGE).
+
+The limit rule means that in modes 2 and 4 the limits must be lowered from
+their reset values before an apply can pass. The occupancy registers show
+the per-thread counts that the allocating units report, without delay.
+
+5 Thread Control
+================
+
+Only this unit moves a thread between states, and every thread runs its own
+sequence, so a change never alters a thread that it does not name. A thread
+wants to be online when its index is below ``MODE`` and its ``offline_req``
+is low. ``park_req`` and ``offline_req`` are registered at the input, so a
+thread changes state in the second cycle after the one in which a new
+request level is first sampled. A ``MODE`` write acts in the same way, in
+the second cycle after its access phase.
+
+The sequence is as follows.
+
+* An OFFLINE thread that wants to be online spends one cycle in OFFLINE with
+  ``ctl.init`` high, then becomes ACTIVE. At reset thread 0 is ACTIVE with no
+  init pulse and the other threads are OFFLINE.
+* An ACTIVE thread that no longer wants to be online, or whose ``park_req``
+  is high, enters STOPPING and takes no new ops.
+* In drain mode (``CTRL.FLUSH`` clear) a stopping thread raises
+  ``thr.flush_req`` in the cycle after a cycle in which ``thr.idle`` is high,
+  and at the latest ``DRAIN_BOUND`` cycles after its first STOPPING cycle.
+  In flush mode the first STOPPING cycle already raises it. The stop always
+  ends with this flush.
+* ``thr.flush_req`` stays high up to and including the cycle in which
+  ``thr.flush_ack`` is high. ``thr.flush_report`` is high with it when the
+  thread wanted to stay online as the flush began, so that the trap report
+  of a park names the resume point.
+* After the flush the thread waits for ``thr.idle``. In the cycle after, it
+  becomes RELEASING if it no longer wants to be online, PARKED if
+  ``park_req`` is high, and ACTIVE otherwise.
+* A PARKED thread becomes ACTIVE in the cycle after ``park_req`` drops, and
+  RELEASING if it no longer wants to be online.
+* A RELEASING thread holds ``thr.release_req`` high up to and including the
+  cycle in which ``thr.release_done`` is high, then becomes OFFLINE.
+
+``park_ack`` is high in the cycle after each PARKED cycle. ``offline_ack`` is
+high in the cycle after each cycle in which the thread is OFFLINE, outside
+its init pulse, with its registered ``offline_req`` high. A thread that is
+offline because of the mode alone therefore has no ``offline_ack``.
+
+6 Mode Changes
+==============
+
+One change started through APB is in progress at a time. A change is a
+``MODE`` write, a ``FENCE`` write or an apply. A ``MODE``, ``FENCE`` or
+``APPLY`` write while ``STATUS.BUSY`` is set is refused with the BUSY error.
+An apply completes at once and never sets ``STATUS.BUSY``.
+
+A ``MODE`` write is refused with the MODE error when the value is not a
+supported mode. It is refused with the RESERVE_POOL error when the reserves
+in force of the threads that the new mode allows sum past a pool. Otherwise
+``MODE`` changes at the end of the access phase and ``STATUS.MODE_CHANGE``
+is set. The change completes when every thread is settled: ACTIVE and
+wanting to be online with ``park_req`` low, PARKED and wanting to be online
+with ``park_req`` high, or OFFLINE and not wanting to be online. In the
+cycle after, ``STATUS.MODE_CHANGE`` clears and ``IRQ_STATUS.DONE`` is set.
+Requests from the control unit that keep a thread unsettled keep the change
+in progress.
+
+7 Port Fencing
+==============
+
+A ``FENCE`` value is refused with the FENCE error when it fences a port that
+has no sibling, a port whose sibling lacks one of its op classes, or both
+ports of a sibling pair. The ports that can be fenced are listed below.
+
+======  ==================  ===============
+Build   Ports               FENCE bits
+======  ==================  ===============
+Main    ALU2, ALU3, LD1,    0x12C
+        FP0
+Edge    ALU1, ALU2, LD1     0x016
+======  ==================  ===============
+
+An accepted write changes ``ctl.fence`` at the end of its access phase and
+sets ``STATUS.FENCE_CHANGE``. From the fourth cycle after the write, the
+change completes in the first cycle in which no fenced port shows its busy
+flag in ``FENCE_STATE``. In the cycle after, ``STATUS.FENCE_CHANGE`` clears
+and ``IRQ_STATUS.DONE`` is set. A write that only clears fences completes in
+the same way.
+
+8 Event Counters
+================
+
+Each thread has the 32-bit counters below, which wrap and are cleared only
+by reset. An event in cycle ``c`` is included in a read whose setup phase is
+in cycle ``c+2`` or later.
+
+==========  =======================================================
+Index       Counts
+==========  =======================================================
+0           Ops renamed
+1           Ops retired
+2           Ops replayed
+3           Branches that found no checkpoint
+16+s        Cycles with stall reason s, for s from 1 to 12
+==========  =======================================================
+
+The stall reasons are numbered as follows: 1 no ops staged, 2 ROB, 3
+integer registers, 4 FP registers, 5 issue queue, 6 load credits, 7 store
+credits, 8 serialization, 9 recovery, 10 branch cap, 11 slots, 12 thread
+state. Other indices are unmapped.

@@ -1,0 +1,24 @@
+# =============================================================================
+# unit.mk : configuration unit test, both builds
+# =============================================================================
+
+UNIT_TESTS += test-cfg
+
+# The test runs for seconds, so its C++ is compiled without optimization.
+CFG_VFLAGS := --binary --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+CFG_UNIT_SRC := rtl/if/*.sv rtl/units/sf_cfg_apb.sv rtl/units/sf_cfg_thread.sv \
+                rtl/units/sf_cfg_limits.sv rtl/units/sf_cfg_counters.sv rtl/units/sf_cfg.sv \
+                rtl/chk/sf_cfg_chk.sv dv/bind/sf_cfg_bind.sv \
+                dv/unit/cfg/tb_cfg_model.sv dv/unit/cfg/tb_cfg.sv
+
+.PHONY: test-cfg test-cfg-main test-cfg-edge
+test-cfg: test-cfg-main test-cfg-edge
+
+test-cfg-main test-cfg-edge: test-cfg-%:
+	@mkdir -p $(BUILD_DIR)/unit/cfg/$*
+	$(VERILATOR) $(CFG_VFLAGS) -Mdir $(BUILD_DIR)/unit/cfg/$* \
+	  rtl/lint/verilator.vlt rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv $(CFG_UNIT_SRC) \
+	  --top-module tb_cfg -o Vtb_cfg > $(BUILD_DIR)/unit/cfg/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD_DIR)/unit/cfg/$*/build.log; exit 1; }
+	$(BUILD_DIR)/unit/cfg/$*/Vtb_cfg +seed=1

@@ -1,0 +1,185 @@
+/* =============================================================================
+ * sf_regs.h : engine configuration register map
+ * ============================================================================= */
+
+#ifndef SF_REGS_H
+#define SF_REGS_H
+
+/* -----------------------------------------------------------------------------
+ * Build sizes, define SF_EDGE_BUILD for the edge build
+ * ----------------------------------------------------------------------------- */
+#ifdef SF_EDGE_BUILD
+#define SF_NUM_THREADS        2u
+#define SF_WIDTH              4u
+#define SF_CKPTS              16u
+#define SF_NUM_PORTS          7u
+#define SF_NUM_QUEUES         4u
+#define SF_ROB_SEGS           24u
+#define SF_INT_SPEC_POOL      129u
+#define SF_FP_SPEC_POOL       95u
+#define SF_LD_CREDITS         32u
+#define SF_ST_CREDITS         24u
+#define SF_VERSION_RESET      0x01071042u
+#define SF_WEIGHT_RESET       0x00000011u
+#define SF_FENCEABLE_PORTS    0x00000016u
+#define SF_Q_ENTRIES(q)       (((q) == 0u || (q) == 3u) ? 16u : 24u)
+#else
+#define SF_NUM_THREADS        4u
+#define SF_WIDTH              6u
+#define SF_CKPTS              32u
+#define SF_NUM_PORTS          10u
+#define SF_NUM_QUEUES         5u
+#define SF_ROB_SEGS           40u
+#define SF_INT_SPEC_POOL      163u
+#define SF_FP_SPEC_POOL       95u
+#define SF_LD_CREDITS         48u
+#define SF_ST_CREDITS         32u
+#define SF_VERSION_RESET      0x000A2064u
+#define SF_WEIGHT_RESET       0x00001111u
+#define SF_FENCEABLE_PORTS    0x0000012Cu
+#define SF_Q_ENTRIES(q)       (((q) == 3u) ? 16u : 32u)
+#endif
+
+#define SF_NUM_RES            (6u + SF_NUM_QUEUES)
+
+/* -----------------------------------------------------------------------------
+ * Global registers
+ * ----------------------------------------------------------------------------- */
+#define SF_ID                 0x000u
+#define SF_VERSION            0x004u
+#define SF_MODE               0x008u
+#define SF_CTRL               0x00Cu
+#define SF_DRAIN_BOUND        0x010u
+#define SF_STATUS             0x014u
+#define SF_ERROR              0x018u
+#define SF_IRQ_STATUS         0x01Cu
+#define SF_IRQ_ENABLE         0x020u
+#define SF_THREAD_STATE       0x024u
+#define SF_APPLY              0x028u
+#define SF_FENCE              0x02Cu
+#define SF_FENCE_STATE        0x030u
+#define SF_REPLAY_THRESH      0x034u
+#define SF_WEIGHT             0x038u
+#define SF_STARVE_BOUND       0x03Cu
+#define SF_WEIGHT_LIVE        0x040u
+#define SF_STARVE_LIVE        0x044u
+#define SF_THREAD_REQ         0x048u
+
+/* -----------------------------------------------------------------------------
+ * Per-thread registers, t is the thread and r the resource
+ * ----------------------------------------------------------------------------- */
+#define SF_LIMIT(t, r)        (0x200u + 0x80u * (t) + 4u * (r))
+#define SF_RESERVE(t, r)      (0x240u + 0x80u * (t) + 4u * (r))
+#define SF_LIMIT_LIVE(t, r)   (0x400u + 0x80u * (t) + 4u * (r))
+#define SF_RESERVE_LIVE(t, r) (0x440u + 0x80u * (t) + 4u * (r))
+#define SF_OCC(t, r)          (0x600u + 0x80u * (t) + 4u * (r))
+#define SF_COUNTER(t, i)      (0x800u + 0x80u * (t) + 4u * (i))
+
+/* resources */
+#define SF_RES_ROB            0u
+#define SF_RES_IREG           1u
+#define SF_RES_FREG           2u
+#define SF_RES_CKPT           3u
+#define SF_RES_LDC            4u
+#define SF_RES_STC            5u
+#define SF_RES_Q(q)           (6u + (q))
+
+/* counter indices */
+#define SF_CNT_RENAMED        0u
+#define SF_CNT_RETIRED        1u
+#define SF_CNT_REPLAYED       2u
+#define SF_CNT_FALLBACK       3u
+#define SF_CNT_STALL(code)    (16u + (code))
+
+/* stall reason codes */
+#define SF_STALL_EMPTY        1u
+#define SF_STALL_ROB          2u
+#define SF_STALL_IREG         3u
+#define SF_STALL_FREG         4u
+#define SF_STALL_IQ           5u
+#define SF_STALL_LDQ          6u
+#define SF_STALL_STQ          7u
+#define SF_STALL_SERIAL       8u
+#define SF_STALL_RECOV        9u
+#define SF_STALL_BRCAP        10u
+#define SF_STALL_SLOTS        11u
+#define SF_STALL_STATE        12u
+
+/* -----------------------------------------------------------------------------
+ * Fields
+ * ----------------------------------------------------------------------------- */
+#define SF_ID_VALUE                 0x5346534Du
+
+#define SF_VERSION_THREADS(v)       ((v) & 0xFu)
+#define SF_VERSION_WIDTH(v)         (((v) >> 4) & 0xFu)
+#define SF_VERSION_CKPTS(v)         (((v) >> 8) & 0xFFu)
+#define SF_VERSION_PORTS(v)         (((v) >> 16) & 0xFFu)
+#define SF_VERSION_EDGE             (1u << 24)
+
+#define SF_MODE_MASK                0x7u
+
+#define SF_CTRL_FLUSH               (1u << 0)
+
+#define SF_DRAIN_BOUND_MASK         0xFFFFu
+
+#define SF_STATUS_BUSY              (1u << 0)
+#define SF_STATUS_MODE_CHANGE       (1u << 1)
+#define SF_STATUS_FENCE_CHANGE      (1u << 2)
+
+#define SF_ERR_ADDR                 (1u << 0)
+#define SF_ERR_READ_ONLY            (1u << 1)
+#define SF_ERR_MODE                 (1u << 2)
+#define SF_ERR_BUSY                 (1u << 3)
+#define SF_ERR_FENCE                (1u << 4)
+#define SF_ERR_RESERVE_LIMIT        (1u << 5)
+#define SF_ERR_RESERVE_POOL         (1u << 6)
+#define SF_ERR_FLOOR                (1u << 7)
+#define SF_ERR_LIMIT_POOL           (1u << 8)
+#define SF_ERR_RANGE                (1u << 9)
+
+#define SF_IRQ_DONE                 (1u << 0)
+#define SF_IRQ_ERROR                (1u << 1)
+
+#define SF_THREAD_STATE_OF(v, t)    (((v) >> (4u * (t))) & 0x7u)
+#define SF_TS_OFFLINE               0u
+#define SF_TS_ACTIVE                1u
+#define SF_TS_STOPPING              2u
+#define SF_TS_PARKED                3u
+#define SF_TS_RELEASING             4u
+
+#define SF_APPLY_GO                 (1u << 0)
+
+#define SF_FENCE_PORT(p)            (1u << (p))
+#define SF_FENCE_STATE_DONE(p)      (1u << (p))
+#define SF_FENCE_STATE_BUSY(p)      (1u << (16u + (p)))
+
+#define SF_REPLAY_THRESH_MASK       0xFFu
+
+#define SF_WEIGHT_OF(v, t)          (((v) >> (4u * (t))) & 0xFu)
+#define SF_STARVE_BOUND_MASK        0x3Fu
+#define SF_STARVE_BOUND_MAX         32u
+
+#define SF_THREAD_REQ_PARK(t)       (1u << (t))
+#define SF_THREAD_REQ_PARK_ACK(t)   (1u << (8u + (t)))
+#define SF_THREAD_REQ_OFFLINE(t)    (1u << (16u + (t)))
+#define SF_THREAD_REQ_OFFLINE_ACK(t) (1u << (24u + (t)))
+
+#define SF_LIMIT_MASK               0x3FFu
+
+/* -----------------------------------------------------------------------------
+ * Reset values
+ * ----------------------------------------------------------------------------- */
+#define SF_MODE_RESET               1u
+#define SF_CTRL_RESET               0u
+#define SF_DRAIN_BOUND_RESET        1024u
+#define SF_THREAD_STATE_RESET       0x00000001u
+#define SF_REPLAY_THRESH_RESET      64u
+#define SF_STARVE_BOUND_RESET       16u
+
+/* reserves reset to their floors, limits to the pools */
+#define SF_FLOOR_ROB                2u
+#define SF_FLOOR_REG                6u
+#define SF_FLOOR_CKPT               0u
+#define SF_FLOOR_OTHER              1u
+
+#endif
