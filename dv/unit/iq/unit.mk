@@ -1,0 +1,21 @@
+# =============================================================================
+# unit.mk : issue-queue unit test, both builds
+# =============================================================================
+
+UNIT_TESTS += test-iq
+
+IQ_RTL   := rtl/units/sf_iq_age.sv rtl/units/sf_iq_pick.sv rtl/units/sf_iq_free.sv rtl/units/sf_iq_lane.sv \
+            rtl/units/sf_iq_src.sv rtl/units/sf_iq_queue.sv rtl/units/sf_iq.sv
+IQ_DV    := rtl/chk/sf_iq_chk.sv dv/bind/sf_iq_bind.sv dv/unit/iq/sf_iq_model_pkg.sv dv/unit/iq/tb_iq.sv
+IQ_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
+            --output-split-cfuncs 300 -CFLAGS -O1 --top-module tb_iq
+
+.PHONY: test-iq test-iq-main test-iq-edge
+test-iq: test-iq-main test-iq-edge
+
+test-iq-main test-iq-edge: test-iq-%:
+	@mkdir -p $(BUILD_DIR)/unit/iq
+	$(VERILATOR) $(IQ_FLAGS) -j 2 -Mdir $(BUILD_DIR)/unit/iq/$* -o Vtb_iq \
+	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/if/*.sv $(IQ_RTL) $(IQ_DV) \
+	  > $(BUILD_DIR)/unit/iq/$*.build.log 2>&1 || (tail -40 $(BUILD_DIR)/unit/iq/$*.build.log; exit 1)
+	$(BUILD_DIR)/unit/iq/$*/Vtb_iq
