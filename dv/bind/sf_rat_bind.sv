@@ -1,0 +1,42 @@
+// =============================================================================
+// sf_rat_bind.sv : rename checker binding
+// =============================================================================
+
+bind sf_rat sf_rat_chk u_rat_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rn2_live   (rn2_live),
+    .wr_valid   (wr_valid),
+    .wr_tid     (wr_tid),
+    .rn2_marked (ckpt.rn2_valid),
+    .alloc_valid(rename.alloc_valid),
+    .alloc_fp   (rename.alloc_fp),
+    .int_avail  (rename.int_avail),
+    .fp_avail   (rename.fp_avail),
+    .inc_valid  (rename.inc_valid),
+    .inc_tag    (rename.inc_tag),
+    .rc_tag     (rename.rc_tag),
+    .rc_count   (rename.rc_count),
+    .snap_valid (ckpt.snap_valid),
+    .snap_tid   (ckpt.snap_tid),
+    .snap_seq   (ckpt.snap_seq),
+    .snap_map   (ckpt.snap_map),
+    .rs_valid   (ckpt.rs_valid),
+    .rs_tid     (ckpt.rs_tid),
+    .undo_valid (undo_valid),
+    .undo_tid   (recov.undo_tid),
+    .init       (ctl.init),
+    .kill_valid (kill.valid),
+    .kill_seq   (kill.seq),
+    .ds_valid   (rn.valid),
+    .ds_tid     (rn.tid),
+    .ds_seq     (rn.seq),
+    .ds_uop     (rn.uop),
+    .ds_src1    (rn.src1),
+    .ds_src2    (rn.src2),
+    .ds_src3    (rn.src3),
+    .ds_dst     (rn.dst),
+    .ds_alloc   (rn.alloc),
+    .ds_elim    (rn.elim),
+    .ds_zero    (rn.zero)
+);

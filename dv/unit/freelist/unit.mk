@@ -1,0 +1,28 @@
+# =============================================================================
+# unit.mk : free list unit test, both builds
+# =============================================================================
+
+UNIT_TESTS += test-freelist
+
+UNIT_JOBS     ?= 2
+FREELIST_SEED ?= 1234
+FREELIST_SRC  := rtl/units/sf_freelist_file.sv \
+                 rtl/units/sf_freelist.sv \
+                 rtl/chk/sf_freelist_chk.sv \
+                 dv/bind/sf_freelist_bind.sv \
+                 dv/unit/freelist/tb_freelist.sv
+
+# Light C++ optimization keeps the build and the run each well under a minute.
+FREELIST_VFLAGS := --binary --assert --timescale 1ns/1ps --unroll-count 4 \
+                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+.PHONY: test-freelist
+test-freelist: $(addprefix test-freelist-,$(BUILDS))
+
+test-freelist-%:
+	@mkdir -p $(BUILD_DIR)/unit/freelist/$*
+	$(VERILATOR) $(FREELIST_VFLAGS) -j $(UNIT_JOBS) --top-module tb_freelist \
+	  -Mdir $(BUILD_DIR)/unit/freelist/$* -o tb_freelist \
+	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/if/*.sv $(FREELIST_SRC) \
+	  > $(BUILD_DIR)/unit/freelist/$*/build.log
+	$(BUILD_DIR)/unit/freelist/$*/tb_freelist +seed=$(FREELIST_SEED) +cycles=12000
