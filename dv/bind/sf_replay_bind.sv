@@ -1,0 +1,21 @@
+// =============================================================================
+// sf_replay_bind.sv : binds the replay checker
+// =============================================================================
+
+bind sf_replay sf_replay_chk u_sf_replay_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slot_now     (slot_q),
+    .cancel_mask  (cancel),
+    .clear_mask   (confirm),
+    .ld_done      (done),
+    .ld_replay    (replay),
+    .skill_mask   (skill_mask),
+    .throttle     (throttle_q),
+    .window       (window_q),
+    .ld_resp_valid(ld_resp_valid),
+    .ld_resp_kind (ld_resp_kind),
+    .rec_valid    (rec_valid),
+    .rec_drop     (rec_drop),
+    .rec_killed   (rec_killed)
+);

@@ -1,0 +1,24 @@
+# =============================================================================
+# unit.mk : busy table and replay unit test, both builds
+# =============================================================================
+
+UNIT_TESTS += test-sched
+
+SCHED_RTL   := rtl/units/sf_busy_table.sv rtl/units/sf_busy_port.sv rtl/units/sf_busy_div.sv \
+               rtl/units/sf_busy_slots.sv rtl/units/sf_busy.sv rtl/units/sf_replay.sv
+SCHED_DV    := rtl/chk/sf_busy_chk.sv rtl/chk/sf_replay_chk.sv dv/bind/sf_busy_bind.sv \
+               dv/bind/sf_replay_bind.sv dv/unit/sched/sched_ref_pkg.sv dv/unit/sched/tb_sched.sv
+SCHED_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -j 2 \
+               +incdir+dv/unit/sched --top-module tb_sched -o Vtb_sched \
+               --output-split-cfuncs 500 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+.PHONY: test-sched test-sched-main test-sched-edge
+test-sched: test-sched-main test-sched-edge
+
+test-sched-main test-sched-edge: test-sched-%:
+	@mkdir -p $(BUILD_DIR)/unit/sched/$*
+	$(VERILATOR) $(SCHED_FLAGS) -Mdir $(BUILD_DIR)/unit/sched/$* \
+	  rtl/lint/verilator.vlt rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/if/*.sv \
+	  $(SCHED_RTL) $(SCHED_DV) > $(BUILD_DIR)/unit/sched/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD_DIR)/unit/sched/$*/build.log; exit 1; }
+	$(BUILD_DIR)/unit/sched/$*/Vtb_sched
