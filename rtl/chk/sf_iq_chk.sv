@@ -151,8 +151,8 @@ module sf_iq_chk
                   (div_cnt_q[e] == DIV_RESP && ((cls_q[e] == OC_DIV && div_rej) ||
                                                 (cls_q[e] == OC_FDIV && fdiv_rej))));
       kill_now[e] = valid_q[e] && killed(tid_q[e], seq_q[e]);
-      div_wait[e] = valid_q[e] && issued_q[e] && div_cnt_q[e] == DIV_RESP && cls_q[e] == OC_DIV;
-      fdiv_wait[e] = valid_q[e] && issued_q[e] && div_cnt_q[e] == DIV_RESP && cls_q[e] == OC_FDIV;
+      div_wait[e] = valid_q[e] && issued_q[e] && !kill_now[e] && div_cnt_q[e] == DIV_RESP && cls_q[e] == OC_DIV;
+      fdiv_wait[e] = valid_q[e] && issued_q[e] && !kill_now[e] && div_cnt_q[e] == DIV_RESP && cls_q[e] == OC_FDIV;
     end
   end
 

@@ -395,6 +395,12 @@ module sf_iq_queue
         if (i == 1) entry_pkt[e].src2 = src_tag[e][i];
         else entry_pkt[e].src3 = src_tag[e][i];
       end
+
+      // a data half keeps the store's own data field
+      if (cls_q[e] == OC_STD) begin
+        entry_pkt[e].src1 = '0;
+        entry_pkt[e].src2 = src_tag[e][0];
+      end
     end
   end
 

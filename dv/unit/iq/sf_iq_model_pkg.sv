@@ -263,6 +263,11 @@ package sf_iq_model_pkg;
       k.src1       = ent[q][e].src[0].tag;
       k.src2       = ent[q][e].src[1].tag;
       k.src3       = ent[q][e].src[2].tag;
+      // a store data half carries its source in the data field
+      if (k.cls == OC_STD) begin
+        k.src1 = '0;
+        k.src2 = ent[q][e].src[0].tag;
+      end
       k.dst        = ent[q][e].dst;
       k.shadow     = entry_mask(q, e, clear);
       k.ckpt_valid = ent[q][e].ckpt_valid;
