@@ -29,11 +29,16 @@ interface sf_rob_ds_if;
   cnt_t                       seg_free;
   logic     [NUM_THREADS-1:0][OFF_W:0] tail_room;
 
+  // loads and stores (atomics in both) written live and not yet retired or
+  // released by the walker, registered, for the credit partitions
+  cnt_t     [NUM_THREADS-1:0] ld_occ;
+  cnt_t     [NUM_THREADS-1:0] st_occ;
+
   modport disp (output valid, tid, seq, cls, adst, pdst, pold, alloc, done, two_halves,
                        ckpt_valid, ckpt, br_tag, serial,
-                input  rob_id, seg_occ, seg_free, tail_room);
+                input  rob_id, seg_occ, seg_free, tail_room, ld_occ, st_occ);
   modport rob  (input  valid, tid, seq, cls, adst, pdst, pold, alloc, done, two_halves,
                        ckpt_valid, ckpt, br_tag, serial,
-                output rob_id, seg_occ, seg_free, tail_room);
+                output rob_id, seg_occ, seg_free, tail_room, ld_occ, st_occ);
 
 endinterface

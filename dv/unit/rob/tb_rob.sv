@@ -1,0 +1,1795 @@
+// =============================================================================
+// tb_rob.sv : reorder buffer unit testbench with its own reference model
+// =============================================================================
+
+module tb_rob;
+  import sf_build_pkg::*;
+  import sf_pkg::*;
+  import rob_tb_pkg::*;
+
+  localparam int T_N = NUM_THREADS;
+  localparam int W = WIDTH;
+  localparam int NB = NUM_BR_PORTS;
+  localparam int NL = NUM_LD_PORTS;
+  localparam int NP = NUM_PORTS;
+  localparam int HIST = 16;
+  localparam int BR_CAP = 32;
+  localparam int NPREG = (INT_PREGS > FP_PREGS) ? INT_PREGS : FP_PREGS;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  sf_rob_ds_if rob_ds ();
+  sf_release_if release_bus ();
+  sf_recov_if recov ();
+  sf_kill_if kill ();
+  sf_thr_if thr ();
+  sf_ctl_if ctl ();
+  sf_stat_if stat ();
+
+  logic       [ NP-1:0] wb_valid;
+  tid_t       [ NP-1:0] wb_tid;
+  rob_id_t    [ NP-1:0] wb_rob;
+  logic       [ NP-1:0] wb_exc;
+  cause_t     [ NP-1:0] wb_cause;
+  fflags_t    [ NP-1:0] wb_fflags;
+  logic       [ NL-1:0] ld_resp_valid;
+  ld_resp_e   [ NL-1:0] ld_resp_kind;
+  tid_t       [ NL-1:0] ld_resp_tid;
+  rob_id_t    [ NL-1:0] ld_resp_rob;
+  logic       [ NL-1:0] ld_resp_exc;
+  cause_t     [ NL-1:0] ld_resp_cause;
+  logic       [ NL-1:0] refill_valid;
+  tid_t       [ NL-1:0] refill_tid;
+  rob_id_t    [ NL-1:0] refill_rob;
+  logic       [ NL-1:0] refill_exc;
+  cause_t     [ NL-1:0] refill_cause;
+  logic       [ NB-1:0] br_valid;
+  tid_t       [ NB-1:0] br_tid;
+  seq_t       [ NB-1:0] br_seq;
+  rob_id_t    [ NB-1:0] br_rob;
+  logic       [ NB-1:0] br_ckpt_valid;
+  ckpt_id_t   [ NB-1:0] br_ckpt;
+  logic       [ NB-1:0] br_mispredict;
+  logic       [  W-1:0] rt_valid;
+  retire_t    [  W-1:0] rt;
+  logic       [T_N-1:0] trap_valid;
+  trap_kind_e [T_N-1:0] trap_kind;
+  cause_t     [T_N-1:0] trap_cause;
+  seq_t       [T_N-1:0] trap_seq;
+  brtag_t     [T_N-1:0] trap_brtag;
+  logic       [T_N-1:0] irq_req;
+  logic       [T_N-1:0] irq_ack;
+
+  sf_rob dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rob_ds       (rob_ds.rob),
+      .release_bus  (release_bus.rob),
+      .recov        (recov.rob),
+      .kill         (kill.src),
+      .thr          (thr.rob),
+      .ctl          (ctl.unit),
+      .stat         (stat.rob),
+      .wb_valid     (wb_valid),
+      .wb_tid       (wb_tid),
+      .wb_rob       (wb_rob),
+      .wb_exc       (wb_exc),
+      .wb_cause     (wb_cause),
+      .wb_fflags    (wb_fflags),
+      .ld_resp_valid(ld_resp_valid),
+      .ld_resp_kind (ld_resp_kind),
+      .ld_resp_tid  (ld_resp_tid),
+      .ld_resp_rob  (ld_resp_rob),
+      .ld_resp_exc  (ld_resp_exc),
+      .ld_resp_cause(ld_resp_cause),
+      .refill_valid (refill_valid),
+      .refill_tid   (refill_tid),
+      .refill_rob   (refill_rob),
+      .refill_exc   (refill_exc),
+      .refill_cause (refill_cause),
+      .br_valid     (br_valid),
+      .br_tid       (br_tid),
+      .br_seq       (br_seq),
+      .br_rob       (br_rob),
+      .br_ckpt_valid(br_ckpt_valid),
+      .br_ckpt      (br_ckpt),
+      .br_mispredict(br_mispredict),
+      .rt_valid     (rt_valid),
+      .rt           (rt),
+      .trap_valid   (trap_valid),
+      .trap_kind    (trap_kind),
+      .trap_cause   (trap_cause),
+      .trap_seq     (trap_seq),
+      .trap_brtag   (trap_brtag),
+      .irq_req      (irq_req),
+      .irq_ack      (irq_ack)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test settings
+  // ---------------------------------------------------------------------------
+  string       test_name;
+  int unsigned seed;
+  int          run_cycles;
+  Rng          rng;
+  int          errors;
+  int          cyc;
+
+  // traffic knobs, per mille
+  int          p_mispredict;
+  int          p_ckpt;
+  int          p_exc;
+  int          p_irq;
+  int          p_flush;
+  int          p_stale;
+  int          p_long;
+  bit          traffic_on;
+  bit          quiet           [T_N];
+
+  // statistics
+  int          n_retired;
+  int          n_kills;
+  int          n_kill_in_walk;
+  int          n_kill_in_undo;
+  int          n_undo_writes;
+  int          n_walk_rel;
+  int          n_traps;
+  int          n_stale;
+  int          n_table_checks;
+  int          n_commit_checks;
+  int          n_reuse;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0d] ERROR: %s", cyc, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Op bookkeeping
+  // ---------------------------------------------------------------------------
+  int            next_uid;
+  RobOp          live        [        T_N] [          $];
+  RobOp          ts_grp      [          $];
+  RobOp          rn1_grp     [          $];
+  RobOp          rn2_grp     [          $];
+  RobOp          ds_grp      [          $];
+  seq_t          gen_seq     [        T_N];
+  RobOp          script      [        T_N] [          $];
+  bit            scripted    [        T_N];
+  RobOp          retired_log [        T_N] [          $];
+
+  // position of the last op written per thread and sequence number
+  rob_id_t       last_rob    [        T_N] [int];
+
+  // ---------------------------------------------------------------------------
+  // Register files, reference counts and free pools
+  // ---------------------------------------------------------------------------
+  int            refcnt      [          2] [      NPREG];
+  int            free_int    [          $];
+  int            free_fp     [          $];
+  int            reserved    [          2];
+  int            back_int    [          $];
+  int            back_fp     [          $];
+
+  // releases the walker still owes, and in-flight count decrements
+  int            owe_rel     [int];
+  int            owe_occ     [        T_N] [          2];
+
+  // ---------------------------------------------------------------------------
+  // Alias tables (speculative as rename holds it, committed model),
+  // checkpoints
+  // ---------------------------------------------------------------------------
+  preg_t         spec        [        T_N] [MAP_ENTRIES];
+  preg_t         cmt         [        T_N] [MAP_ENTRIES];
+  bit            ck_valid    [      CKPTS];
+  int            ck_tid      [      CKPTS];
+  seq_t          ck_seq      [      CKPTS];
+  bit            ck_taken    [      CKPTS];
+  bit            ck_restore  [      CKPTS];
+  preg_t         ck_map      [      CKPTS] [MAP_ENTRIES];
+  int            restore_tid;
+  bit            restore_due;
+  preg_t         restore_map [MAP_ENTRIES];
+
+  // oldest unresolved branch without a checkpoint, per thread
+  RobOp          nockpt_open [        T_N] [          $];
+
+  // ---------------------------------------------------------------------------
+  // Completion schedule
+  // ---------------------------------------------------------------------------
+  CplEvent       due         [int]         [          $];
+
+  // ---------------------------------------------------------------------------
+  // History of the last cycles for the model
+  // ---------------------------------------------------------------------------
+  logic          h_kill_v    [       HIST] [        T_N];
+  seq_t          h_kill_s    [       HIST] [        T_N];
+  logic          h_irq       [       HIST] [        T_N];
+  logic          h_flush     [       HIST] [        T_N];
+  logic          h_report    [       HIST] [        T_N];
+  thread_state_e h_state     [       HIST] [        T_N];
+  logic          h_br_v      [       HIST] [         NB];
+  RobOp          h_br_op     [       HIST] [         NB];
+  seq_t          h_br_seq    [       HIST] [         NB];
+  logic          h_res_v     [       HIST] [         NB];
+  logic          h_block     [       HIST] [        T_N];
+  logic          h_hold      [       HIST] [        T_N];
+
+  // model acknowledge state
+  logic          m_irq_ack   [        T_N];
+  logic          m_flush_ack [        T_N];
+  logic          m_flush_late[        T_N];
+
+  // ---------------------------------------------------------------------------
+  // Small helpers
+  // ---------------------------------------------------------------------------
+  function automatic int hi(int c);
+    return ((c % HIST) + HIST) % HIST;
+  endfunction
+
+  function automatic int tag_key(ptag_t t);
+    return {t.fp, t.preg};
+  endfunction
+
+  function automatic bit seq_ge(seq_t a, seq_t b);
+    return seq_at_or_after(a, b);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register allocation
+  // ---------------------------------------------------------------------------
+  function automatic int avail_regs(int fp);
+    return ((fp == 0) ? free_int.size() : free_fp.size()) - reserved[fp];
+  endfunction
+
+  function automatic preg_t pop_reg(int fp);
+    int r;
+    if (fp == 0) r = free_int.pop_front();
+    else r = free_fp.pop_front();
+    if (refcnt[fp][r] != 0) fail($sformatf("allocated register %0d:%0d still counted", fp, r));
+    refcnt[fp][r] = 1;
+    return preg_t'(r);
+  endfunction
+
+  function automatic void release_reg(ptag_t t, string who);
+    int fp;
+    fp = int'(t.fp);
+    if (t.preg == '0) begin
+      fail($sformatf("%s released register zero", who));
+    end else if (refcnt[fp][t.preg] <= 0) begin
+      fail($sformatf("%s released free register %0d:%0d", who, fp, t.preg));
+    end else begin
+      refcnt[fp][t.preg]--;
+      if (refcnt[fp][t.preg] == 0 && fp == 0) back_int.push_back(int'(t.preg));
+      if (refcnt[fp][t.preg] == 0 && fp == 1) back_fp.push_back(int'(t.preg));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Op generation
+  // ---------------------------------------------------------------------------
+  function automatic RobOp make_op(int t, op_class_e cls);
+    RobOp op;
+    op            = new();
+    op.uid        = next_uid++;
+    op.tid        = t;
+    op.cls        = cls;
+    op.adst       = '0;
+    op.br_tag     = brtag_t'(rng.next());
+    op.latency    = 1 + int'(rng.below(8));
+    op.is_branch  = cls == OC_BRANCH;
+    op.serial     = cls inside {OC_SYS, OC_AMO};
+    op.two_halves = !EDGE_BUILD && cls inside {OC_STORE, OC_AMO};
+    return op;
+  endfunction
+
+  function automatic RobOp random_op(int t);
+    RobOp        op;
+    int unsigned pick;
+    bit          calm;
+    calm = quiet[t];
+    pick = rng.below(100);
+    if (pick < 40) begin
+      op = make_op(t, OC_ALU);
+      op.adst = '{valid: 1'b1, fp: 1'b0, idx: AREG_W'(rng.below(32))};
+      op.done_at_ds = rng.chance(200);
+    end else if (pick < 45) begin
+      op = make_op(t, OC_MUL);
+      op.adst = '{valid: 1'b1, fp: 1'b0, idx: AREG_W'(1 + rng.below(31))};
+    end else if (pick < 55) begin
+      op = make_op(t, OC_FPU);
+      op.adst = '{valid: 1'b1, fp: 1'b1, idx: AREG_W'(rng.below(32))};
+      op.fflags = fflags_t'(rng.next());
+    end else if (pick < 68) begin
+      op = make_op(t, OC_LOAD);
+      op.adst = '{valid: 1'b1, fp: rng.chance(200), idx: AREG_W'(1 + rng.below(31))};
+    end else if (pick < 78) begin
+      op = make_op(t, OC_STORE);
+    end else if (pick < 90) begin
+      op = make_op(t, OC_BRANCH);
+      if (rng.chance(300)) op.adst = '{valid: 1'b1, fp: 1'b0, idx: AREG_W'(1 + rng.below(31))};
+      op.mispredict = !calm && rng.chance(p_mispredict);
+      op.want_ckpt  = rng.chance(p_ckpt);
+    end else if (pick < 92) begin
+      op = make_op(t, OC_SYS);
+    end else if (pick < 93) begin
+      op = make_op(t, OC_AMO);
+      op.adst = '{valid: 1'b1, fp: 1'b0, idx: AREG_W'(1 + rng.below(31))};
+    end else if (pick < 96 && MOVE_ELIM) begin
+      op = make_op(t, OC_ALU);
+      op.adst = '{valid: 1'b1, fp: 1'b0, idx: AREG_W'(1 + rng.below(31))};
+      op.elim = 1'b1;
+    end else begin
+      op = make_op(t, OC_ALU);
+      op.adst = '{valid: 1'b1, fp: 1'b0, idx: AREG_W'(1 + rng.below(31))};
+      op.done_at_ds = 1'b1;
+      op.zero = 1'b1;
+    end
+    if (!calm && rng.chance(p_long)) op.latency = 15 + int'(rng.below(30));
+    if (!calm && !op.is_branch && rng.chance(p_exc)) begin
+      op.exc        = 1'b1;
+      op.done_at_ds = 1'b0;
+      op.cause      = rng.chance(300) ? CAUSE_REFETCH : cause_t'(rng.below(31));
+    end
+    return op;
+  endfunction
+
+  function automatic RobOp next_op(int t);
+    RobOp op;
+    if (scripted[t]) begin
+      if (script[t].size() == 0) return null;
+      op = script[t].pop_front();
+    end else begin
+      op = random_op(t);
+    end
+    op.seq = gen_seq[t];
+    gen_seq[t] = gen_seq[t] + 1'b1;
+    return op;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Completion planning
+  // ---------------------------------------------------------------------------
+  function automatic void plan(int at, ev_kind_e kind, RobOp op, bit exc);
+    CplEvent ev;
+    ev      = new();
+    ev.kind = kind;
+    ev.op   = op;
+    ev.exc  = exc;
+    due[at].push_back(ev);
+  endfunction
+
+  function automatic void plan_completion(RobOp op, int from);
+    int lat;
+    lat = op.latency;
+    if (op.is_branch) begin
+      plan(from + lat, EV_BR, op, 1'b0);
+    end else if (op.two_halves) begin
+      plan(from + lat, EV_WB, op, op.exc);
+      plan(from + 1 + int'(rng.below(6)), EV_WB, op, 1'b0);
+    end else if (op.cls == OC_LOAD) begin
+      plan(from + lat, EV_LD, op, op.exc);
+    end else begin
+      plan(from + lat, EV_WB, op, op.exc);
+    end
+  endfunction
+
+  // release a withheld op of a directed test
+  function automatic void let_go(RobOp op);
+    op.withhold = 1'b0;
+    if (op.ds_cycle != NEVER && op.kill_cycle == NEVER) plan_completion(op, cyc);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RN2 rename in slot order
+  // ---------------------------------------------------------------------------
+  function automatic void rename(RobOp op);
+    int fp;
+    int idx;
+    preg_t src;
+    fp = int'(op.adst.fp);
+    if (op.maps()) begin
+      reserved[fp]--;
+      idx     = map_index(op.adst);
+      op.pold = spec[op.tid][idx];
+      if (op.zero) begin
+        op.alloc = 1'b0;
+      end else if (op.elim) begin
+        src = spec[op.tid][map_index('{valid:1'b1, fp:1'b0, idx:op.adst.idx^5'd7})];
+        if (src != '0 && refcnt[0][src] < 7) begin
+          op.pdst       = '{fp: 1'b0, preg: src};
+          op.alloc      = 1'b0;
+          op.done_at_ds = 1'b1;
+          refcnt[0][src]++;
+        end else begin
+          op.elim  = 1'b0;
+          op.alloc = 1'b1;
+          op.pdst  = '{fp: 1'b0, preg: pop_reg(0)};
+        end
+      end else begin
+        op.alloc = 1'b1;
+        op.pdst  = '{fp: op.adst.fp, preg: pop_reg(fp)};
+      end
+      spec[op.tid][idx] = op.pdst.preg;
+    end else begin
+      op.pold  = '0;
+      op.pdst  = TAG_ZERO;
+      op.alloc = 1'b0;
+      if (op.adst.valid) reserved[fp]--;
+    end
+    if (op.is_branch) begin
+      op.ckpt_valid = op.want_ckpt;
+      if (op.ckpt_valid) begin
+        ck_valid[op.ckpt] = 1'b1;
+        ck_tid[op.ckpt]   = op.tid;
+        ck_seq[op.ckpt]   = op.seq;
+        for (int i = 0; i < MAP_ENTRIES; i++) ck_map[op.ckpt][i] = spec[op.tid][i];
+      end else begin
+        nockpt_open[op.tid].push_back(op);
+      end
+    end
+  endfunction
+
+  // an op dropped earlier RN2 gives back what thread select reserved
+  function automatic void drop_unrenamed(RobOp op);
+    if (op.adst.valid) reserved[int'(op.adst.fp)]--;
+    if (op.is_branch && op.want_ckpt && ck_taken[op.ckpt] && !ck_valid[op.ckpt]) begin
+      ck_taken[op.ckpt] = 1'b0;
+    end
+  endfunction
+
+  function automatic void free_ckpt(int c);
+    ck_valid[c]   = 1'b0;
+    ck_taken[c]   = 1'b0;
+    ck_restore[c] = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Thread select from the registered counts
+  // ---------------------------------------------------------------------------
+  int inflight[T_N];
+
+  function automatic int count_inflight(int t);
+    int n;
+    n = 0;
+    foreach (rn1_grp[i]) if (rn1_grp[i].tid == t) n++;
+    foreach (rn2_grp[i]) if (rn2_grp[i].tid == t) n++;
+    foreach (ds_grp[i]) if (ds_grp[i].tid == t) n++;
+    return n;
+  endfunction
+
+  function automatic int since_nockpt(int t);
+    if (nockpt_open[t].size() == 0) return 0;
+    return int'(seq_t'(gen_seq[t] - nockpt_open[t][0].seq));
+  endfunction
+
+  function automatic void pick_group();
+    int granted[T_N];
+    int segs_needed;
+    int slots;
+    int order[T_N];
+    int want;
+    RobOp op;
+    ts_grp = {};
+    if (!traffic_on) return;
+    for (int t = 0; t < T_N; t++) begin
+      inflight[t] = count_inflight(t);
+      granted[t]  = 0;
+    end
+    segs_needed = 0;
+    for (int t = 0; t < T_N; t++) begin
+      if (inflight[t] > int'(rob_ds.tail_room[t])) segs_needed++;
+    end
+    want = int'(rng.below(T_N));
+    for (int k = 0; k < T_N; k++) order[k] = (k + want) % T_N;
+    slots = W;
+    for (int k = 0; k < T_N; k++) begin
+      int t;
+      t = order[k];
+      if (recov.hold[t] || ctl.state[t] != TS_ACTIVE || slots == 0) continue;
+      want = int'(rng.below(W + 1));
+      while (granted[t] < want && slots > 0) begin
+        int total;
+        int fp;
+        bit fresh;
+        if (scripted[t] && script[t].size() == 0) break;
+        if (!scripted[t] && since_nockpt(t) >= BR_CAP) break;
+        total = inflight[t] + granted[t] + 1;
+        fresh = (inflight[t] + granted[t] <= int'(rob_ds.tail_room[t])) &&
+                (total > int'(rob_ds.tail_room[t]));
+        if (total > int'(rob_ds.tail_room[t]) + SEG_ENTRIES) break;
+        if (fresh && segs_needed + 1 > int'(rob_ds.seg_free)) break;
+        // Registers are reserved at pick time, so an op that finds none goes back.
+        op = next_op(t);
+        if (op == null) break;
+        fp = int'(op.adst.fp);
+        if (op.adst.valid && avail_regs(fp) <= 0) begin
+          gen_seq[t] = gen_seq[t] - 1'b1;
+          if (scripted[t]) script[t].push_front(op);
+          break;
+        end
+        if (op.adst.valid) reserved[fp]++;
+        if (op.is_branch && op.want_ckpt) begin
+          op.ckpt = -1;
+          for (int c = 0; c < CKPTS; c++) begin
+            if (op.ckpt < 0 && !ck_taken[c]) op.ckpt = c;
+          end
+          if (op.ckpt >= 0) ck_taken[op.ckpt] = 1'b1;
+          else if (op.force_ckpt) fail("no checkpoint for a directed branch");
+          else op.want_ckpt = 1'b0;
+        end
+        if (fresh) segs_needed++;
+        op.pick_cycle = cyc;
+        ts_grp.push_back(op);
+        granted[t]++;
+        slots--;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pins for one cycle
+  // ---------------------------------------------------------------------------
+  function automatic void clear_pins();
+    wb_valid      = '0;
+    wb_tid        = '0;
+    wb_rob        = '0;
+    wb_exc        = '0;
+    wb_cause      = '0;
+    wb_fflags     = '0;
+    ld_resp_valid = '0;
+    ld_resp_kind  = LR_HIT;
+    ld_resp_tid   = '0;
+    ld_resp_rob   = '0;
+    ld_resp_exc   = '0;
+    ld_resp_cause = '0;
+    refill_valid  = '0;
+    refill_tid    = '0;
+    refill_rob    = '0;
+    refill_exc    = '0;
+    refill_cause  = '0;
+    br_valid      = '0;
+    br_tid        = '0;
+    br_seq        = '0;
+    br_rob        = '0;
+    br_ckpt_valid = '0;
+    br_ckpt       = '0;
+    br_mispredict = '0;
+  endfunction
+
+  function automatic void record_half(RobOp op, bit exc);
+    op.halves_seen++;
+    if (op.halves_seen == (op.two_halves ? 2 : 1)) op.done_vis = cyc + 2;
+    if (exc && op.exc_vis == NEVER) op.exc_vis = cyc + 2;
+  endfunction
+
+  function automatic void drive_completions();
+    CplEvent list[$];
+    if (due.exists(cyc)) begin
+      list = due[cyc];
+      due.delete(cyc);
+    end
+    foreach (list[k]) begin
+      CplEvent ev;
+      RobOp    op;
+      int      p;
+      bit      placed;
+      ev     = list[k];
+      op     = ev.op;
+      placed = 1'b0;
+      if (ev.kind inside {EV_WB, EV_LD, EV_REFILL, EV_BR} && op.kill_cycle <= cyc) continue;
+      unique case (ev.kind)
+        EV_WB, EV_STALE_WB: begin
+          p = int'(rng.below(NP));
+          for (int n = 0; n < NP && !placed; n++) begin
+            if (!wb_valid[(p+n)%NP]) begin
+              p            = (p + n) % NP;
+              placed       = 1'b1;
+              wb_valid[p]  = 1'b1;
+              wb_tid[p]    = tid_t'(op.tid);
+              wb_rob[p]    = op.rob;
+              wb_exc[p]    = ev.exc;
+              wb_cause[p]  = op.cause;
+              wb_fflags[p] = op.fflags;
+            end
+          end
+          if (placed && ev.kind == EV_WB) record_half(op, ev.exc);
+          if (placed && ev.kind == EV_STALE_WB) n_stale++;
+        end
+        EV_LD: begin
+          for (int n = 0; n < NL && !placed; n++) begin
+            if (!ld_resp_valid[n]) begin
+              int unsigned roll;
+              placed           = 1'b1;
+              roll             = rng.below(100);
+              ld_resp_valid[n] = 1'b1;
+              ld_resp_tid[n]   = tid_t'(op.tid);
+              ld_resp_rob[n]   = op.rob;
+              ld_resp_cause[n] = op.cause;
+              if (roll < 70 || quiet[op.tid]) begin
+                ld_resp_kind[n] = LR_HIT;
+                ld_resp_exc[n]  = ev.exc;
+                record_half(op, ev.exc);
+              end else if (roll < 90) begin
+                ld_resp_kind[n] = LR_MISS;
+                // an exception on a miss response is not taken
+                ld_resp_exc[n]  = rng.chance(300);
+                plan(cyc + 4 + int'(rng.below(20)), EV_REFILL, op, ev.exc);
+              end else begin
+                ld_resp_kind[n] = LR_BANK;
+                ld_resp_exc[n]  = rng.chance(300);
+                plan(cyc + 2 + int'(rng.below(5)), EV_LD, op, ev.exc);
+              end
+            end
+          end
+        end
+        EV_REFILL: begin
+          for (int n = 0; n < NL && !placed; n++) begin
+            if (!refill_valid[n]) begin
+              placed          = 1'b1;
+              refill_valid[n] = 1'b1;
+              refill_tid[n]   = tid_t'(op.tid);
+              refill_rob[n]   = op.rob;
+              refill_exc[n]   = ev.exc;
+              refill_cause[n] = op.cause;
+              record_half(op, ev.exc);
+            end
+          end
+        end
+        EV_BR, EV_STALE_BR, EV_BAD_SEQ_BR: begin
+          for (int n = 0; n < NB && !placed; n++) begin
+            if (!br_valid[n]) begin
+              placed               = 1'b1;
+              br_valid[n]          = 1'b1;
+              br_tid[n]            = tid_t'(op.tid);
+              br_seq[n]            = (ev.kind == EV_BAD_SEQ_BR) ? op.seq + 3'd5 : op.seq;
+              br_rob[n]            = op.rob;
+              br_ckpt_valid[n]     = op.ckpt_valid;
+              br_ckpt[n]           = ckpt_id_t'(op.ckpt_valid ? op.ckpt : 0);
+              br_mispredict[n]     = op.mispredict;
+              h_br_v[hi(cyc)][n]   = 1'b1;
+              h_br_op[hi(cyc)][n]  = op;
+              h_br_seq[hi(cyc)][n] = br_seq[n];
+              if (ev.kind == EV_BR) begin
+                op.resolved    = 1'b1;
+                op.resolve_pin = cyc;
+                op.done_vis = cyc + 2;
+                if (!op.ckpt_valid) begin
+                  foreach (nockpt_open[op.tid][i]) begin
+                    if (nockpt_open[op.tid][i] == op) begin
+                      nockpt_open[op.tid].delete(i);
+                      break;
+                    end
+                  end
+                end
+              end else begin
+                n_stale++;
+              end
+            end
+          end
+        end
+        default: ;
+      endcase
+      if (!placed && ev.kind inside {EV_WB, EV_LD, EV_REFILL, EV_BR})
+        plan(cyc + 1, ev.kind, op, ev.exc);
+    end
+  endfunction
+
+  // late completions for killed ops, and a resolution naming the wrong op
+  function automatic void plan_stale();
+    for (int t = 0; t < T_N; t++) begin
+      foreach (live[t][i]) begin
+        RobOp op;
+        op = live[t][i];
+        if (op.kill_cycle == cyc && rng.chance(p_stale)) begin
+          plan(cyc + 1 + int'(rng.below(2)), op.is_branch ? EV_STALE_BR : EV_STALE_WB, op, 1'b0);
+        end
+        if (op.kill_cycle == NEVER && op.is_branch && !op.resolved && rng.chance(
+                p_stale / 20
+            )) begin
+          plan(cyc + 1, EV_BAD_SEQ_BR, op, 1'b0);
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model of RT1 in cycle c, checked against the report of c+2
+  // ---------------------------------------------------------------------------
+  function automatic void model_retire(int c);
+    RobOp window     [T_N] [$];
+    int   ready      [T_N];
+    RobOp lanes_full [  $];
+    RobOp lanes_less [  $];
+    RobOp chosen     [  $];
+    int   rotate;
+    bit   match_full;
+    bit   match_less;
+
+    rotate = c % T_N;
+    for (int t = 0; t < T_N; t++) begin
+      bit stop;
+      window[t] = {};
+      foreach (live[t][i]) begin
+        RobOp op;
+        op = live[t][i];
+        if (window[t].size() < W && op.ds_cycle <= c - 1 && op.kill_cycle > c &&
+            op.retire_cycle == NEVER) begin
+          window[t].push_back(op);
+        end
+      end
+      ready[t] = 0;
+      stop     = h_block[hi(c)][t];
+      foreach (window[t][j]) begin
+        RobOp op;
+        bit   ok;
+        op = window[t][j];
+        ok = op.done_vis <= c && op.exc_vis > c && !(op.serial && j != 0);
+        if (!ok) stop = 1'b1;
+        if (!stop) ready[t]++;
+        if (ok && op.is_branch && op.mispredict) stop = 1'b1;
+      end
+    end
+
+    for (int pass = 0; pass < 2; pass++) begin
+      int cap;
+      int used;
+      cap  = (pass == 0) ? W : W - 2;
+      used = 0;
+      for (int k = 0; k < T_N; k++) begin
+        int t;
+        int take;
+        t    = (rotate + k) % T_N;
+        take = (ready[t] < cap - used) ? ready[t] : cap - used;
+        for (int j = 0; j < take; j++) begin
+          if (pass == 0) lanes_full.push_back(window[t][j]);
+          else lanes_less.push_back(window[t][j]);
+        end
+        used += take;
+      end
+    end
+
+    match_full = 1'b1;
+    match_less = 1'b1;
+    for (int s = 0; s < W; s++) begin
+      bit got;
+      got = rt_valid[s];
+      if (got != (s < lanes_full.size())) match_full = 1'b0;
+      else if (got && (int'(rt[s].tid) != lanes_full[s].tid || rt[s].seq != lanes_full[s].seq))
+        match_full = 1'b0;
+      if (got != (s < lanes_less.size())) match_less = 1'b0;
+      else if (got && (int'(rt[s].tid) != lanes_less[s].tid || rt[s].seq != lanes_less[s].seq))
+        match_less = 1'b0;
+    end
+    if (match_full) chosen = lanes_full;
+    else if (match_less) chosen = lanes_less;
+    else begin
+      string got_s;
+      string exp_s;
+      got_s = "";
+      exp_s = "";
+      for (int s = 0; s < W; s++)
+      if (rt_valid[s]) got_s = {got_s, $sformatf(" t%0d:%0d", rt[s].tid, rt[s].seq)};
+      foreach (lanes_full[s])
+      exp_s = {exp_s, $sformatf(" t%0d:%0d", lanes_full[s].tid, lanes_full[s].seq)};
+      fail($sformatf(
+           "RT1 of cycle %0d: retired [%s ] expected [%s ] (or the first %0d)",
+           c,
+           got_s,
+           exp_s,
+           W - 2
+           ));
+      return;
+    end
+
+    foreach (chosen[s]) begin
+      RobOp    op;
+      retire_t r;
+      ptag_t   old_tag;
+      op = chosen[s];
+      r  = rt[s];
+      if (r.br_tag != op.br_tag || r.dst != op.adst || r.pdst != op.pdst.preg ||
+          r.store != (op.cls inside {OC_STORE, OC_STA, OC_STD, OC_AMO}) ||
+          r.load != (op.cls inside {OC_LOAD, OC_AMO}) ||
+          r.fflags != (op.cls == OC_FPU ? op.fflags : '0)) begin
+        fail($sformatf("retire report fields of t%0d:%0d", op.tid, op.seq));
+      end
+      // the release of the old register travels on the same lane
+      old_tag = '{fp: op.adst.fp, preg: op.pold};
+      if (release_bus.rel_valid[s] != (op.maps() && op.pold != '0)) begin
+        fail($sformatf("retire lane %0d release valid wrong for t%0d:%0d", s, op.tid, op.seq));
+      end else if (release_bus.rel_valid[s]) begin
+        if (release_bus.rel_tag[s] != old_tag)
+          fail($sformatf("retire lane %0d released the wrong register", s));
+        else release_reg(old_tag, "retire");
+      end
+      if (release_bus.occ_valid[s] != op.alloc) begin
+        fail($sformatf("retire lane %0d count decrement wrong for t%0d:%0d", s, op.tid, op.seq));
+      end else if (op.alloc && (int'(release_bus.occ_tid[s]) != op.tid || release_bus.occ_fp[s] != op.adst.fp)) begin
+        fail($sformatf("retire lane %0d count decrement names the wrong thread or file", s));
+      end
+      op.retire_cycle = c;
+      if (op.maps()) cmt[op.tid][map_index(op.adst)] = op.pdst.preg;
+      if (op.is_branch && op.ckpt_valid && ck_valid[op.ckpt] && ck_seq[op.ckpt] == op.seq &&
+          ck_tid[op.ckpt] == op.tid && !ck_restore[op.ckpt]) begin
+        free_ckpt(op.ckpt);
+      end
+      retired_log[op.tid].push_back(op);
+      n_retired++;
+    end
+
+    // walker lanes sit above the retire lanes
+    for (int s = chosen.size(); s < W; s++) begin
+      if (release_bus.rel_valid[s]) begin
+        int key;
+        key = tag_key(release_bus.rel_tag[s]);
+        if (!owe_rel.exists(key) || owe_rel[key] == 0) begin
+          fail($sformatf(
+               "walker released %0d:%0d which nothing owes",
+               release_bus.rel_tag[s].fp,
+               release_bus.rel_tag[s].preg
+               ));
+        end else begin
+          owe_rel[key]--;
+          release_reg(release_bus.rel_tag[s], "walker");
+          n_walk_rel++;
+        end
+      end
+      if (release_bus.occ_valid[s]) begin
+        int t;
+        int f;
+        t = int'(release_bus.occ_tid[s]);
+        f = int'(release_bus.occ_fp[s]);
+        if (owe_occ[t][f] == 0)
+          fail($sformatf("walker count decrement for t%0d file %0d not owed", t, f));
+        else owe_occ[t][f]--;
+      end
+    end
+    for (int s = 0; s < chosen.size(); s++) begin
+      if (release_bus.rel_valid[s] && !chosen[s].maps())
+        fail("release on a retire lane without a mapping");
+    end
+
+    // forget ops that no later RT1 can see
+    for (int t = 0; t < T_N; t++) begin
+      RobOp keep[$];
+      keep = {};
+      foreach (live[t][i]) begin
+        if (live[t][i].retire_cycle == NEVER && live[t][i].kill_cycle > c - 1)
+          keep.push_back(live[t][i]);
+      end
+      live[t] = keep;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model of the recovery events of cycle m, checked against the kill bus
+  // and the reports of m+1 and the resolutions of m
+  // ---------------------------------------------------------------------------
+  function automatic void model_events(int m);
+    bit     ev_v   [T_N];
+    seq_t   ev_s   [T_N];
+    bit     trap_v [T_N];
+    int     trap_k [T_N];
+    cause_t trap_c [T_N];
+    brtag_t trap_b [T_N];
+    bit     flush_t[T_N];
+    bit     irq_t  [T_N];
+    bit     live_br[ NB];
+
+    for (int p = 0; p < NB; p++) begin
+      RobOp op;
+      op = h_br_op[hi(m-1)][p];
+      live_br[p] = h_br_v[hi(m-1)][p] && op != null && op.ds_cycle <= m - 1 && op.kill_cycle > m &&
+          op.seq == h_br_seq[hi(m-1)][p];
+    end
+
+    for (int t = 0; t < T_N; t++) begin
+      RobOp head;
+      bit   killed_now;
+      bit   exc_t;
+      killed_now = h_kill_v[hi(m)][t];
+      head       = null;
+      foreach (live[t][i]) begin
+        if (head == null && live[t][i].ds_cycle <= m - 1 && live[t][i].kill_cycle > m &&
+            live[t][i].retire_cycle > m - 1) begin
+          head = live[t][i];
+        end
+      end
+      flush_t[t] = h_flush[hi(m)][t] && !killed_now && !m_flush_late[t];
+      irq_t[t] = h_irq[hi(m-1)][t] && !m_irq_ack[t] && h_state[hi(m)][t] == TS_ACTIVE &&
+          !killed_now && !flush_t[t];
+      exc_t = head != null && head.exc_vis <= m && !killed_now && !flush_t[t] && !irq_t[t];
+      ev_v[t] = flush_t[t] || irq_t[t] || exc_t;
+      ev_s[t] = head != null ? head.seq : seq_t'(0);
+      trap_v[t] = 1'b0;
+      trap_k[t] = 0;
+      trap_c[t] = '0;
+      trap_b[t] = head != null ? head.br_tag : '0;
+      if (ev_v[t] && head == null) begin
+        // With nothing in flight the resume point is the next sequence number.
+        ev_s[t] = next_unretired(t);
+      end
+      if (flush_t[t]) begin
+        trap_v[t] = h_report[hi(m)][t];
+        trap_k[t] = TRAP_PARK;
+      end else if (irq_t[t]) begin
+        trap_v[t] = 1'b1;
+        trap_k[t] = TRAP_INTR;
+      end else if (exc_t) begin
+        trap_v[t] = head.cause != CAUSE_REFETCH;
+        trap_k[t] = TRAP_EXC;
+        trap_c[t] = head.cause;
+      end
+      if (!ev_v[t]) begin
+        for (int p = 0; p < NB; p++) begin
+          RobOp op;
+          op = h_br_op[hi(m-1)][p];
+          if (live_br[p] && op.tid == t && op.mispredict && (!ev_v[t] || seq_older(
+                  op.seq + 1'b1, ev_s[t]
+              ))) begin
+            ev_v[t] = 1'b1;
+            ev_s[t] = op.seq + 1'b1;
+          end
+        end
+      end
+      h_block[hi(m)][t] = flush_t[t] || irq_t[t];
+    end
+
+    // resolutions repeated at m
+    for (int p = 0; p < NB; p++) begin
+      RobOp op;
+      bit   expect_res;
+      op         = h_br_op[hi(m-1)][p];
+      expect_res = live_br[p] && !(ev_v[op.tid] && seq_ge(op.seq, ev_s[op.tid]));
+      if (h_res_v[hi(m)][p] != expect_res) begin
+        fail($sformatf(
+             "resolution port %0d at cycle %0d: repeated %0d expected %0d",
+             p,
+             m,
+             h_res_v[hi(
+                 m
+             )][p],
+             expect_res
+             ));
+      end
+      if (expect_res && !op.mispredict && op.ckpt_valid && ck_valid[op.ckpt]) free_ckpt(op.ckpt);
+    end
+
+    // kill bus and reports of m+1
+    for (int t = 0; t < T_N; t++) begin
+      if (kill.valid[t] != ev_v[t] || (ev_v[t] && kill.seq[t] != ev_s[t])) begin
+        fail($sformatf(
+             "kill t%0d: got %0d:%0d expected %0d:%0d",
+             t,
+             kill.valid[t],
+             kill.seq[t],
+             ev_v[t],
+             ev_s[t]
+             ));
+      end
+      if (trap_valid[t] != (ev_v[t] && trap_v[t])) begin
+        fail($sformatf("trap t%0d: got %0d expected %0d", t, trap_valid[t], trap_v[t]));
+      end else if (trap_valid[t]) begin
+        n_traps++;
+        if (int'(trap_kind[t]) != trap_k[t] || trap_seq[t] != ev_s[t] || trap_cause[t] != trap_c[t] ||
+            trap_brtag[t] != trap_b[t]) begin
+          fail($sformatf(
+               "trap report t%0d fields: kind %0d seq %0d cause %0d",
+               t,
+               trap_kind[t],
+               trap_seq[t],
+               trap_cause[t]
+               ));
+        end
+      end
+      if (thr.flush_ack[t] != flush_t[t]) fail($sformatf("flush acknowledge t%0d", t));
+      m_flush_late[t] = m_flush_ack[t];
+      m_flush_ack[t] = flush_t[t];
+      m_irq_ack[t] = (m_irq_ack[t] || irq_t[t]) && h_irq[hi(m-1)][t];
+      if (irq_ack[t] != m_irq_ack[t]) fail($sformatf("interrupt acknowledge t%0d", t));
+    end
+  endfunction
+
+  function automatic seq_t next_unretired(int t);
+    if (retired_log[t].size() == 0) return first_seq[t];
+    return retired_log[t][$].seq + 1'b1;
+  endfunction
+
+  seq_t first_seq[T_N];
+
+  // ---------------------------------------------------------------------------
+  // Model of the kill of this cycle
+  // ---------------------------------------------------------------------------
+  function automatic void apply_kill(int t, seq_t k);
+    n_kills++;
+    if (dut.u_walk.walk_q[t]) n_kill_in_walk++;
+    if (dut.u_walk.back_q[t]) n_kill_in_undo++;
+    foreach (live[t][i]) begin
+      RobOp op;
+      op = live[t][i];
+      if (op.kill_cycle == NEVER && op.retire_cycle == NEVER && op.ds_cycle <= cyc && seq_ge(
+              op.seq, k
+          )) begin
+        op.kill_cycle = cyc;
+        if (op.owes_release()) begin
+          int key;
+          key = tag_key(op.pdst);
+          if (!owe_rel.exists(key)) owe_rel[key] = 0;
+          owe_rel[key]++;
+        end
+        if (op.alloc) owe_occ[t][op.adst.fp]++;
+        if (op.is_branch && !op.ckpt_valid) begin
+          foreach (nockpt_open[t][j]) begin
+            if (nockpt_open[t][j] == op) begin
+              nockpt_open[t].delete(j);
+              break;
+            end
+          end
+        end
+      end
+    end
+    // checkpoints at or after the flush point
+    for (int c = 0; c < CKPTS; c++) begin
+      if (ck_valid[c] && ck_tid[c] == t && seq_ge(ck_seq[c], k)) free_ckpt(c);
+    end
+    // the checkpoint of the branch just earlier the flush point restores
+    for (int c = 0; c < CKPTS; c++) begin
+      if (ck_valid[c] && ck_tid[c] == t && ck_seq[c] == k - 1'b1) ck_restore[c] = 1'b1;
+    end
+  endfunction
+
+  // Expected speculative table, the committed one plus every surviving op
+  function automatic void check_table(int t);
+    preg_t expect_map[MAP_ENTRIES];
+    n_table_checks++;
+    for (int i = 0; i < MAP_ENTRIES; i++) expect_map[i] = cmt[t][i];
+    foreach (live[t][i]) begin
+      RobOp op;
+      op = live[t][i];
+      if (op.kill_cycle == NEVER && op.retire_cycle == NEVER && op.maps()) begin
+        expect_map[map_index(op.adst)] = op.pdst.preg;
+      end
+    end
+    for (int i = 0; i < MAP_ENTRIES; i++) begin
+      if (spec[t][i] != expect_map[i]) begin
+        fail($sformatf(
+             "t%0d alias table entry %0d is %0d after recovery, expected %0d",
+             t,
+             i,
+             spec[t][i],
+             expect_map[i]
+             ));
+        break;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One cycle
+  // ---------------------------------------------------------------------------
+  logic [T_N-1:0] hold_prev;
+  bit             stop_issue;
+
+  function automatic void drive_cycle();
+    // Recovery has finished, so the table must be whole again.
+    for (int t = 0; t < T_N; t++) begin
+      if (hold_prev[t] && !recov.hold[t]) check_table(t);
+    end
+    hold_prev = recov.hold;
+
+    // pipeline moves and the kill drops TS, RN1 and RN2
+    ds_grp = rn2_grp;
+    rn2_grp = rn1_grp;
+    rn1_grp = ts_grp;
+    ts_grp = {};
+    for (int t = 0; t < T_N; t++) begin
+      if (kill.valid[t]) begin
+        RobOp keep1[$];
+        RobOp keep2[$];
+        keep1 = {};
+        keep2 = {};
+        foreach (rn1_grp[i]) begin
+          if (rn1_grp[i].tid == t && seq_ge(rn1_grp[i].seq, kill.seq[t])) begin
+            rn1_grp[i].kill_cycle = cyc;
+            drop_unrenamed(rn1_grp[i]);
+          end else keep1.push_back(rn1_grp[i]);
+        end
+        foreach (rn2_grp[i]) begin
+          if (rn2_grp[i].tid == t && seq_ge(rn2_grp[i].seq, kill.seq[t])) begin
+            rn2_grp[i].kill_cycle = cyc;
+            drop_unrenamed(rn2_grp[i]);
+          end else keep2.push_back(rn2_grp[i]);
+        end
+        rn1_grp = keep1;
+        rn2_grp = keep2;
+        gen_seq[t] = kill.seq[t];
+        if (scripted[t]) script_restart(t);
+      end
+    end
+    foreach (rn2_grp[i]) rename(rn2_grp[i]);
+
+    // dispatch
+    rob_ds.valid = '0;
+    rob_ds.tid   = '0;
+    rob_ds.seq   = '0;
+    for (int i = 0; i < W; i++) rob_ds.cls[i] = OC_ALU;
+    rob_ds.adst       = '0;
+    rob_ds.pdst       = '0;
+    rob_ds.pold       = '0;
+    rob_ds.alloc      = '0;
+    rob_ds.done       = '0;
+    rob_ds.two_halves = '0;
+    rob_ds.ckpt_valid = '0;
+    rob_ds.ckpt       = '0;
+    rob_ds.br_tag     = '0;
+    rob_ds.serial     = '0;
+    foreach (ds_grp[i]) begin
+      RobOp op;
+      op                   = ds_grp[i];
+      rob_ds.valid[i]      = 1'b1;
+      rob_ds.tid[i]        = tid_t'(op.tid);
+      rob_ds.seq[i]        = op.seq;
+      rob_ds.cls[i]        = op.cls;
+      rob_ds.adst[i]       = op.adst;
+      rob_ds.pdst[i]       = op.pdst;
+      rob_ds.pold[i]       = op.pold;
+      rob_ds.alloc[i]      = op.alloc;
+      rob_ds.done[i]       = op.done_at_ds;
+      rob_ds.two_halves[i] = op.two_halves;
+      rob_ds.ckpt_valid[i] = op.ckpt_valid;
+      rob_ds.ckpt[i]       = ckpt_id_t'(op.ckpt_valid ? op.ckpt : 0);
+      rob_ds.br_tag[i]     = op.br_tag;
+      rob_ds.serial[i]     = op.serial;
+    end
+
+    // thread select
+    if (!stop_issue) pick_group();
+
+    // completions
+    clear_pins();
+    for (int p = 0; p < NB; p++) begin
+      h_br_v[hi(cyc)][p]  = 1'b0;
+      h_br_op[hi(cyc)][p] = null;
+    end
+    drive_completions();
+
+    // registers come back one cycle after their count reaches zero
+    while (back_int.size() > 0) free_int.push_back(back_int.pop_front());
+    while (back_fp.size() > 0) free_fp.push_back(back_fp.pop_front());
+  endfunction
+
+  function automatic void observe_cycle();
+    // RT1 two cycles ago, then the events of the last cycle
+    for (int t = 0; t < T_N; t++) begin
+      h_kill_v[hi(cyc)][t] = kill.valid[t];
+      h_kill_s[hi(cyc)][t] = kill.seq[t];
+      h_irq[hi(cyc)][t]    = irq_req[t];
+      h_flush[hi(cyc)][t]  = thr.flush_req[t];
+      h_report[hi(cyc)][t] = thr.flush_report[t];
+      h_state[hi(cyc)][t]  = ctl.state[t];
+      h_hold[hi(cyc)][t]   = recov.hold[t];
+    end
+    for (int p = 0; p < NB; p++) h_res_v[hi(cyc)][p] = recov.res_valid[p];
+
+    if (cyc >= 2) model_retire(cyc - 2);
+    else if (rt_valid != '0) fail("retire right after reset");
+    if (cyc >= 1) model_events(cyc - 1);
+
+    // dispatch writes of this cycle
+    foreach (ds_grp[i]) begin
+      RobOp op;
+      seq_t prev;
+      op          = ds_grp[i];
+      op.ds_cycle = cyc;
+      op.rob      = rob_ds.rob_id[i];
+      prev        = op.seq - 1'b1;
+      if (last_rob[op.tid].exists(int'(prev))) begin
+        rob_id_t earlier;
+        earlier = last_rob[op.tid][int'(prev)];
+        if (earlier[OFF_W-1:0] != OFF_W'(SEG_ENTRIES - 1)) begin
+          if (op.rob != earlier + 1'b1)
+            fail($sformatf("t%0d:%0d placed at %0d after %0d", op.tid, op.seq, op.rob, earlier));
+        end else if (op.rob[OFF_W-1:0] != '0 || op.rob[ROB_ID_W-1:OFF_W] == earlier[ROB_ID_W-1:OFF_W]) begin
+          fail($sformatf(
+               "t%0d:%0d placed at %0d after the segment end %0d", op.tid, op.seq, op.rob, earlier
+               ));
+        end
+      end
+      last_rob[op.tid][int'(op.seq)] = op.rob;
+      for (int t = 0; t < T_N; t++) begin
+        foreach (live[t][j]) begin
+          if (live[t][j].kill_cycle == NEVER && live[t][j].retire_cycle == NEVER &&
+              live[t][j].rob == op.rob && live[t][j] != op) begin
+            fail($sformatf("t%0d:%0d written over live t%0d:%0d", op.tid, op.seq, t, live[t][j].seq
+                 ));
+          end
+        end
+      end
+      if (op.pick_cycle + 3 != cyc) fail("dispatch timing");
+      live[op.tid].push_back(op);
+    end
+
+    // kills of this cycle
+    for (int t = 0; t < T_N; t++) begin
+      if (kill.valid[t]) apply_kill(t, kill.seq[t]);
+    end
+
+    // completions of ops written this cycle
+    foreach (ds_grp[i]) begin
+      RobOp op;
+      op = ds_grp[i];
+      if (op.kill_cycle == NEVER) begin
+        if (op.done_at_ds) op.done_vis = cyc + 1;
+        else if (!op.withhold) plan_completion(op, cyc);
+      end
+    end
+    plan_stale();
+
+    // The answer to last cycle's restore request lands now.
+    if (restore_due) begin
+      for (int i = 0; i < MAP_ENTRIES; i++) spec[restore_tid][i] = restore_map[i];
+      restore_due = 1'b0;
+    end
+    if (recov.req_valid) begin
+      int t;
+      t           = int'(recov.req_tid);
+      restore_tid = t;
+      restore_due = 1'b1;
+      if (recov.req_commit) begin
+        n_commit_checks++;
+        for (int i = 0; i < MAP_ENTRIES; i++) begin
+          if (recov.cm_map[i] != cmt[t][i]) begin
+            fail($sformatf(
+                 "t%0d committed table entry %0d is %0d, expected %0d",
+                 t,
+                 i,
+                 recov.cm_map[i],
+                 cmt[t][i]
+                 ));
+            break;
+          end
+        end
+        for (int i = 0; i < MAP_ENTRIES; i++) restore_map[i] = cmt[t][i];
+      end else begin
+        int c;
+        c = int'(recov.req_ckpt);
+        if (!ck_valid[c] || ck_tid[c] != t || !ck_restore[c]) begin
+          fail($sformatf("restore from checkpoint %0d that t%0d does not own", c, t));
+        end
+        for (int i = 0; i < MAP_ENTRIES; i++) restore_map[i] = ck_map[c][i];
+        free_ckpt(c);
+      end
+    end
+
+    if (cyc >= trace_from && cyc <= trace_to) trace_cycle();
+
+    // undo writes, applied in lane order
+    for (int i = 0; i < W; i++) begin
+      if (recov.undo_valid[i]) begin
+        spec[recov.undo_tid][map_index(recov.undo_areg[i])] = recov.undo_preg[i];
+        n_undo_writes++;
+      end
+    end
+
+    // progress bound on hold
+    for (int t = 0; t < T_N; t++) begin
+      if (recov.hold[t]) hold_len[t]++;
+      else hold_len[t] = 0;
+      if (hold_len[t] == 2000) fail($sformatf("t%0d held for 2000 cycles", t));
+    end
+  endfunction
+
+  int hold_len[T_N];
+
+  // event trace for a window of cycles (+trace_from= +trace_to=)
+  int trace_from = NEVER;
+  int trace_to = -1;
+
+  function automatic void trace_cycle();
+    string line;
+    line = $sformatf("%0d hold=%b", cyc, recov.hold);
+    for (int t = 0; t < T_N; t++) begin
+      if (kill.valid[t])
+        line = {
+          line,
+          $sformatf(
+              " kill t%0d@%0d(br=%0d walk=%0d back=%0d)",
+              t,
+              kill.seq[t],
+              dut.kill_branch[t],
+              dut.u_walk.walk_q[t],
+              dut.u_walk.back_q[t]
+          )
+        };
+    end
+    if (recov.req_valid)
+      line = {
+        line,
+        $sformatf(" req t%0d commit=%0d ckpt=%0d", recov.req_tid, recov.req_commit, recov.req_ckpt)
+      };
+    for (int i = 0; i < W; i++) begin
+      if (recov.undo_valid[i])
+        line = {
+          line,
+          $sformatf(
+              " undo t%0d %0d<-%0d",
+              recov.undo_tid,
+              map_index(
+                  recov.undo_areg[i]
+              ),
+              recov.undo_preg[i]
+          )
+        };
+    end
+    foreach (ds_grp[i])
+    line = {line, $sformatf(" ds t%0d:%0d@%0d", ds_grp[i].tid, ds_grp[i].seq, ds_grp[i].rob)};
+    for (int p = 0; p < NB; p++) begin
+      if (br_valid[p])
+        line = {
+          line,
+          $sformatf(
+              " br t%0d:%0d mis=%0d ck=%0d/%0d",
+              br_tid[p],
+              br_seq[p],
+              br_mispredict[p],
+              br_ckpt_valid[p],
+              br_ckpt[p]
+          )
+        };
+    end
+    for (int s = 0; s < W; s++)
+    if (rt_valid[s]) line = {line, $sformatf(" rt t%0d:%0d", rt[s].tid, rt[s].seq)};
+    $display("%s", line);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Interrupts, configuration flushes, offline release
+  // ---------------------------------------------------------------------------
+  int irq_drop  [T_N];
+  int flush_rest[T_N];
+
+  function automatic void drive_control();
+    for (int t = 0; t < T_N; t++) begin
+      if (irq_req[t] && irq_ack[t]) begin
+        if (irq_drop[t] == 0) irq_req[t] = 1'b0;
+        else irq_drop[t]--;
+      end else if (!irq_req[t] && traffic_on && !quiet[t] && rng.chance(p_irq)) begin
+        irq_req[t]  = 1'b1;
+        irq_drop[t] = int'(rng.below(4));
+      end
+      if (flush_rest[t] > 0) flush_rest[t]--;
+      if (thr.flush_ack[t]) begin
+        thr.flush_req[t] = 1'b0;
+        flush_rest[t]    = 2;
+      end else if (!thr.flush_req[t] && flush_rest[t] == 0 && traffic_on && !quiet[t] && rng.chance(
+              p_flush
+          )) begin
+        thr.flush_req[t]    = 1'b1;
+        thr.flush_report[t] = rng.chance(500);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clocking
+  // ---------------------------------------------------------------------------
+  // per-cycle work runs in the clocked processes below; tests only wait
+  bit started;
+
+  always @(posedge clk) begin
+    if (started) begin
+      #1;
+      cyc++;
+      ctl.init = '0;
+      drive_control();
+      drive_cycle();
+    end
+  end
+
+  always @(negedge clk) begin
+    if (started) observe_cycle();
+  end
+
+  task automatic step();
+    @(posedge clk);
+    #2;
+  endtask
+
+  task automatic run(int n);
+    repeat (n) step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed scripts
+  // ---------------------------------------------------------------------------
+  RobOp restart_ops[T_N][$];
+
+  // after a kill the script restarts with its recovery ops
+  function automatic void script_restart(int t);
+    script[t] = restart_ops[t];
+    restart_ops[t] = {};
+  endfunction
+
+  function automatic RobOp alu(int t, int latency);
+    RobOp op;
+    op = make_op(t, OC_ALU);
+    op.adst    = '{valid: 1'b1, fp: 1'b0, idx: AREG_W'(1 + rng.below(31))};
+    op.latency = latency;
+    return op;
+  endfunction
+
+  function automatic RobOp branch(int t, bit mispredict, bit ckpt);
+    RobOp op;
+    op = make_op(t, OC_BRANCH);
+    op.mispredict = mispredict;
+    op.want_ckpt = ckpt;
+    op.force_ckpt = ckpt;
+    op.withhold = 1'b1;
+    op.latency = 1;
+    return op;
+  endfunction
+
+  function automatic int count_after(int t, int c);
+    int n;
+    n = 0;
+    foreach (live[t][i]) if (live[t][i].ds_cycle > c && live[t][i].ds_cycle != NEVER) n++;
+    return n;
+  endfunction
+
+  // R3 case. A mispredicted branch reaches the head with completed wrong-path ops
+  // behind it, and none of them may retire.
+  task automatic test_r3();
+    RobOp b;
+    RobOp tail[$];
+    int kill_at;
+    scripted[0] = 1'b1;
+    b = branch(0, 1'b1, 1'b1);
+    script[0].push_back(b);
+    for (int i = 0; i < 12; i++) begin
+      RobOp op;
+      op = alu(0, 1);
+      script[0].push_back(op);
+      tail.push_back(op);
+    end
+    for (int i = 0; i < 8; i++) restart_ops[0].push_back(alu(0, 1 + i));
+    run(30);
+    foreach (tail[i]) begin
+      if (tail[i].done_vis > cyc) fail("R3 setup: wrong-path op not completed");
+    end
+    if (live[0].size() == 0 || live[0][0] != b) fail("R3 setup: branch is not the oldest op");
+    let_go(b);
+    run(60);
+    foreach (tail[i]) begin
+      if (tail[i].retire_cycle != NEVER)
+        fail($sformatf("R3: wrong-path op %0d retired", tail[i].seq));
+      if (tail[i].kill_cycle == NEVER)
+        fail($sformatf("R3: wrong-path op %0d not killed", tail[i].seq));
+    end
+    if (b.retire_cycle == NEVER) fail("R3: the branch did not retire");
+    kill_at = tail[0].kill_cycle;
+    if (kill_at != b.resolve_pin + 2) fail("R3: kill not two cycles after the resolution pins");
+  endtask
+
+  // R4 case. An older branch mispredicts during the forward walk of a younger one,
+  // after new ops reused entries behind the walker.
+  task automatic test_r4();
+    RobOp b1;
+    RobOp b2;
+    int   kill2;
+    bit   reused;
+    bit   walking;
+    scripted[0] = 1'b1;
+    b1 = branch(0, 1'b1, 1'b1);
+    script[0].push_back(b1);
+    for (int i = 0; i < 5; i++) script[0].push_back(alu(0, 2));
+    b2 = branch(0, 1'b1, 1'b1);
+    script[0].push_back(b2);
+    for (int i = 0; i < 90; i++) script[0].push_back(alu(0, 3));
+    for (int i = 0; i < 24; i++) restart_ops[0].push_back(alu(0, 2));
+    run(60);
+    if (b2.ds_cycle == NEVER) fail("R4 setup: younger branch not dispatched");
+    let_go(b2);
+    run(3);
+    kill2  = cyc;
+    reused = 1'b0;
+    for (int n = 0; n < 200 && !reused; n++) begin
+      step();
+      walking = dut.u_walk.walk_q[0];
+      reused  = count_after(0, kill2) >= 10 && walking;
+    end
+    if (!reused) fail("R4 setup: no reuse behind a pending forward walk");
+    // the new path restarts after the older branch
+    for (int i = 0; i < 10; i++) restart_ops[0].push_back(alu(0, 1));
+    let_go(b1);
+    run(400);
+  endtask
+
+  // R10 case. An older branch with a checkpoint resolves during the backward walk
+  // of a younger branch without one.
+  task automatic test_r10();
+    RobOp b1;
+    RobOp b2;
+    bit   undoing;
+    scripted[0] = 1'b1;
+    b1 = branch(0, 1'b1, 1'b1);
+    script[0].push_back(b1);
+    for (int i = 0; i < 4; i++) script[0].push_back(alu(0, 2));
+    b2 = branch(0, 1'b1, 1'b0);
+    script[0].push_back(b2);
+    for (int i = 0; i < 30; i++) script[0].push_back(alu(0, 2));
+    for (int i = 0; i < 10; i++) restart_ops[0].push_back(alu(0, 2));
+    run(50);
+    if (b2.ckpt_valid) fail("R10 setup: the younger branch took a checkpoint");
+    let_go(b2);
+    undoing = 1'b0;
+    for (int n = 0; n < 100 && n_undo_writes < 6; n++) step();
+    undoing = dut.u_walk.back_q[0];
+    if (!undoing || n_undo_writes < 6) fail("R10 setup: backward walk not in progress");
+    for (int i = 0; i < 10; i++) restart_ops[0].push_back(alu(0, 1));
+    let_go(b1);
+    run(400);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drain, park, offline release and bring-up
+  // ---------------------------------------------------------------------------
+  task automatic drain_and_release();
+    bit all_idle;
+    int n;
+    traffic_on = 1'b0;
+    irq_req    = '0;
+    n          = 0;
+    all_idle   = 1'b0;
+    while (!all_idle && n < 4000) begin
+      step();
+      n++;
+      all_idle = (thr.idle == '1) && (thr.flush_req == '0) && ts_grp.size() == 0 &&
+                 rn1_grp.size() == 0 && rn2_grp.size() == 0 && ds_grp.size() == 0;
+      for (int t = 0; t < T_N; t++) begin
+        foreach (live[t][i])
+        if (live[t][i].retire_cycle == NEVER && live[t][i].kill_cycle == NEVER) all_idle = 1'b0;
+      end
+    end
+    if (!all_idle) fail("threads did not drain");
+    run(8);
+    check_owed("after drain");
+    for (int t = 0; t < T_N; t++) begin
+      if (rob_ds.ld_occ[t] != '0 || rob_ds.st_occ[t] != '0) begin
+        fail($sformatf(
+             "t%0d load and store counts %0d and %0d after drain",
+             t,
+             rob_ds.ld_occ[t],
+             rob_ds.st_occ[t]
+             ));
+      end
+    end
+
+    // parked threads give back their last segment
+    for (int t = 0; t < T_N; t++) ctl.state[t] = TS_PARKED;
+    run(6);
+    if (int'(rob_ds.seg_free) != ROB_SEGS)
+      fail($sformatf("%0d segments free after parking, expected %0d", rob_ds.seg_free, ROB_SEGS));
+    for (int t = 0; t < T_N; t++) begin
+      if (rob_ds.seg_occ[t] != '0)
+        fail($sformatf("t%0d still holds %0d segments", t, rob_ds.seg_occ[t]));
+    end
+
+    // offline release of every committed register
+    for (int t = 0; t < T_N; t++) begin
+      ctl.state[t] = TS_RELEASING;
+      for (int i = 0; i < MAP_ENTRIES; i++) begin
+        if (cmt[t][i] != '0) begin
+          int key;
+          key = {i >= NUM_AREGS, cmt[t][i]};
+          if (!owe_rel.exists(key)) owe_rel[key] = 0;
+          owe_rel[key]++;
+        end
+      end
+    end
+    thr.release_req = '1;
+    n = 0;
+    while (thr.release_done != '1 && n < 200) begin
+      step();
+      n++;
+    end
+    if (thr.release_done != '1) fail("offline release did not finish");
+    run(3);
+    thr.release_req = '0;
+    for (int t = 0; t < T_N; t++) for (int i = 0; i < MAP_ENTRIES; i++) cmt[t][i] = '0;
+    run(3);
+    check_owed("after offline release");
+    for (int f = 0; f < 2; f++) begin
+      int expect_free;
+      expect_free = (f == 0) ? INT_PREGS - 1 : FP_PREGS - 1;
+      if (((f == 0) ? free_int.size() : free_fp.size()) != expect_free) begin
+        fail($sformatf(
+             "file %0d has %0d free registers, expected %0d",
+             f,
+             (f == 0) ? free_int.size() : free_fp.size(),
+             expect_free
+             ));
+      end
+    end
+
+    // After bring-up every committed table reads zero through a flush.
+    for (int t = 0; t < T_N; t++) begin
+      ctl.state[t] = TS_ACTIVE;
+      first_seq[t] = '0;
+      retired_log[t] = {};
+      gen_seq[t] = '0;
+      last_rob[t].delete();
+    end
+    ctl.init = '1;
+    step();
+    for (int t = 0; t < T_N; t++) begin
+      thr.flush_req[t]    = 1'b1;
+      thr.flush_report[t] = 1'b1;
+    end
+    n = 0;
+    while (thr.flush_req != '0 && n < 50) begin
+      step();
+      n++;
+    end
+    run(10);
+    if (thr.idle != '1) fail("threads not idle after bring-up");
+  endtask
+
+  function automatic void check_owed(string when);
+    foreach (owe_rel[k]) begin
+      if (owe_rel[k] != 0)
+        fail($sformatf(
+             "%s: release of %0d:%0d never came (%0d owed)",
+             when,
+             k >> PREG_W,
+             k % (1 << PREG_W),
+             owe_rel[k]
+             ));
+    end
+    for (int t = 0; t < T_N; t++) begin
+      for (int f = 0; f < 2; f++) begin
+        if (owe_occ[t][f] != 0)
+          fail($sformatf("%s: t%0d file %0d owes %0d count decrements", when, t, f, owe_occ[t][f]));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    started = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 12000;
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+    rng          = new(longint'(seed));
+
+    p_mispredict = 120;
+    p_ckpt       = 650;
+    p_exc        = 6;
+    p_irq        = 2;
+    p_flush      = 1;
+    p_stale      = 150;
+    p_long       = 40;
+    traffic_on   = 1'b1;
+    stop_issue   = 1'b0;
+    errors       = 0;
+    next_uid     = 0;
+    restore_due  = 1'b0;
+
+    for (int t = 0; t < T_N; t++) begin
+      gen_seq[t]      = '0;
+      first_seq[t]    = '0;
+      scripted[t]     = 1'b0;
+      quiet[t]        = 1'b0;
+      m_irq_ack[t]    = 1'b0;
+      m_flush_ack[t]  = 1'b0;
+      m_flush_late[t] = 1'b0;
+      hold_len[t]     = 0;
+      irq_drop[t]     = 0;
+      flush_rest[t]   = 0;
+      owe_occ[t][0]   = 0;
+      owe_occ[t][1]   = 0;
+      for (int i = 0; i < MAP_ENTRIES; i++) begin
+        spec[t][i] = '0;
+        cmt[t][i]  = '0;
+      end
+    end
+    for (int c = 0; c < CKPTS; c++) free_ckpt(c);
+    for (int f = 0; f < 2; f++) begin
+      reserved[f] = 0;
+      for (int r = 0; r < NPREG; r++) refcnt[f][r] = 0;
+      for (int r = 1; r < ((f == 0) ? INT_PREGS : FP_PREGS); r++) begin
+        if (f == 0) free_int.push_back(r);
+        else free_fp.push_back(r);
+      end
+    end
+    for (int h = 0; h < HIST; h++) begin
+      for (int t = 0; t < T_N; t++) begin
+        h_kill_v[h][t] = 1'b0;
+        h_irq[h][t]    = 1'b0;
+        h_flush[h][t]  = 1'b0;
+        h_block[h][t]  = 1'b0;
+        h_state[h][t]  = TS_ACTIVE;
+      end
+      for (int p = 0; p < NB; p++) begin
+        h_br_v[h][p]  = 1'b0;
+        h_br_op[h][p] = null;
+        h_res_v[h][p] = 1'b0;
+      end
+    end
+
+    // directed tests run thread 0 alone against calm traffic on the others
+    if (test_name != "random") begin
+      for (int t = 1; t < T_N; t++) quiet[t] = 1'b1;
+      p_irq = 0;
+      p_flush = 0;
+      scripted[0] = 1'b1;
+      // In the R3 case thread 0 runs alone, so that it owns every retire slot
+      // when the resolution lands.
+      if (test_name == "r3") for (int t = 1; t < T_N; t++) scripted[t] = 1'b1;
+    end
+
+    for (int t = 0; t < T_N; t++) ctl.state[t] = TS_ACTIVE;
+    ctl.init          = '0;
+    ctl.weight        = '0;
+    ctl.starve_bound  = '0;
+    ctl.limit         = '0;
+    ctl.reserve       = '0;
+    ctl.fence         = '0;
+    ctl.replay_thresh = '0;
+    thr.flush_req     = '0;
+    thr.flush_report  = '0;
+    thr.release_req   = '0;
+    irq_req           = '0;
+    hold_prev         = '0;
+    rob_ds.valid      = '0;
+    clear_pins();
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    cyc   = 0;
+    drive_cycle();
+    started = 1'b1;
+    #1;
+
+    case (test_name)
+      "random": run(run_cycles);
+      "r3":     test_r3();
+      "r4":     test_r4();
+      "r10":    test_r10();
+      default:  fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    drain_and_release();
+
+    if (test_name == "random") begin
+      if (n_kill_in_walk == 0) fail("no kill arrived during a pending walk");
+      if (n_kill_in_undo == 0 && !EDGE_BUILD) fail("no kill arrived during a backward walk");
+      if (n_stale == 0) fail("no stale completion was sent");
+      if (n_table_checks == 0 || n_commit_checks == 0) fail("no recovery was checked");
+    end
+    if (test_name == "r4" && n_kill_in_walk == 0) fail("R4: the second kill missed the walk");
+    if (test_name == "r10" && n_kill_in_undo == 0)
+      fail("R10: the second kill missed the backward walk");
+
+    $display(
+        "%s seed %0d: %0d cycles, %0d retired, %0d kills (%0d during walks, %0d during backward walks), %0d traps, %0d undo writes, %0d walker releases, %0d stale, %0d table checks, %0d committed table checks",
+        test_name, seed, cyc, n_retired, n_kills, n_kill_in_walk, n_kill_in_undo, n_traps,
+        n_undo_writes, n_walk_rel, n_stale, n_table_checks, n_commit_checks);
+    if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

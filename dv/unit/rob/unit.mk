@@ -1,0 +1,43 @@
+# =============================================================================
+# unit.mk : reorder buffer unit test, both builds
+# =============================================================================
+
+UNIT_TESTS += test-rob
+
+ROB_UNIT_SRC := rtl/if/*.sv \
+                rtl/units/sf_rob_entries.sv \
+                rtl/units/sf_rob_segs.sv \
+                rtl/units/sf_rob_retire.sv \
+                rtl/units/sf_rob_cmt.sv \
+                rtl/units/sf_rob_recov.sv \
+                rtl/units/sf_rob_walk.sv \
+                rtl/units/sf_rob.sv \
+                rtl/chk/sf_rob_chk.sv \
+                dv/bind/sf_rob_bind.sv \
+                dv/unit/rob/rob_tb_pkg.sv \
+                dv/unit/rob/tb_rob.sv
+
+# test:seed:cycles
+ROB_UNIT_RUNS := random:1:15000 random:2:15000 r3:1:0 r4:1:0 r10:1:0
+
+.PHONY: test-rob test-rob-main test-rob-edge
+test-rob: test-rob-main test-rob-edge
+
+test-rob-main test-rob-edge: test-rob-%:
+	@mkdir -p $(BUILD_DIR)/unit/rob/$*
+	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 2 \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_rob \
+	  -Mdir $(BUILD_DIR)/unit/rob/$* -o Vtb_rob \
+	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv $(ROB_UNIT_SRC) \
+	  > $(BUILD_DIR)/unit/rob/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD_DIR)/unit/rob/$*/build.log; exit 1; }
+	@fails=0; for run in $(ROB_UNIT_RUNS); do \
+	  IFS=: read -r name seed cycles <<< "$$run"; \
+	  log=$(BUILD_DIR)/unit/rob/$*/$$name.$$seed.log; \
+	  if $(BUILD_DIR)/unit/rob/$*/Vtb_rob +test=$$name +seed=$$seed +cycles=$$cycles > $$log 2>&1 \
+	     && grep -q "^PASS $$name" $$log; then \
+	    grep "seed $$seed:" $$log; \
+	  else \
+	    tail -30 $$log; echo "test-rob-$*: $$name seed $$seed FAILED"; fails=$$((fails + 1)); \
+	  fi; \
+	done; test $$fails -eq 0

@@ -1,0 +1,269 @@
+// =============================================================================
+// sf_rob_retire.sv : two-stage retire across threads
+// =============================================================================
+
+module sf_rob_retire
+  import sf_build_pkg::*, sf_pkg::*;
+#(
+    localparam int ENTRIES = ROB_SEGS * SEG_ENTRIES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // entry state and thread lists
+    input logic    [    ENTRIES-1:0]          ent_done,
+    input logic    [    ENTRIES-1:0]          ent_exc,
+    input logic    [    ENTRIES-1:0]          ent_mispredict,
+    input logic    [    ENTRIES-1:0]          ent_serial,
+    input logic    [    ENTRIES-1:0]          ent_alloc,
+    input logic    [    ENTRIES-1:0]          ent_store,
+    input logic    [    ENTRIES-1:0]          ent_load,
+    input cause_t                             ent_cause     [ ENTRIES],
+    input seq_t                               ent_seq       [ ENTRIES],
+    input areg_t                              ent_adst      [ ENTRIES],
+    input ptag_t                              ent_pdst      [ ENTRIES],
+    input preg_t                              ent_pold      [ ENTRIES],
+    input brtag_t                             ent_br_tag    [ ENTRIES],
+    input fflags_t                            ent_fflags    [ ENTRIES],
+    input seg_t                               seg_next      [ROB_SEGS],
+    input logic    [NUM_THREADS-1:0]          has_seg,
+    input seg_t    [NUM_THREADS-1:0]          head_seg,
+    input logic    [NUM_THREADS-1:0][OFF_W:0] head_off,
+    input seq_t    [NUM_THREADS-1:0]          tail_seq,
+
+    // limits on the picks
+    input logic [NUM_THREADS-1:0] kill_valid,
+    input seq_t [NUM_THREADS-1:0] kill_seq,
+    input logic [NUM_THREADS-1:0] block,
+    input logic                   walk_any,
+    input logic [NUM_THREADS-1:0] init,
+
+    // RT1 results
+    output logic    [NUM_THREADS-1:0][SLOT_W:0] rt_take,
+    output logic    [      WIDTH-1:0]           rt_clr_valid,
+    output rob_id_t [      WIDTH-1:0]           rt_clr_rob,
+    output seq_t    [NUM_THREADS-1:0]           next_seq,
+    output seq_t    [NUM_THREADS-1:0]           next_seq_d,
+    output logic    [NUM_THREADS-1:0]           head_valid,
+    output logic    [NUM_THREADS-1:0]           head_exc,
+    output cause_t  [NUM_THREADS-1:0]           head_cause,
+    output brtag_t  [NUM_THREADS-1:0]           head_br_tag,
+
+    // RT2 results
+    output logic  [       SLOT_W:0] rt2_count,
+    output logic  [NUM_THREADS-1:0] rt2_busy,
+    output logic  [      WIDTH-1:0] cw_valid,
+    output tid_t  [      WIDTH-1:0] cw_tid,
+    output areg_t [      WIDTH-1:0] cw_areg,
+    output preg_t [      WIDTH-1:0] cw_preg,
+    output logic  [      WIDTH-1:0] rel_valid,
+    output ptag_t [      WIDTH-1:0] rel_tag,
+    output logic  [      WIDTH-1:0] occ_valid,
+    output tid_t  [      WIDTH-1:0] occ_tid,
+    output logic  [      WIDTH-1:0] occ_fp,
+
+    // retire report
+    output logic    [      WIDTH-1:0]           rt_valid,
+    output retire_t [      WIDTH-1:0]           rt,
+    output logic    [NUM_THREADS-1:0][SLOT_W:0] retired
+);
+
+  typedef logic [OFF_W+1:0] span_t;
+  typedef logic [SLOT_W:0] count_t;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  seq_t    [NUM_THREADS-1:0]            next_seq_q;
+  tid_t                                 rotate_q;
+  logic    [      WIDTH-1:0]            rt2_valid_q;
+  tid_t    [      WIDTH-1:0]            rt2_tid_q;
+  rob_id_t [      WIDTH-1:0]            rt2_rob_q;
+  count_t                               rt2_count_q;
+  logic    [      WIDTH-1:0]            rt_valid_q;
+  retire_t [      WIDTH-1:0]            rt_q;
+  logic    [NUM_THREADS-1:0][ SLOT_W:0] retired_q;
+
+  // ---------------------------------------------------------------------------
+  // RT1 completed prefixes
+  // ---------------------------------------------------------------------------
+  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] window;
+  count_t  [NUM_THREADS-1:0]            ready;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      seq_t   in_flight;
+      seq_t   to_kill;
+      logic   stop;
+      count_t run;
+
+      in_flight = tail_seq[t] - next_seq_q[t];
+      stop      = 1'b0;
+      run       = '0;
+      for (int j = 0; j < WIDTH; j++) begin
+        span_t   spot;
+        seg_t    seg;
+        rob_id_t e;
+        logic    ok;
+        spot = span_t'(head_off[t]) + span_t'(j);
+        seg = (spot < span_t'(SEG_ENTRIES)) ? head_seg[t] : seg_next[head_seg[t]];
+        e = {seg, spot[OFF_W-1:0]};
+        window[t][j] = e;
+        ok = has_seg[t] && (in_flight > seq_t'(j)) && ent_done[e] && !ent_exc[e] &&
+             !(ent_serial[e] && j != 0);
+        if (!ok) stop = 1'b1;
+        if (!stop) run = run + 1'b1;
+        // Ops behind a mispredicted branch are about to be killed.
+        if (ok && ent_mispredict[e]) stop = 1'b1;
+      end
+
+      to_kill = kill_seq[t] - next_seq_q[t];
+      if (kill_valid[t] && to_kill < seq_t'(run)) run = count_t'(to_kill);
+      if (block[t]) run = '0;
+      ready[t] = run;
+
+      head_valid[t]  = has_seg[t] && (in_flight != '0);
+      head_exc[t]    = head_valid[t] && ent_exc[window[t][0]];
+      head_cause[t]  = ent_cause[window[t][0]];
+      head_br_tag[t] = ent_br_tag[window[t][0]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RT1 slot fill from the rotating thread
+  // ---------------------------------------------------------------------------
+  count_t [NUM_THREADS-1:0] base;
+  logic   [      WIDTH-1:0] pick_valid;
+  tid_t   [      WIDTH-1:0] pick_tid;
+  count_t                   pick_count;
+
+  always_comb begin
+    count_t                   cap;
+    count_t                   used;
+    count_t [NUM_THREADS-1:0] order_take;
+    count_t [NUM_THREADS-1:0] order_base;
+    cap  = walk_any ? count_t'(WIDTH - 2) : count_t'(WIDTH);
+    used = '0;
+    for (int k = 0; k < NUM_THREADS; k++) begin
+      count_t avail;
+      count_t room;
+      avail         = ready[rotate_q+tid_t'(k)];
+      room          = cap - used;
+      order_take[k] = (avail < room) ? avail : room;
+      order_base[k] = used;
+      used          = used + order_take[k];
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rt_take[t] = order_take[tid_t'(t)-rotate_q];
+      base[t]    = order_base[tid_t'(t)-rotate_q];
+    end
+    pick_count = used;
+
+    pick_valid = '0;
+    pick_tid   = '0;
+    rt_clr_rob = '0;
+    for (int s = 0; s < WIDTH; s++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (count_t'(s) >= base[t] && count_t'(s) < base[t] + rt_take[t]) begin
+          pick_valid[s] = 1'b1;
+          pick_tid[s]   = tid_t'(t);
+          rt_clr_rob[s] = window[t][SLOT_W'(count_t'(s)-base[t])];
+        end
+      end
+    end
+    rt_clr_valid = pick_valid;
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      next_seq_d[t] = init[t] ? '0 : next_seq_q[t] + seq_t'(rt_take[t]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_seq_q  <= '0;
+      rotate_q    <= '0;
+      rt2_valid_q <= '0;
+      rt2_count_q <= '0;
+    end else begin
+      next_seq_q  <= next_seq_d;
+      rotate_q    <= rotate_q + 1'b1;
+      rt2_valid_q <= pick_valid;
+      rt2_count_q <= pick_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rt2_tid_q <= pick_tid;
+    rt2_rob_q <= rt_clr_rob;
+  end
+
+  // ---------------------------------------------------------------------------
+  // RT2 commit, releases and report
+  // ---------------------------------------------------------------------------
+  logic    [      WIDTH-1:0]           report_valid;
+  retire_t [      WIDTH-1:0]           report;
+  logic    [NUM_THREADS-1:0][SLOT_W:0] report_count;
+
+  always_comb begin
+    report_count = '0;
+    rt2_busy     = '0;
+    for (int s = 0; s < WIDTH; s++) begin
+      rob_id_t e;
+      areg_t   dst;
+      logic    maps;
+      e = rt2_rob_q[s];
+      dst = ent_adst[e];
+      maps = dst.valid && (dst.fp || dst.idx != '0);
+
+      cw_valid[s] = rt2_valid_q[s] && maps;
+      cw_tid[s] = rt2_tid_q[s];
+      cw_areg[s] = dst;
+      cw_preg[s] = ent_pdst[e].preg;
+
+      rel_valid[s] = rt2_valid_q[s] && maps && (ent_pold[e] != '0);
+      rel_tag[s] = '{fp: dst.fp, preg: ent_pold[e]};
+      occ_valid[s] = rt2_valid_q[s] && ent_alloc[e];
+      occ_tid[s] = rt2_tid_q[s];
+      occ_fp[s] = dst.fp;
+
+      report_valid[s] = rt2_valid_q[s];
+      report[s] = '{
+          tid: rt2_tid_q[s],
+          seq: ent_seq[e],
+          br_tag: ent_br_tag[e],
+          dst: dst,
+          pdst: ent_pdst[e].preg,
+          store: ent_store[e],
+          load: ent_load[e],
+          fflags: ent_fflags[e]
+      };
+      if (rt2_valid_q[s]) begin
+        report_count[rt2_tid_q[s]] = report_count[rt2_tid_q[s]] + 1'b1;
+        rt2_busy[rt2_tid_q[s]]     = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rt_valid_q <= '0;
+      retired_q  <= '0;
+    end else begin
+      rt_valid_q <= report_valid;
+      retired_q  <= report_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rt_q <= report;
+  end
+
+  assign next_seq  = next_seq_q;
+  assign rt2_count = rt2_count_q;
+  assign rt_valid  = rt_valid_q;
+  assign rt        = rt_q;
+  assign retired   = retired_q;
+
+endmodule

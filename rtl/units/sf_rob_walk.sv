@@ -1,0 +1,431 @@
+// =============================================================================
+// sf_rob_walk.sv : walker for killed entries and offline releases
+// =============================================================================
+
+module sf_rob_walk
+  import sf_build_pkg::*, sf_pkg::*;
+#(
+    localparam int ENTRIES = ROB_SEGS * SEG_ENTRIES,
+    localparam int MAP_W   = $clog2(MAP_ENTRIES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // entry state and thread lists
+    input logic  [    ENTRIES-1:0] ent_pend,
+    input logic  [    ENTRIES-1:0] ent_undo,
+    input logic  [    ENTRIES-1:0] ent_alloc,
+    input areg_t                   ent_adst  [ ENTRIES],
+    input ptag_t                   ent_pdst  [ ENTRIES],
+    input preg_t                   ent_pold  [ ENTRIES],
+    input seg_t                    seg_next  [ROB_SEGS],
+    input seg_t                    seg_prev  [ROB_SEGS],
+    input seg_t  [NUM_THREADS-1:0] tail_seg,
+    input seg_t  [NUM_THREADS-1:0] tail_seg_d,
+
+    // killed ranges
+    input logic [NUM_THREADS-1:0]          kill_valid,
+    input logic [NUM_THREADS-1:0]          restore_pend,
+    input logic [NUM_THREADS-1:0]          restored,
+    input logic [NUM_THREADS-1:0]          region_valid,
+    input seg_t [NUM_THREADS-1:0]          region_seg,
+    input logic [NUM_THREADS-1:0][OFF_W:0] region_off,
+    input seg_t [NUM_THREADS-1:0]          old_tail_seg,
+    input logic [NUM_THREADS-1:0][OFF_W:0] old_tail_off,
+
+    // offline release
+    input  logic  [NUM_THREADS-1:0]                  release_req,
+    input  logic  [NUM_THREADS-1:0]                  idle,
+    input  preg_t [NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map,
+    output logic  [NUM_THREADS-1:0]                  release_done,
+
+    // release lanes from lane_base up, undo writes
+    input  logic  [ SLOT_W:0] lane_base,
+    output logic  [WIDTH-1:0] rel_valid,
+    output ptag_t [WIDTH-1:0] rel_tag,
+    output logic  [WIDTH-1:0] occ_valid,
+    output tid_t  [WIDTH-1:0] occ_tid,
+    output logic  [WIDTH-1:0] occ_fp,
+    output logic  [WIDTH-1:0] undo_valid,
+    output tid_t              undo_tid,
+    output areg_t [WIDTH-1:0] undo_areg,
+    output preg_t [WIDTH-1:0] undo_preg,
+
+    // entry clears, segment frees, committed table clears
+    output logic    [WIDTH-1:0]            clr_valid,
+    output rob_id_t [WIDTH-1:0]            clr_rob,
+    output logic    [      1:0]            free_valid,
+    output seg_t    [      1:0]            free_seg,
+    output tid_t                           free_tid,
+    output logic    [WIDTH-1:0]            cm_clr_valid,
+    output tid_t                           cm_clr_tid,
+    output logic    [WIDTH-1:0][MAP_W-1:0] cm_clr_idx,
+
+    // walk state
+    output logic [NUM_THREADS-1:0]          walk_pend,
+    output seg_t [NUM_THREADS-1:0]          walk_seg,
+    output logic [NUM_THREADS-1:0]          walk_pend_d,
+    output seg_t [NUM_THREADS-1:0]          walk_seg_d,
+    output logic [NUM_THREADS-1:0][OFF_W:0] walk_off_d,
+    output logic                            walk_any,
+    output logic [NUM_THREADS-1:0]          walk_hold,
+    output logic [NUM_THREADS-1:0]          walk_busy
+);
+
+  typedef logic [OFF_W:0] offs_t;
+  typedef logic [OFF_W+1:0] span_t;
+  typedef logic [MAP_W:0] map_pos_t;
+
+  localparam span_t FAR = span_t'(2 * SEG_ENTRIES);
+
+  typedef enum logic [1:0] {
+    MODE_NONE    = 2'd0,
+    MODE_UNDO    = 2'd1,
+    MODE_FORWARD = 2'd2,
+    MODE_OFFLINE = 2'd3
+  } mode_e;
+
+  function automatic logic writes_map(areg_t dst);
+    return dst.valid && (dst.fp || dst.idx != '0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic     [NUM_THREADS-1:0] walk_q;
+  seg_t     [NUM_THREADS-1:0] walk_seg_q;
+  offs_t    [NUM_THREADS-1:0] walk_off_q;
+  seg_t     [NUM_THREADS-1:0] end_seg_q;
+  offs_t    [NUM_THREADS-1:0] end_off_q;
+  logic     [NUM_THREADS-1:0] back_q;
+  seg_t     [NUM_THREADS-1:0] back_seg_q;
+  offs_t    [NUM_THREADS-1:0] back_off_q;
+  map_pos_t [NUM_THREADS-1:0] offline_idx_q;
+  logic     [NUM_THREADS-1:0] offline_done_q;
+  tid_t                       rotate_q;
+
+  logic     [NUM_THREADS-1:0] walk_d;
+  seg_t     [NUM_THREADS-1:0] walk_seg_n;
+  offs_t    [NUM_THREADS-1:0] walk_off_n;
+  seg_t     [NUM_THREADS-1:0] end_seg_d;
+  offs_t    [NUM_THREADS-1:0] end_off_d;
+  logic     [NUM_THREADS-1:0] back_d;
+  seg_t     [NUM_THREADS-1:0] back_seg_d;
+  offs_t    [NUM_THREADS-1:0] back_off_d;
+  map_pos_t [NUM_THREADS-1:0] offline_idx_d;
+  logic     [NUM_THREADS-1:0] offline_done_d;
+
+  // ---------------------------------------------------------------------------
+  // Thread choice, backward walks first
+  // ---------------------------------------------------------------------------
+  logic     [NUM_THREADS-1:0] want_undo;
+  logic     [NUM_THREADS-1:0] want_forward;
+  logic     [NUM_THREADS-1:0] want_offline;
+  logic     [NUM_THREADS-1:0] want;
+  mode_e                      mode;
+  tid_t                       chosen;
+
+  always_comb begin
+    want_undo    = back_q & ~restore_pend & ~kill_valid;
+    want_forward = walk_q & ~back_q & ~kill_valid;
+    want_offline = release_req & ~offline_done_q & idle;
+    if (want_undo != '0) begin
+      want = want_undo;
+      mode = MODE_UNDO;
+    end else if (want_forward != '0) begin
+      want = want_forward;
+      mode = MODE_FORWARD;
+    end else if (want_offline != '0) begin
+      want = want_offline;
+      mode = MODE_OFFLINE;
+    end else begin
+      want = '0;
+      mode = MODE_NONE;
+    end
+    chosen = '0;
+    for (int k = NUM_THREADS - 1; k >= 0; k--) begin
+      if (want[rotate_q+tid_t'(k)]) chosen = rotate_q + tid_t'(k);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window of the chosen thread
+  // ---------------------------------------------------------------------------
+  span_t                budget;
+  span_t                remain;
+  rob_id_t  [WIDTH-1:0] spot;
+  logic     [WIDTH-1:0] in_range;
+  logic     [WIDTH-1:0] need;
+  map_pos_t             map_base;
+
+  always_comb begin
+    seg_t  s;
+    seg_t  n;
+    seg_t  p;
+    offs_t o;
+    span_t q;
+    span_t r;
+    budget   = span_t'(WIDTH) - span_t'(lane_base);
+    remain   = '0;
+    spot     = '0;
+    in_range = '0;
+    need     = '0;
+    q        = '0;
+    r        = '0;
+    s        = walk_seg_q[chosen];
+    o        = walk_off_q[chosen];
+    n        = seg_next[s];
+    p        = seg_prev[back_seg_q[chosen]];
+    map_base = offline_idx_q[chosen];
+
+    unique case (mode)
+      MODE_FORWARD: begin
+        if (s == end_seg_q[chosen]) begin
+          remain = span_t'(end_off_q[chosen]) - span_t'(o);
+        end else if (n == end_seg_q[chosen]) begin
+          remain = span_t'(SEG_ENTRIES) - span_t'(o) + span_t'(end_off_q[chosen]);
+        end else begin
+          remain = FAR;
+        end
+        for (int j = 0; j < WIDTH; j++) begin
+          q = span_t'(o) + span_t'(j);
+          if (q < span_t'(SEG_ENTRIES)) spot[j] = {s, q[OFF_W-1:0]};
+          else spot[j] = {n, q[OFF_W-1:0]};
+        end
+      end
+      MODE_UNDO: begin
+        if (back_seg_q[chosen] == s) begin
+          remain = span_t'(back_off_q[chosen]) - span_t'(o);
+        end else if (p == s) begin
+          remain = span_t'(back_off_q[chosen]) + span_t'(SEG_ENTRIES) - span_t'(o);
+        end else begin
+          remain = FAR;
+        end
+        for (int j = 0; j < WIDTH; j++) begin
+          r = span_t'(SEG_ENTRIES) + span_t'(back_off_q[chosen]) - span_t'(j + 1);
+          if (r >= span_t'(SEG_ENTRIES)) spot[j] = {back_seg_q[chosen], r[OFF_W-1:0]};
+          else spot[j] = {p, r[OFF_W-1:0]};
+        end
+      end
+      MODE_OFFLINE: begin
+        if (map_pos_t'(MAP_ENTRIES) - map_base > map_pos_t'(FAR)) remain = FAR;
+        else remain = span_t'(map_pos_t'(MAP_ENTRIES) - map_base);
+      end
+      default: ;
+    endcase
+
+    for (int j = 0; j < WIDTH; j++) begin
+      in_range[j] = span_t'(j) < remain;
+      if (mode == MODE_OFFLINE) begin
+        need[j] = cm_map[chosen][MAP_W'(map_base+map_pos_t'(j))] != '0;
+      end else begin
+        need[j] = ent_pend[spot[j]] && writes_map(ent_adst[spot[j]]) &&
+            ent_pdst[spot[j]].preg != '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Processed prefix and its lanes
+  // ---------------------------------------------------------------------------
+  span_t taken;
+
+  always_comb begin
+    logic               stop;
+    span_t              lanes;
+    logic               go;
+    logic  [SLOT_W-1:0] lane;
+    stop         = 1'b0;
+    lanes        = '0;
+    go           = 1'b0;
+    lane         = '0;
+    taken        = '0;
+    rel_valid    = '0;
+    rel_tag      = '0;
+    occ_valid    = '0;
+    occ_tid      = '0;
+    occ_fp       = '0;
+    undo_valid   = '0;
+    undo_tid     = chosen;
+    undo_areg    = '0;
+    undo_preg    = '0;
+    clr_valid    = '0;
+    clr_rob      = spot;
+    cm_clr_valid = '0;
+    cm_clr_tid   = chosen;
+    cm_clr_idx   = '0;
+
+    for (int j = 0; j < WIDTH; j++) begin
+      go   = !stop && (mode != MODE_NONE) && in_range[j] && (!need[j] || lanes < budget);
+      lane = SLOT_W'(lane_base + (SLOT_W + 1)'(lanes));
+      if (!go) stop = 1'b1;
+      if (go) begin
+        taken = taken + 1'b1;
+        if (mode == MODE_OFFLINE) begin
+          cm_clr_valid[j] = 1'b1;
+          cm_clr_idx[j]   = MAP_W'(map_base + map_pos_t'(j));
+          if (need[j]) begin
+            rel_valid[lane] = 1'b1;
+            rel_tag[lane]   = '{fp: cm_clr_idx[j][MAP_W-1], preg: cm_map[chosen][cm_clr_idx[j]]};
+          end
+        end else begin
+          clr_valid[j] = 1'b1;
+          if (need[j]) begin
+            rel_valid[lane] = 1'b1;
+            rel_tag[lane]   = ent_pdst[spot[j]];
+            occ_valid[lane] = ent_alloc[spot[j]];
+            occ_tid[lane]   = chosen;
+            occ_fp[lane]    = ent_pdst[spot[j]].fp;
+          end
+          if (mode == MODE_UNDO && ent_pend[spot[j]] && ent_undo[spot[j]] && writes_map(
+                  ent_adst[spot[j]]
+              )) begin
+            undo_valid[j] = 1'b1;
+            undo_areg[j]  = ent_adst[spot[j]];
+            undo_preg[j]  = ent_pold[spot[j]];
+          end
+        end
+        if (need[j]) lanes = lanes + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next walk state
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    seg_t  s;
+    seg_t  last;
+    span_t q;
+    span_t r;
+    logic  grows;
+    walk_d         = walk_q;
+    walk_seg_n     = walk_seg_q;
+    walk_off_n     = walk_off_q;
+    end_seg_d      = end_seg_q;
+    end_off_d      = end_off_q;
+    back_d         = back_q;
+    back_seg_d     = back_seg_q;
+    back_off_d     = back_off_q;
+    offline_idx_d  = offline_idx_q;
+    offline_done_d = offline_done_q;
+    free_valid     = '0;
+    free_seg       = '0;
+    free_tid       = chosen;
+    s              = walk_seg_q[chosen];
+    last           = end_seg_q[chosen];
+    q              = span_t'(walk_off_q[chosen]) + taken;
+    r              = span_t'(SEG_ENTRIES) + span_t'(back_off_q[chosen]) - taken;
+    grows          = 1'b0;
+
+    // Progress of the chosen thread
+    unique case (mode)
+      MODE_FORWARD: begin
+        if (taken == remain) begin
+          walk_d[chosen] = 1'b0;
+          free_valid[0]  = s != tail_seg[chosen];
+          free_seg[0]    = s;
+          free_valid[1]  = (last != s) && (last != tail_seg[chosen]);
+          free_seg[1]    = last;
+        end else if (q >= span_t'(SEG_ENTRIES)) begin
+          walk_seg_n[chosen] = seg_next[s];
+          walk_off_n[chosen] = offs_t'(q - span_t'(SEG_ENTRIES));
+          free_valid[0]      = s != tail_seg[chosen];
+          free_seg[0]        = s;
+        end else begin
+          walk_off_n[chosen] = offs_t'(q);
+        end
+      end
+      MODE_UNDO: begin
+        if (taken == remain) back_d[chosen] = 1'b0;
+        if (r >= span_t'(SEG_ENTRIES)) begin
+          back_off_d[chosen] = offs_t'(r - span_t'(SEG_ENTRIES));
+        end else begin
+          back_seg_d[chosen] = seg_prev[back_seg_q[chosen]];
+          back_off_d[chosen] = offs_t'(r);
+        end
+      end
+      MODE_OFFLINE: begin
+        offline_idx_d[chosen] = offline_idx_q[chosen] + map_pos_t'(taken);
+        if (taken == remain) offline_done_d[chosen] = 1'b1;
+      end
+      default: ;
+    endcase
+
+    // A new kill restarts the walk at its flush point and keeps the far end
+    // of a pending walk. The undo position is kept as well, because the table
+    // holds the effects of every killed op below it until a restore is served.
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      grows = (region_seg[t] != old_tail_seg[t]) || (region_off[t] != old_tail_off[t]);
+      if (kill_valid[t] && region_valid[t]) begin
+        walk_d[t]     = walk_q[t] || grows;
+        walk_seg_n[t] = region_seg[t];
+        walk_off_n[t] = region_off[t];
+        back_d[t]     = back_q[t] || grows;
+        if (!walk_q[t]) begin
+          end_seg_d[t] = old_tail_seg[t];
+          end_off_d[t] = old_tail_off[t];
+        end
+        if (!back_q[t]) begin
+          back_seg_d[t] = old_tail_seg[t];
+          back_off_d[t] = old_tail_off[t];
+        end
+      end
+      if (restored[t]) back_d[t] = 1'b0;
+      if (!release_req[t]) begin
+        offline_idx_d[t]  = '0;
+        offline_done_d[t] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_q         <= '0;
+      back_q         <= '0;
+      offline_idx_q  <= '0;
+      offline_done_q <= '0;
+      rotate_q       <= '0;
+      walk_seg_q     <= '0;
+      walk_off_q     <= '0;
+      end_seg_q      <= '0;
+      end_off_q      <= '0;
+      back_seg_q     <= '0;
+      back_off_q     <= '0;
+    end else begin
+      walk_q         <= walk_d;
+      back_q         <= back_d;
+      offline_idx_q  <= offline_idx_d;
+      offline_done_q <= offline_done_d;
+      if (mode != MODE_NONE) rotate_q <= chosen + 1'b1;
+      walk_seg_q <= walk_seg_n;
+      walk_off_q <= walk_off_n;
+      end_seg_q  <= end_seg_d;
+      end_off_q  <= end_off_d;
+      back_seg_q <= back_seg_d;
+      back_off_q <= back_off_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    logic active;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      active = (mode != MODE_NONE) && (chosen == tid_t'(t));
+      walk_hold[t] = back_d[t] || (active && mode == MODE_UNDO) ||
+                     (walk_d[t] && walk_seg_n[t] == tail_seg_d[t]);
+      walk_busy[t] = walk_d[t] || back_d[t] || (active && mode != MODE_OFFLINE);
+    end
+  end
+
+  assign walk_pend    = walk_q;
+  assign walk_seg     = walk_seg_q;
+  assign walk_pend_d  = walk_d;
+  assign walk_seg_d   = walk_seg_n;
+  assign walk_off_d   = walk_off_n;
+  assign walk_any     = (walk_q != '0) || (want_offline != '0);
+  assign release_done = offline_done_q;
+
+endmodule
