@@ -1,0 +1,35 @@
+# =============================================================================
+# config.mk : layout flow settings for one engine unit on ASAP7
+# =============================================================================
+
+# The unit, its top and its sources come from the make pnr command line.
+export PLATFORM            = asap7
+export DESIGN_NICKNAME     = $(SF_UNIT)
+export DESIGN_NAME         = $(SF_TOP)
+export VERILOG_FILES       = $(SF_SOURCES)
+export SDC_FILE            = $(SF_ROOT)/syn/orfs/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE     :=
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.55
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
