@@ -1,0 +1,610 @@
+=======================================
+Safi-SMT Engine Interface Specification
+=======================================
+
+1 Design
+========
+
+The engine sits between the decoders and the execution units of an RV64GC
+out-of-order core. It accepts decoded micro-ops on per-thread input lanes,
+renames them onto shared integer and FP physical register files, holds them
+in a shared reorder buffer and five issue queues, and sends issue packets on
+its ports. Execution units, the physical register file and the load-store
+queue are outside the engine. They report completions, load outcomes,
+divider state and branch resolutions back, and the engine reports retired
+ops and traps. A 32-bit APB4 port holds the configuration and status
+registers, which are listed in the Safi-SMT Register Map.
+
+The engine has one clock (``clk``) and one synchronous active-low reset
+(``rst_n``). Every output is driven from a register except where a port
+table says otherwise, and every input is sampled at the rising edge of
+``clk``. The APB4 port follows the APB4 timing.
+
+2 Build Parameters
+==================
+
+Both builds use the same top module, ``sf_engine``. The table below lists
+the parameters that change the ports or the protocols. Port widths below use
+these names.
+
+========================  ==========  ==========
+Parameter                 Main        Edge
+========================  ==========  ==========
+``NUM_THREADS`` (T)       4           2
+``WIDTH`` (W)             6           4
+``NUM_PORTS`` (P)         10          7
+``NUM_LD_PORTS``          2           2
+``NUM_BR_PORTS``          2           2
+``INT_PREGS``             288         192
+``FP_PREGS``              224         160
+``PREG_W``                9           8
+``ROB_SEGS``              40          24
+``SEG_ENTRIES``           8           8
+``CKPTS``                 32          16
+``SEQ_W``                 10          9
+``SHADOW_W``              8           8
+``LD_CREDITS``            48          32
+``ST_CREDITS``            32          24
+Move elimination          yes         no
+========================  ==========  ==========
+
+Derived widths are ``TID_W = log2(T)``, ``ROB_ID_W = log2(ROB_SEGS) + 3``,
+``CKPT_W = log2(CKPTS)``, ``LAT_W = 6``, ``CAUSE_W = 5`` and
+``FFLAGS_W = 5``.
+
+3 Data Types
+============
+
+3.1 Register Names
+------------------
+
+An architectural register name (``areg_t``) has the fields below, most
+significant first.
+
+=========  =====  =============================================
+Field      Bits   Meaning
+=========  =====  =============================================
+``valid``  1      the operand or destination exists
+``fp``     1      FP register file (clear for integer)
+``idx``    5      register number
+=========  =====  =============================================
+
+A physical tag (``ptag_t``) is ``{fp, preg}``, with ``preg`` of ``PREG_W``
+bits. A physical source (``psrc_t``) is ``{valid, ptag}``. Integer and FP
+physical register 0 always read zero and are never written.
+
+3.2 Micro-op
+------------
+
+Each input lane carries one micro-op (``uop_t``) with the fields below, most
+significant first.
+
+============  ======  ========================================================
+Field         Bits    Meaning
+============  ======  ========================================================
+``cls``       4       op class, table in section 3.3
+``func``      6       function code, section 3.4
+``src1``      7       first source (``areg_t``), the address base of memory ops
+``src2``      7       second source, the data of stores and atomics
+``src3``      7       third source (FP fused multiply-add only)
+``dst``       7       destination
+``use_imm``   1       the immediate replaces the second operand, ``src2.valid`` is clear
+``imm``       32      immediate, sign-extended by the execution unit
+``br_tag``    8       front-end tag of the op, returned on retire and trap reports
+============  ======  ========================================================
+
+A destination of integer register 0 allocates nothing. The program counter
+and the full decode are held by the front end, which the execution units
+consult by thread and sequence number.
+
+3.3 Op Classes
+--------------
+
+The table below lists the op classes. Classes ``OC_STA`` and ``OC_STD`` are
+never presented on an input lane; they appear in issue packets of the main
+build, which splits each store and atomic into an address half and a data
+half.
+
+===========  =====  ==========================================  ==============
+Class        Code   Ops                                         Latency (L)
+===========  =====  ==========================================  ==============
+OC_ALU       0      integer ALU, LUI, AUIPC                     1
+OC_BRANCH    1      conditional branches, JAL, JALR             1
+OC_MUL       2      integer multiply                            3
+OC_DIV       3      integer divide and remainder                reported
+OC_LOAD      4      integer and FP loads                        4 (speculative)
+OC_STA       5      store address half (packets only)           none
+OC_STD       6      store data half (packets only)              none
+OC_AMO       7      atomic memory operations                    4 (speculative)
+OC_FPU       8      FP add, multiply, fused multiply-add,       4
+                    conversions, moves, compares
+OC_FDIV      9      FP divide and square root                   reported
+OC_SYS       10     serializing ops (fences, CSR accesses)      1
+OC_STORE     11     integer and FP stores                       none
+===========  =====  ==========================================  ==============
+
+``OC_SYS`` and ``OC_AMO`` ops are serializing. They are renamed alone, and
+only when their thread has no op in flight.
+
+3.4 Function Codes
+------------------
+
+The engine interprets the function codes below and carries every other code
+unchanged to the issue packet.
+
+==============  =====  ========================================================
+Code            Value  Use in the engine
+==============  =====  ========================================================
+``F_ADD``       0      with ``use_imm`` and an immediate of zero: a move
+                       (``src1`` not x0) or a zero idiom (``src1`` x0 or absent)
+``F_SUB``       1      with equal integer sources: a zero idiom
+``F_XOR``       5      with equal integer sources: a zero idiom
+``F_FSGNJ_D``   20     class ``OC_FPU`` with equal FP sources: an FP move
+``F_JAL``       40     class ``OC_BRANCH``: never mispredicts, takes no checkpoint
+``F_JALR``      41     class ``OC_BRANCH``: indirect jump
+==============  =====  ========================================================
+
+The front end must give AUIPC and LUI their own function codes, so that
+``F_ADD`` with no register source always means a load of the immediate.
+
+A zero idiom maps its destination to register 0 and completes at dispatch.
+In the main build a move maps its destination to the source's register and
+completes at dispatch, unless the source register already has seven
+mappings, in which case the move is issued as an ordinary op. The edge build
+issues every move.
+
+3.5 Issue Packet
+----------------
+
+An issue packet (``pkt_t``) has the fields below, most significant first.
+
+================  =============  ==============================================
+Field             Bits           Meaning
+================  =============  ==============================================
+``tid``           TID_W          thread
+``seq``           SEQ_W          thread sequence number
+``rob``           ROB_ID_W       reorder buffer entry, returned on completion
+``cls``           4              op class
+``func``          6              function code from the micro-op
+``src1``          1+1+PREG_W     first source tag
+``src2``          1+1+PREG_W     second source tag
+``src3``          1+1+PREG_W     third source tag
+``dst``           1+1+PREG_W     destination tag (valid clear if none)
+``shadow``        SHADOW_W       load shadow mask
+``ckpt_valid``    1              branch holds a checkpoint
+``ckpt``          CKPT_W         checkpoint number
+================  =============  ==============================================
+
+Each source keeps the field that it had in the micro-op. A packet of a main
+build store address half carries ``src1`` only, and a data half carries
+``src2`` only. An edge build store carries both on its single port, with
+class ``OC_STORE``. An atomic carries ``src1`` and its destination on load
+port 0 and, in the main build, ``src2`` in a data half on the STD port.
+
+3.6 Retire Report Lane
+----------------------
+
+A retire lane (``retire_t``) has the fields below, most significant first.
+
+============  ===========  ===================================================
+Field         Bits         Meaning
+============  ===========  ===================================================
+``tid``       TID_W        thread
+``seq``       SEQ_W        sequence number
+``br_tag``    8            tag from the micro-op
+``dst``       7            architectural destination (``areg_t``)
+``pdst``      PREG_W       physical register now mapped to ``dst``
+``store``     1            op is a store or atomic
+``load``      1            op is a load or atomic
+``fflags``    5            FP exception flags from its writeback
+============  ===========  ===================================================
+
+For an eliminated move ``pdst`` is the source's register, and for a zero
+idiom it is register 0.
+
+3.7 Sequence Numbers
+--------------------
+
+The engine numbers each thread's accepted micro-ops consecutively, modulo
+``2^SEQ_W``, from zero after reset and after the thread comes online. After
+a kill of the thread at sequence ``k``, the next op accepted for the thread
+is numbered ``k``. The front end can therefore compute every op's number. Of
+two ops of one thread, ``a`` is older than ``b`` when bit ``SEQ_W-1`` of
+``a - b`` (modulo ``2^SEQ_W``) is set. Ops of different threads are never
+ordered against each other.
+
+4 Ports
+=======
+
+4.1 Clock, Reset and Input Lanes
+--------------------------------
+
+The table below lists the clock, reset and input lane ports.
+
+=============  ===  ================  ===========================================
+Port           Dir  Width             Description
+=============  ===  ================  ===========================================
+``clk``        in   1                 clock, 400 MHz
+``rst_n``      in   1                 synchronous reset, active low
+``in_valid``   in   T x W             lane holds a micro-op, per thread
+``in_uop``     in   T x W x uop_t     micro-op per thread and lane
+``in_ready``   out  T                 thread accepts its lanes this cycle
+=============  ===  ================  ===========================================
+
+``in_ready`` is low while ``rst_n`` is low, which is the only combinational
+input-to-output path of the engine.
+
+4.2 Issue, Kill and Shadow Kill
+-------------------------------
+
+The table below lists the issue ports and the kill outputs.
+
+==============  ===  ================  ==========================================
+Port            Dir  Width             Description
+==============  ===  ================  ==========================================
+``is_valid``    out  P                 packet on the issue port
+``is_pkt``      out  P x pkt_t         issue packet per port
+``kill_valid``  out  T                 kill of the thread this cycle
+``kill_seq``    out  T x SEQ_W         first killed sequence number
+``skill_mask``  out  SHADOW_W          shadow bits cancelled this cycle
+==============  ===  ================  ==========================================
+
+The issue ports are numbered as below. A port executes the op classes of its
+row.
+
+====  ========  =====================================  ========================
+Port  Main      Main classes                           Edge (classes)
+====  ========  =====================================  ========================
+0     ALU0      ALU, MUL, SYS                          ALU0 (ALU, MUL, DIV, SYS)
+1     ALU1      ALU, DIV                               ALU1 (ALU, BRANCH)
+2     ALU2      ALU, BRANCH                            ALU2 (ALU, BRANCH)
+3     ALU3      ALU, BRANCH                            LD0 (LOAD, AMO)
+4     LD0       LOAD, AMO                              LD1 (LOAD)
+5     LD1       LOAD                                   ST (STORE)
+6     STA       STA                                    FP0 (FPU, FDIV)
+7     STD       STD                                    
+8     FP0       FPU                                    
+9     FP1       FPU, FDIV                              
+====  ========  =====================================  ========================
+
+4.3 Completion Inputs
+---------------------
+
+The table below lists the writeback, load, refill, divider and branch inputs.
+All are sampled at the rising edge of ``clk``.
+
+===================  ===  ==============  =========================================
+Port                 Dir  Width           Description
+===================  ===  ==============  =========================================
+``wb_valid``         in   P               completion on the port's writeback lane
+``wb_tid``           in   P x TID_W       thread
+``wb_rob``           in   P x ROB_ID_W    reorder buffer entry
+``wb_exc``           in   P               op raised an exception
+``wb_cause``         in   P x 5           exception cause
+``wb_fflags``        in   P x 5           FP exception flags
+``ld_resp_valid``    in   2               load response, per load port
+``ld_resp_kind``     in   2 x 2           hit (0), miss (1) or bank conflict (2)
+``ld_resp_tid``      in   2 x TID_W       thread
+``ld_resp_rob``      in   2 x ROB_ID_W    reorder buffer entry
+``ld_resp_exc``      in   2               load raised an exception (hit only)
+``ld_resp_cause``    in   2 x 5           exception cause
+``refill_valid``     in   2               refill of a missed load, per lane
+``refill_tid``       in   2 x TID_W       thread
+``refill_rob``       in   2 x ROB_ID_W    reorder buffer entry
+``refill_tag``       in   2 x ptag_t      destination written by the refill
+``refill_exc``       in   2               refill raised an exception
+``refill_cause``     in   2 x 5           exception cause
+``div_acc``          in   1               integer divider accepted a divide
+``div_acc_lat``      in   6               latency L of the accepted divide
+``div_rej``          in   1               integer divider rejected a divide
+``fdiv_acc``         in   1               FP divider accepted a divide
+``fdiv_acc_lat``     in   6               latency L of the accepted divide
+``fdiv_rej``         in   1               FP divider rejected a divide
+``br_valid``         in   2               branch resolution, per branch port
+``br_tid``           in   2 x TID_W       thread
+``br_seq``           in   2 x SEQ_W       sequence number of the branch
+``br_rob``           in   2 x ROB_ID_W    reorder buffer entry
+``br_ckpt_valid``    in   2               copied from the packet
+``br_ckpt``          in   2 x CKPT_W      copied from the packet
+``br_mispredict``    in   2               the branch was mispredicted
+``ld_grant``         in   2               each set bit grants one load slot
+``st_grant``         in   2               each set bit grants one store slot
+===================  ===  ==============  =========================================
+
+4.4 Reports
+-----------
+
+The table below lists the retire and trap reports.
+
+================  ===  ===================  ======================================
+Port              Dir  Width                Description
+================  ===  ===================  ======================================
+``rt_valid``      out  W                    retire lane holds a retired op
+``rt``            out  W x retire_t         retired op per lane
+``trap_valid``    out  T                    trap report of the thread
+``trap_kind``     out  T x 2                exception (0), interrupt (1), park (2)
+``trap_cause``    out  T x 5                exception cause
+``trap_seq``      out  T x SEQ_W            sequence number of the named op
+``trap_brtag``    out  T x 8                ``br_tag`` of the named op
+================  ===  ===================  ======================================
+
+4.5 Thread Control and APB4
+---------------------------
+
+The table below lists the thread control ports and the APB4 port.
+
+================  ===  =====  ===================================================
+Port              Dir  Width  Description
+================  ===  =====  ===================================================
+``park_req``      in   T      park the thread (level)
+``park_ack``      out  T      thread is parked (level)
+``offline_req``   in   T      take the thread offline (level)
+``offline_ack``   out  T      thread is offline (level)
+``irq_req``       in   T      interrupt request (level)
+``irq_ack``       out  T      interrupt taken (level)
+``psel``          in   1      APB4 select
+``penable``       in   1      APB4 enable
+``pwrite``        in   1      APB4 write
+``paddr``         in   12     APB4 byte address
+``pwdata``        in   32     APB4 write data
+``pstrb``         in   4      APB4 write strobes
+``pprot``         in   3      APB4 protection, ignored
+``prdata``        out  32     APB4 read data
+``pready``        out  1      APB4 ready
+``pslverr``       out  1      APB4 error
+``cfg_irq``       out  1      configuration interrupt (level)
+================  ===  =====  ===================================================
+
+5 Protocols
+===========
+
+5.1 Input Lanes
+---------------
+
+The lanes of one thread are filled from lane 0 up, so ``in_valid[t]`` is a
+prefix. A lane transfers in a cycle where both its ``in_valid`` and the
+thread's ``in_ready`` are high, and the lanes of a thread hold its ops in
+program order. ``in_ready[t]`` is driven from registered state only. It is
+high when the thread's staging buffer has room for ``W`` ops, the thread is
+active, and the thread's kill bit is clear in that cycle. The front end may
+withdraw or change lanes while ``in_ready`` is low.
+
+In a cycle where ``kill_valid[t]`` is high, no lane of thread ``t`` is
+accepted. From the next cycle the front end presents only the new path,
+starting with the op numbered ``kill_seq[t]``.
+
+5.2 Issue Packets and Latency
+-----------------------------
+
+An op selected in cycle ``S`` is on its port in ``S+1``. An op of fixed
+latency ``L`` (section 3.3) has its result written into the register file at
+the end of cycle ``S+L``, and a dependent op can be on a port from ``S+L+1``.
+The engine guarantees that no two results of one port are written in the same
+cycle, including divider results at their reported latency.
+
+The execution units drop a packet in the two cases below:
+
+* in any cycle from the one it is on the port until its op completes,
+  ``kill_valid[tid]`` is high and ``seq`` is at or after ``kill_seq[tid]``;
+* in the cycle it is on the port, ``shadow`` and ``skill_mask`` share a set
+  bit.
+
+The shadow kill applies only to packets on the ports. A packet that was
+already on its port when the bit was set cannot depend on the cancelled
+load, and the engine reuses shadow bits while such packets still carry old
+copies of them. A dropped packet produces no writeback, load response,
+divider report or branch resolution.
+
+5.3 Kill Bus
+------------
+
+A kill of thread ``t`` drives ``kill_valid[t]`` for one cycle with the first
+killed sequence number on ``kill_seq[t]``. Every op of the thread at or after
+that number is removed from the engine, and the execution units and the
+load-store queue drop theirs. Kills of different threads can go out in the
+same cycle and are independent. A thread can be killed again in the next
+cycle, at an older point. The kill events and their timing are given below.
+
+==========================  =======================================  ==========================
+Event                       Kill sequence number                     Kill cycle
+==========================  =======================================  ==========================
+Mispredicted branch         ``br_seq + 1``                           two cycles after ``br_valid``
+Exception                   the excepting op                         when it is the oldest op
+Refetch (cause 31)          the excepting op                         when it is the oldest op
+Interrupt                   the oldest unretired op                  at the next retire boundary
+Park or offline flush       the next unretired op                    when the stop completes
+==========================  =======================================  ==========================
+
+When events of one thread meet in one cycle, the oldest kill point wins.
+
+5.4 Shadow Kill
+---------------
+
+A load selected in ``S`` has its response on the ``ld_resp`` lane of its port
+in ``S+4``. On a miss or a bank conflict, the engine sets the load's shadow
+bit on ``skill_mask`` in ``S+5``. Packets that depend on the load carry the
+bit and are dropped under section 5.2, so every dependent is cancelled within
+two cycles of the miss. The engine also sets on ``skill_mask`` the bit of a
+load whose own packet was dropped, and may set a bit that no packet carries.
+On a bank conflict the engine issues the load again later, with the same
+``tid``, ``seq`` and ``rob``.
+
+5.5 Writeback and Exceptions
+----------------------------
+
+Each completion input marks its op complete. The completing input of each
+class is given below.
+
+====================  ===========================================  ================
+Op                    Completion                                   Cycle
+====================  ===========================================  ================
+ALU, MUL, FPU, SYS    ``wb`` lane of its port                      ``S+L+1``
+DIV, FDIV             ``wb`` lane of its port                      ``S+L+1``
+Branch                ``br`` lane (port ALU2 or edge ALU1 is lane  ``S+2``
+                      0, the other branch port lane 1)
+Load, atomic address  ``ld_resp`` hit, or ``refill`` after a miss  ``S+4`` or later
+Store halves          ``wb`` lane of the STA, STD or ST port       ``S+2``
+====================  ===========================================  ================
+
+A main build store or atomic completes when both halves have completed. The
+writeback lanes of the load ports are not used and must be held low.
+``wb_exc`` or ``ld_resp_exc`` or ``refill_exc`` marks the op with its cause.
+An excepting op does not retire. When it becomes the oldest op of its thread,
+the thread is killed from it and a trap report names it, except for cause 31
+(refetch), which kills with no trap report. A completion that names an op
+that has been killed is ignored.
+
+5.6 Loads and Refills
+---------------------
+
+Every load packet that is not dropped has exactly one response, in ``S+4``.
+A hit writes the destination in ``S+4`` and completes the load. A miss hands
+the load to the load-store queue, which later writes the destination and
+drives ``refill_valid`` with the load's thread, entry and destination tag in
+the same cycle. The engine wakes the destination's consumers from the refill.
+The load-store queue sends no refill for a load that a kill has removed. A
+bank conflict completes nothing.
+
+5.7 Dividers
+------------
+
+A divide packet reaches its divider in ``S+1``. In ``S+2`` the divider drives
+exactly one of ``div_acc`` (with ``div_acc_lat``) or ``div_rej``. The latency
+``L`` lies between 6 and 36 for the integer divider and between 8 and 36 for
+the FP divider, and the result is written at the end of ``S+L``. A divider
+that holds a divide accepted in ``S`` is busy, and rejects a packet that
+arrives before ``S+L``. The engine then issues the rejected divide again.
+A killed divide frees its divider, and sends no writeback. The FP divider
+uses ``fdiv_acc``, ``fdiv_acc_lat`` and ``fdiv_rej`` in the same way.
+
+5.8 Branch Resolution
+---------------------
+
+A branch packet that is not dropped is resolved on its branch lane in
+``S+2``. The resolution copies ``tid``, ``seq``, ``rob``, ``ckpt_valid`` and
+``ckpt`` from the packet and completes the branch. With ``br_mispredict`` set,
+every younger op of the thread is killed from ``br_seq + 1`` (section 5.3) and
+the branch itself retires normally. A resolution can arrive for a branch that
+a kill removed in the same or an earlier cycle; the engine ignores it.
+
+5.9 Load and Store Credits
+--------------------------
+
+The load-store queue has ``LD_CREDITS`` load slots and ``ST_CREDITS`` store
+slots. After reset the engine holds no credits. The load-store queue grants
+its free slots through ``ld_grant`` and ``st_grant``, one slot per set bit,
+and grants a slot again each time it frees one that it filled. The engine
+never sends more slot-filling packets than it holds credits.
+
+A packet fills a slot when it is on its port in a cycle where it is not
+dropped. The first such packet of a load or atomic fills a load slot, and the
+first such packet of a store address half (main) or store (edge) fills a
+store slot. The slot then belongs to the load-store queue, even if a kill
+drops the op in flight afterwards. Later packets of the same op, after a bank
+conflict, use the same slot. A main build data half fills nothing, and the load-store queue
+drops a data half whose address half it never received. The load-store queue
+frees a load slot when the load retires or is killed, and a store slot when
+the store has been committed after its retire report or is killed. The
+engine returns to itself the credit of an op killed before a slot-filling
+packet left, so every credit is returned by exactly one side.
+
+5.10 Retire Report
+------------------
+
+Up to ``W`` ops retire per cycle, across threads. ``rt_valid`` is a prefix of
+the lanes, and the lanes of one thread hold its ops in program order. Each
+thread retires in program order. A retired op's destination mapping is
+committed, and a retired store may be committed by the load-store queue. A
+retire report never holds an op at or after a kill point of the same cycle,
+and never holds an op younger than a mispredicted branch of its thread.
+
+5.11 Trap Report
+----------------
+
+A trap report drives ``trap_valid[t]`` for one cycle, in the same cycle as
+the kill of thread ``t`` that it explains, with ``trap_seq[t]`` equal to
+``kill_seq[t]``. The kinds are given below.
+
+==========  ====  ==================================================  ================
+Kind        Code  Named op                                            Cause
+==========  ====  ==================================================  ================
+Exception   0     the excepting op                                    its cause
+Interrupt   1     the oldest unretired op, the resume point           zero
+Park        2     the next unretired op, the resume point             zero
+==========  ====  ==================================================  ================
+
+When the thread has no op in flight, the named op is the next sequence number
+the thread would use, and ``trap_brtag`` is zero.
+
+5.12 Thread Control
+-------------------
+
+``irq_req[t]`` is a level. The engine takes it at the next retire boundary of
+thread ``t``, which kills the thread from its oldest unretired op with an
+interrupt trap report, and then holds ``irq_ack[t]`` high until
+``irq_req[t]`` falls. If the oldest op carries an exception in the same
+cycle, the exception is reported and the interrupt is taken after it.
+
+``park_req[t]`` and ``offline_req[t]`` are levels. The state of each thread
+and the stop mode are described in the Safi-SMT Register Map. A thread that
+is asked to stop takes no new ops and ``in_ready[t]`` falls. In drain mode its
+ops retire until none is left or the drain bound expires. Every stop then
+ends with a kill at the next unretired op, and a park also gives a park trap
+report naming it as the resume point. ``park_ack[t]`` rises after that kill
+and is high exactly while the thread is parked. When ``park_req[t]`` falls, the
+thread becomes active again and ``park_ack[t]`` falls in the same cycle as
+``in_ready[t]`` may rise. The front end resumes from the named op.
+
+After its kill, a thread going offline returns its committed registers to
+the free lists, and then ``offline_ack[t]`` rises. ``offline_ack[t]`` is high
+exactly while ``offline_req[t]`` is high and the thread is offline, so a
+thread that the SMT mode alone keeps offline does not raise it. When ``offline_req[t]``
+falls and the SMT mode allows the thread, it comes online with every
+register zero, its numbering restarts at zero, and ``offline_ack[t]`` falls.
+A stop or restart of one thread never stalls, kills or changes another
+thread.
+
+5.13 APB4
+---------
+
+The APB4 port has no wait states. ``pready`` is high in every access phase
+after reset, and ``prdata`` and ``pslverr`` are valid with it. ``pslverr`` is
+set for an unmapped address, a write to a read-only register and a refused
+write, and such a write changes nothing except the error register. Writes
+honour ``pstrb`` per byte. The register map is given in the Safi-SMT
+Register Map.
+
+6 Simultaneous Events
+=====================
+
+Where two requests meet on one resource in one cycle, the outcome is given
+below.
+
+==========================================  =================================================
+Requests in one cycle                       Outcome
+==========================================  =================================================
+Kill and shadow kill of one packet          the packet is dropped
+Kill and any completion of one op           the completion is ignored
+Kill and load response of one load          the response is ignored, no replay
+Kill and divider accept of one divide       the accept is ignored, the divider drops it
+Two mispredictions of one thread            one kill, at the older point
+Events of different threads                 independent kills and reports in that cycle
+Exception and interrupt at one boundary     the exception first, the interrupt after it
+Retire and kill of one thread               retire holds only ops older than the kill point
+Grants and any other event                  every grant bit is counted
+Two refills, or a refill and a response     independent
+==========================================  =================================================
+
+7 Reset
+=======
+
+While ``rst_n`` is low the engine accepts no transfer on any port:
+``in_ready``, ``is_valid``, ``kill_valid``, ``skill_mask``, ``rt_valid``,
+``trap_valid``, the acknowledges, ``pready``, ``pslverr`` and ``cfg_irq`` are
+low, and the inputs are ignored. The first cycle after reset is the first
+cycle in which ``rst_n`` is high. In it, the engine is in SMT mode 1 with
+thread 0 active and every other thread offline, every register of every
+thread maps to register 0, the free lists hold every other register, the
+engine holds no load or store credit, and every port accepts a transfer:
+``in_ready[0]`` is high, an APB4 access completes, and grant bits are
+counted.

@@ -1,0 +1,174 @@
+=====================================
+Safi-SMT Engine Microarchitecture
+=====================================
+
+1 Pipeline
+==========
+
+The engine is one clock domain with one synchronous active-low reset. A group
+picked by thread select in cycle ``c`` is in RN1 in ``c+1``, in RN2 in
+``c+2`` and in DS in ``c+3``. An op selected for issue in cycle ``S`` leaves
+on its port in ``S+1``. Retire takes RT1 and RT2.
+
+The table below gives the stage register that holds each group and the unit
+that drives it.
+
+===========  ====================  =============================================
+Stage        Held in               Interface
+===========  ====================  =============================================
+IN           ``sf_thread_sel``     staging buffers, ``in_ready`` per thread
+TS to RN1    ``sf_thread_sel``     ``sf_ts_if`` (valid during RN1)
+RN1 to RN2   ``sf_rat``            internal, ``sf_ckpt_if.rn2_*`` from sf_ckpt
+RN2 to DS    ``sf_rat``            ``sf_rn_if`` (valid during DS)
+DS           ``sf_dispatch``       ``sf_rob_ds_if``, ``sf_iq_ds_if``,
+                                   ``sf_busy_ds_if``
+SEL to IS    ``sf_iq``             ``sf_sched_if.iss_*`` (the issue ports)
+RT1, RT2     ``sf_rob``            ``sf_release_if``, retire report
+===========  ====================  =============================================
+
+2 Unit Contracts
+================
+
+2.1 Kill Bus
+------------
+
+``sf_rob`` drives ``sf_kill_if`` from a register. In a cycle where
+``valid[t]`` is set, every op of thread ``t`` whose sequence number is at or
+after ``seq[t]`` is killed, and the helper ``hits(tid, seq)`` tells a unit
+whether one of its ops is hit. Each stage register drops a killed op as it
+would advance it:
+
+* a killed op in staging, TS, RN1 or RN2 is dropped before it pops a
+  register, writes an alias table or takes a checkpoint, and its takes are
+  given back through the lagging-take accounting of section 2.3;
+* a killed op in DS is written into the reorder buffer, which records it as
+  killed, and is not written into an issue queue or the busy table;
+* a killed issue-queue entry is freed in the kill cycle.
+
+A kill and any other event for the same op in one cycle resolve in favour of
+the kill.
+
+2.2 Staging and Sequence Numbers
+--------------------------------
+
+Each thread has a staging buffer of ``2*WIDTH`` entries. ``in_ready[t]`` is
+set from registered state only: staging has room for ``WIDTH`` ops, the
+thread is ``ACTIVE`` and its kill bit is clear. Sequence numbers are given at
+the staging write, consecutively per thread. After a kill of thread ``t`` at
+sequence ``k``, the next op accepted for ``t`` gets ``k``. A thread that
+comes online (``sf_ctl_if.init``) restarts at zero.
+
+2.3 Allowances
+--------------
+
+``sf_dispatch`` computes, per thread and resource, the allowance from
+registered counts (``sf_regcnt_if`` for registers, ``sf_ckpt_if`` for
+checkpoints, ``sf_rob_ds_if`` for segments, ``sf_iq_ds_if`` for queue
+entries, its own credit pools) and registers it into ``sf_allow_if``. The
+counts include every group that has left RN2. Thread select subtracts the
+exact takes of each thread in the groups that the registered counts do not
+include yet (those in RN1, RN2 and DS), so that no pool is over-committed and
+no guard band is applied to a thread's own reserve.
+
+2.4 Rename and Free Lists
+-------------------------
+
+``sf_freelist`` presents ``int_head`` and ``fp_head`` for the group in RN2,
+after the pops of earlier cycles. In RN2, ``sf_rat`` raises ``alloc_valid``
+for each slot that takes a new register, and slot ``i`` takes the head
+numbered by the allocations of the same file in slots below ``i``. The count
+of each allocated register is set to one. ``inc_valid`` adds one to the count
+of an eliminated move's source register. ``rc_count`` reads counts as they
+stand after all earlier cycles, so the elimination check adds only the
+increments of the same group. Releases from ``sf_release_if`` subtract one.
+Every change to one register in one cycle is merged into one update, and a
+register whose count reaches zero is pushed in the next cycle.
+
+``sf_regcnt_if.int_occ`` counts the registers allocated by a thread's ops
+that are past RN2 and neither retired nor walked. ``occ_valid`` on the
+release lanes subtracts one, either when such an op retires or when the
+walker releases it.
+
+2.5 Checkpoints
+---------------
+
+``sf_ts_if.ckpt`` marks a branch that thread select gave a checkpoint, at
+most two a group. ``sf_ckpt`` assigns the identifiers in RN1 and presents
+them as ``rn2_valid`` and ``rn2_id`` in RN2. ``sf_rat`` writes the snapshot
+in RN2, with the table as it stands just after the branch. An identifier
+whose branch is killed before DS returns to the free set. ``sf_dispatch``
+carries the identifier into DS. A restore request on ``sf_recov_if`` is
+answered on ``rs_*`` one cycle later, and ``sf_rat`` writes the table at the
+end of that cycle.
+
+2.6 Recovery and Hold
+---------------------
+
+``sf_rob`` raises ``hold[t]`` from a register in every cycle in which a pick
+of thread ``t`` would read an alias table that is not yet whole: from the
+kill cycle until the restore or the last undo write is written. Undo writes
+of one cycle are applied in lane order, so the highest lane wins.
+Resolutions of live branches are repeated on ``res_*`` one cycle after the
+pins.
+
+2.7 Dispatch
+------------
+
+In DS, ``sf_rob`` returns ``rob_id`` for each valid slot and ``sf_iq``
+returns ``idx`` for each slot written to a queue, both combinationally from
+registered pointers and free vectors. ``sf_busy`` returns each source's
+readiness, shadow mask and producer entry with the wakeups, hit clears and
+cancels of the same cycle applied. ``sf_dispatch`` overrides these for a
+source produced by an older slot of the same group.
+
+2.8 Wakeup and Replay
+---------------------
+
+An op of latency ``L`` selected in ``S`` has its destination broadcast on a
+wakeup lane of ``sf_sched_if`` in ``S+L-1``, so a consumer can be selected
+in ``S+L``. A one-cycle producer in INT_A or INT_B instead wakes its queued
+consumers through their producer-entry record in ``S``, and its tag is also
+broadcast in ``S+1`` for consumers written in the cycle of its grant. A load
+selected in ``S`` on load port ``p`` takes shadow slot ``slot_now`` of
+``S``, so its shadow bit is ``p*SHADOW_SLOTS + slot_now``. Its speculative
+wakeup in ``S+3`` carries that bit with the load's own mask. The response
+on the pins in ``S+4`` acts in ``S+5`` through ``cancel_mask``,
+``clear_mask``, ``ld_done`` and ``ld_replay``, and ``skill_mask`` leaves the
+engine in ``S+5``. A load whose own packet was dropped has its bit cancelled
+in the same way, because no response will come.
+
+A divide is picked only while ``block`` leaves its class free. The divider's
+accept or reject on the pins in ``S+2`` reaches ``sf_iq`` in ``S+3`` as
+``div_acc`` or ``div_rej``.
+
+2.9 Load and Store Credits
+--------------------------
+
+The first packet of a load that is not dropped in the cycle it leaves fills
+its load-store queue slot, and replays reuse that slot. A store's address
+packet fills its slot, and the load-store queue drops the data packet of a
+store whose address packet never arrived. ``sf_iq`` reports on
+``ld_credit_ret`` and ``st_credit_ret`` the loads and stores it frees by a
+kill before such a packet left, and ``sf_dispatch`` returns those credits and
+the credits of ops killed in DS.
+
+2.10 Packet Fields and Top-Level Rules
+--------------------------------------
+
+The interface specification fixes the following, and every unit follows it:
+
+* each packet source keeps the field it had in the micro-op, so a main build
+  store address half carries ``src1`` only and its data half ``src2`` only,
+  an edge store carries both, and an atomic carries ``src1`` and its
+  destination on load port 0 with ``src2`` on its data half;
+* branch lane 0 belongs to ALU2 (edge ALU1) and lane 1 to the other branch
+  port;
+* a trap report goes out in the same cycle as the kill it explains, with
+  ``trap_seq`` equal to ``kill_seq``;
+* ``rt_valid`` is a prefix of the lanes;
+* while ``rst_n`` is low no port accepts a transfer, so ``in_ready`` and
+  ``pready`` are gated by ``rst_n``, and in the first cycle with ``rst_n``
+  high ``in_ready[0]`` and ``pready`` already respond;
+* ``park_ack[t]`` is high exactly while the thread is parked, and
+  ``offline_ack[t]`` exactly while ``offline_req[t]`` is high and the thread
+  is offline.

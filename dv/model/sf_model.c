@@ -1,0 +1,1046 @@
+// =============================================================================
+// sf_model.c : reference model of rename, retire and recovery per thread
+// =============================================================================
+
+#include "sf_model.h"
+
+#include <inttypes.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+// =============================================================================
+// State
+// =============================================================================
+typedef struct {
+  int      pending;
+  uint32_t branch_seq;
+  long     kill_cycle;
+} expect_kill_t;
+
+typedef struct {
+  trace_rec_t  *trace;
+  int           count;
+  uint8_t      *exc_plan;
+  int          *exc_cause;
+
+  // front end
+  int           fetch_idx;
+  int           wrong_mode;
+  int           wrong_left;
+  uint32_t      fe_seq;
+  sent_t        ahead[SFM_MAX_WIDTH];
+  int           ahead_count;
+  uint8_t       bht[1024];
+  uint64_t      btb[256];
+
+  // retire side
+  uint32_t      rt_seq;
+  int           rt_idx;
+  uint32_t      fflags;
+  int           cmap[64];
+  int           done;
+
+  sent_t        sent[SFM_SEQ_SPACE];
+  expect_kill_t expect[8];
+
+  long          stat_retired;
+  long          stat_mispredicts;
+  long          stat_mispredicts_ckpt;
+  long          stat_mispredicts_walk;
+  long          stat_traps;
+  long          stat_refetches;
+  long          stat_cancels;
+  long          stat_wrong_ops;
+  long          stat_moves_elim;
+  long          stat_zero_idioms;
+} thread_t;
+
+static struct {
+  int        threads;
+  int        width;
+  int        seq_w;
+  uint32_t   seq_mask;
+  int        pregs[2];
+  int        move_elim;
+  int        edge;
+  uint64_t   rng;
+  long       errors;
+  long       cycle;
+
+  // knobs, in parts per thousand
+  int        mispredict_rate;
+  int        exception_rate;
+  int        refetch_rate;
+  int        oracle;
+
+  thread_t   thread[SFM_MAX_THREADS];
+  uint64_t   prf[2][SFM_MAX_PREGS];
+  int        owner[2][SFM_MAX_PREGS];    // tid * SEQ_SPACE + seq, or -1
+  record_t   rec[SFM_RECORDS];
+  int        next_rec;
+  uint32_t   port_classes[SFM_MAX_PORTS];
+
+  // load and store slots: granted to the engine and not yet filled, filled
+  long       credit[2];
+  long       filled[2];
+  long       grants[2];
+} m;
+
+// =============================================================================
+// Helpers
+// =============================================================================
+static void error(const char *fmt, ...)
+{
+  va_list ap;
+  m.errors++;
+  printf("ERROR [model] cycle %ld: ", m.cycle);
+  va_start(ap, fmt);
+  vprintf(fmt, ap);
+  va_end(ap);
+  printf("\n");
+  fflush(stdout);
+}
+
+static uint64_t rnd(void)
+{
+  m.rng ^= m.rng << 13;
+  m.rng ^= m.rng >> 7;
+  m.rng ^= m.rng << 17;
+  return m.rng;
+}
+
+static int chance(int permille)
+{
+  return (int)(rnd() % 1000) < permille;
+}
+
+static uint32_t seq_add(uint32_t a, int b)
+{
+  return (uint32_t)((int64_t)a + b) & m.seq_mask;
+}
+
+// a is older than b
+static int seq_older(uint32_t a, uint32_t b)
+{
+  return (((a - b) & m.seq_mask) >> (m.seq_w - 1)) & 1u;
+}
+
+static int seq_at_or_after(uint32_t a, uint32_t b)
+{
+  return !seq_older(a, b);
+}
+
+// ops sent and not yet retired: rt_seq .. fe_seq-1
+static int seq_in_flight(thread_t *t, uint32_t s)
+{
+  return seq_at_or_after(s, t->rt_seq) && seq_older(s, t->fe_seq);
+}
+
+static int areg_bits(const rv_reg_t *r)
+{
+  return (r->valid << 6) | (r->fp << 5) | (r->idx & 31);
+}
+
+static int uop_is_move(const rv_inst_t *i)
+{
+  if (!m.move_elim || !i->rd.valid) return 0;
+  if (i->cls == OC_ALU && i->func == F_ADD && i->use_imm && i->imm == 0 &&
+      i->rs[0].valid && !i->rs[0].fp && i->rs[0].idx != 0 && !i->rd.fp)
+    return 1;
+  if (i->cls == OC_FPU && i->func == F_FSGNJ_D && i->rs[0].valid && i->rs[1].valid &&
+      i->rs[0].idx == i->rs[1].idx && i->rd.fp)
+    return 1;
+  return 0;
+}
+
+static int uop_is_zero_idiom(const rv_inst_t *i)
+{
+  int same = i->rs[0].valid && i->rs[1].valid && !i->use_imm && !i->rs[0].fp &&
+             !i->rs[1].fp && i->rs[0].idx == i->rs[1].idx;
+  if (i->cls != OC_ALU || !i->rd.valid || i->rd.fp) return 0;
+  if (same && (i->func == F_XOR || i->func == F_SUB)) return 1;
+  if (i->func == F_ADD && i->use_imm && i->imm == 0 && (!i->rs[0].valid || i->rs[0].idx == 0))
+    return 1;
+  return 0;
+}
+
+// =============================================================================
+// Set-up
+// =============================================================================
+int sfm_init(int threads, int width, int seq_w, int int_pregs, int fp_pregs,
+             int move_elim, int edge, int seed)
+{
+  for (int t = 0; t < SFM_MAX_THREADS; t++) {
+    free(m.thread[t].trace);
+    free(m.thread[t].exc_plan);
+    free(m.thread[t].exc_cause);
+  }
+  memset(&m, 0, sizeof m);
+  if (threads > SFM_MAX_THREADS || width > SFM_MAX_WIDTH || seq_w > 10 ||
+      int_pregs > SFM_MAX_PREGS || fp_pregs > SFM_MAX_PREGS)
+    return -1;
+  m.threads = threads;
+  m.width = width;
+  m.seq_w = seq_w;
+  m.seq_mask = (1u << seq_w) - 1;
+  m.pregs[0] = int_pregs;
+  m.pregs[1] = fp_pregs;
+  m.move_elim = move_elim;
+  m.edge = edge;
+  m.rng = 0x9e3779b97f4a7c15ull ^ ((uint64_t)(uint32_t)seed * 0x100000001b3ull);
+  if (!m.rng) m.rng = 1;
+  return 0;
+}
+
+void sfm_set_knobs(int mispredict_rate, int exception_rate, int refetch_rate)
+{
+  m.mispredict_rate = mispredict_rate;
+  m.exception_rate = exception_rate;
+  m.refetch_rate = refetch_rate;
+}
+
+// Front end follows the trace with no mispredict at all
+void sfm_set_oracle(int oracle)
+{
+  m.oracle = oracle;
+}
+
+void sfm_set_port_classes(int port, int classes)
+{
+  if (port >= 0 && port < SFM_MAX_PORTS)
+    m.port_classes[port] = (uint32_t)classes;
+}
+
+static int parse_hex(const char *s, uint64_t *v)
+{
+  char *end;
+  if (!strcmp(s, "-")) return 0;
+  *v = strtoull(s, &end, 16);
+  return *end == 0;
+}
+
+int sfm_load_trace(int tid, const char *path)
+{
+  thread_t *t = &m.thread[tid];
+  FILE *f = fopen(path, "r");
+  char line[256];
+  int cap = 1024;
+
+  if (!f) {
+    error("cannot open trace %s", path);
+    return -1;
+  }
+  t->trace = malloc(sizeof(trace_rec_t) * (size_t)cap);
+  t->count = 0;
+  while (fgets(line, sizeof line, f)) {
+    char pc[32], raw[32], dst[8], val[32], addr[32], sdata[32], flags[8];
+    trace_rec_t *r;
+    uint64_t v = 0;
+
+    if (sscanf(line, "%31s %31s %7s %31s %31s %31s %7s", pc, raw, dst, val, addr, sdata, flags) != 7) {
+      error("unparsed trace line %d in %s", t->count + 1, path);
+      fclose(f);
+      return -1;
+    }
+    if (t->count == cap) {
+      cap *= 2;
+      t->trace = realloc(t->trace, sizeof(trace_rec_t) * (size_t)cap);
+    }
+    r = &t->trace[t->count];
+    memset(r, 0, sizeof *r);
+    parse_hex(pc, &r->pc);
+    parse_hex(raw, &v);
+    r->raw = (uint32_t)v;
+    if (strcmp(dst, "-")) {
+      r->has_dst = 1;
+      r->dst_fp = (dst[0] == 'f');
+      r->dst_idx = atoi(dst + 1);
+      parse_hex(val, &r->value);
+    }
+    r->has_addr = parse_hex(addr, &r->addr);
+    r->has_sdata = parse_hex(sdata, &r->sdata);
+    parse_hex(flags, &v);
+    r->fflags = (uint32_t)v;
+    if (rv_decode(r->raw, &r->inst)) {
+      error("trace line %d of %s: undecodable word %08x", t->count + 1, path, r->raw);
+      fclose(f);
+      return -1;
+    }
+    t->count++;
+  }
+  fclose(f);
+  t->exc_plan = calloc((size_t)t->count, 1);
+  t->exc_cause = calloc((size_t)t->count, sizeof(int));
+  return t->count;
+}
+
+// Called after every reset of the engine: the program starts again
+void sfm_reset(void)
+{
+  for (int tid = 0; tid < m.threads; tid++) {
+    thread_t *t = &m.thread[tid];
+    t->fetch_idx = 0;
+    t->wrong_mode = 0;
+    t->fe_seq = 0;
+    t->ahead_count = 0;
+    t->rt_seq = 0;
+    t->rt_idx = 0;
+    t->fflags = 0;
+    t->done = 0;
+    t->stat_retired = 0;
+    memset(t->cmap, 0, sizeof t->cmap);
+    memset(t->sent, 0, sizeof t->sent);
+    memset(t->expect, 0, sizeof t->expect);
+    memset(t->bht, 1, sizeof t->bht);
+  }
+  memset(m.prf, 0, sizeof m.prf);
+  memset(m.owner, 0xff, sizeof m.owner);
+  memset(m.credit, 0, sizeof m.credit);
+  memset(m.filled, 0, sizeof m.filled);
+  memset(m.grants, 0, sizeof m.grants);
+  memset(m.rec, 0, sizeof m.rec);
+}
+
+void sfm_set_cycle(long long cycle)
+{
+  m.cycle = (long)cycle;
+}
+
+// =============================================================================
+// Front end
+// =============================================================================
+static uint32_t enc_r(int f7, int rs2, int rs1, int f3, int rd, int opc)
+{
+  return (uint32_t)((f7 << 25) | (rs2 << 20) | (rs1 << 15) | (f3 << 12) | (rd << 7) | opc);
+}
+
+static uint32_t enc_i(int imm, int rs1, int f3, int rd, int opc)
+{
+  return (uint32_t)(((imm & 0xfff) << 20) | (rs1 << 15) | (f3 << 12) | (rd << 7) | opc);
+}
+
+static uint32_t enc_s(int imm, int rs2, int rs1, int f3, int opc)
+{
+  return (uint32_t)((((imm >> 5) & 0x7f) << 25) | (rs2 << 20) | (rs1 << 15) | (f3 << 12) |
+                    ((imm & 0x1f) << 7) | opc);
+}
+
+// Random op for a wrong path; it is never retired.
+static uint32_t wrong_path_word(void)
+{
+  int rd = 1 + (int)(rnd() % 31);
+  int rs1 = (int)(rnd() % 32);
+  int rs2 = (int)(rnd() % 32);
+  int imm = (int)(rnd() % 256) * 8 - 1024;
+
+  switch (rnd() % 12) {
+  case 0:  return enc_r(0x00, rs2, rs1, 0, rd, 0x33);
+  case 1:  return enc_i(imm, rs1, 0, rd, 0x13);
+  case 2:  return enc_r(0x00, rs2, rs1, 4, rd, 0x33);
+  case 3:  return enc_r(0x20, rs2, rs1, 0, rd, 0x33);
+  case 4:  return enc_r(0x01, rs2, rs1, 0, rd, 0x33);
+  case 5:  return enc_r(0x01, rs2, rs1, 4, rd, 0x33);
+  case 6:  return enc_i(imm, rs1, 3, rd, 0x03);
+  case 7:  return enc_s(imm, rs2, rs1, 3, 0x23);
+  case 8:  return enc_r(0x01, rs2, rs1, 7, rd, 0x53);
+  case 9:  return enc_i(imm, rs1, 3, rd, 0x07);
+  case 10: return enc_s(8, rs2, rs1, 0, 0x63);
+  default: return enc_r(0x0d, rs2, rs1, 7, rd, 0x53);
+  }
+}
+
+// Simple predictor: two-bit counters for branches, last target for JALR
+static int predict_wrong(thread_t *t, const trace_rec_t *r, uint64_t next_pc)
+{
+  const rv_inst_t *i = &r->inst;
+  if (i->op == RV_JAL) return 0;
+  if (i->op == RV_JALR) {
+    int slot = (int)((r->pc >> 1) & 255);
+    int wrong = t->btb[slot] != next_pc;
+    t->btb[slot] = next_pc;
+    return wrong;
+  }
+  if (i->cls != OC_BRANCH) return 0;
+
+  int slot = (int)((r->pc >> 1) & 1023);
+  int taken = next_pc != r->pc + (uint64_t)i->len;
+  int predict = t->bht[slot] >= 2;
+  if (taken && t->bht[slot] < 3) t->bht[slot]++;
+  if (!taken && t->bht[slot] > 0) t->bht[slot]--;
+  return predict != taken;
+}
+
+static void make_op(thread_t *t, int tid, sent_t *op)
+{
+  memset(op, 0, sizeof *op);
+  op->valid = 1;
+  op->exc_cause = -1;
+  op->exc_reported_cause = -1;
+
+  if (t->wrong_mode) {
+    op->trace_idx = -1;
+    op->resume_idx = t->fetch_idx;
+    rv_decode(wrong_path_word(), &op->inst);
+    op->pc = 0x7000000 + (rnd() & 0xffc);
+    op->br_tag = (uint8_t)(0x80 | (rnd() & 0x7f));
+    t->wrong_left--;
+    t->stat_wrong_ops++;
+    return;
+  }
+
+  const trace_rec_t *r = &t->trace[t->fetch_idx];
+  op->trace_idx = t->fetch_idx;
+  op->resume_idx = t->fetch_idx;
+  op->inst = r->inst;
+  op->pc = r->pc;
+  op->br_tag = (uint8_t)(t->fetch_idx & 0xff);
+  t->fetch_idx++;
+
+  // Mispredict where the predictor is wrong, and plant more on the seed
+  if (!m.oracle && t->fetch_idx < t->count &&
+      (r->inst.op == RV_JALR || (r->inst.cls == OC_BRANCH && r->inst.op != RV_JAL))) {
+    uint64_t next_pc = t->trace[t->fetch_idx].pc;
+    int wrong = predict_wrong(t, r, next_pc);
+    if (wrong || chance(m.mispredict_rate)) {
+      op->wrong_follow = 1;
+      t->wrong_mode = 1;
+      t->wrong_left = 1 + (int)(rnd() % 16);
+    } else if (chance(m.mispredict_rate / 4)) {
+      op->planted_mispredict = 1;
+    }
+  }
+  (void)tid;
+}
+
+static void fill_ahead(thread_t *t, int tid)
+{
+  while (t->ahead_count < m.width) {
+    if (t->wrong_mode && t->wrong_left <= 0) break;
+    if (!t->wrong_mode && t->fetch_idx >= t->count) break;
+    make_op(t, tid, &t->ahead[t->ahead_count++]);
+  }
+}
+
+// Ops ready for the lanes of a thread, up to the width
+int sfm_fe_avail(int tid)
+{
+  thread_t *t = &m.thread[tid];
+  if (!t->trace) return 0;
+  fill_ahead(t, tid);
+  return t->ahead_count;
+}
+
+void sfm_fe_uop(int tid, int lane, int *cls, int *func, int *src1, int *src2, int *src3,
+                int *dst, int *use_imm, int *imm, int *br_tag)
+{
+  thread_t *t = &m.thread[tid];
+  const rv_inst_t *i = &t->ahead[lane].inst;
+  *cls = i->cls;
+  *func = i->func;
+  *src1 = areg_bits(&i->rs[0]);
+  *src2 = areg_bits(&i->rs[1]);
+  *src3 = areg_bits(&i->rs[2]);
+  *dst = areg_bits(&i->rd);
+  *use_imm = i->use_imm;
+  *imm = (int)(int32_t)i->imm;
+  *br_tag = t->ahead[lane].br_tag;
+}
+
+// The engine took the first count lanes
+void sfm_fe_accept(int tid, int count)
+{
+  thread_t *t = &m.thread[tid];
+  for (int k = 0; k < count; k++) {
+    sent_t *slot = &t->sent[t->fe_seq];
+    if (slot->valid && seq_in_flight(t, t->fe_seq))
+      error("thread %d: sequence %u reused while in flight", tid, t->fe_seq);
+    *slot = t->ahead[k];
+    t->fe_seq = seq_add(t->fe_seq, 1);
+  }
+  memmove(&t->ahead[0], &t->ahead[count], sizeof(sent_t) * (size_t)(t->ahead_count - count));
+  t->ahead_count -= count;
+}
+
+// =============================================================================
+// Kill and trap
+// =============================================================================
+static void release_owned(int tid, uint32_t from)
+{
+  for (int fp = 0; fp < 2; fp++)
+    for (int p = 0; p < m.pregs[fp]; p++) {
+      int o = m.owner[fp][p];
+      if (o >= 0 && o / SFM_SEQ_SPACE == tid &&
+          seq_at_or_after((uint32_t)(o % SFM_SEQ_SPACE), from))
+        m.owner[fp][p] = -1;
+    }
+}
+
+// A kill of the thread at sequence k; trap is set when a trap report came
+// with it in the same cycle.
+void sfm_kill(int tid, int kseq, int trap)
+{
+  thread_t *t = &m.thread[tid];
+  uint32_t k = (uint32_t)kseq & m.seq_mask;
+  int explained = trap;
+
+  if (tid >= m.threads) {
+    error("kill of thread %d, which does not exist", tid);
+    return;
+  }
+  if (seq_older(k, t->rt_seq) || seq_older(t->fe_seq, k)) {
+    error("thread %d: kill at %u outside the ops in flight (%u..%u)", tid, k, t->rt_seq,
+          seq_add(t->fe_seq, -1));
+    return;
+  }
+
+  // Mispredicted branches resolve into a kill two cycles later
+  for (int e = 0; e < 8; e++) {
+    expect_kill_t *x = &t->expect[e];
+    if (!x->pending) continue;
+    uint32_t point = seq_add(x->branch_seq, 1);
+    if (point == k && m.cycle == x->kill_cycle) {
+      x->pending = 0;
+      explained = 1;
+    } else if (seq_older(k, point) || k == point) {
+      if (point == k && m.cycle != x->kill_cycle)
+        error("thread %d: mispredict kill at %u in cycle %ld, expected cycle %ld", tid, k,
+              m.cycle, x->kill_cycle);
+      x->pending = 0;
+      explained = 1;
+    }
+  }
+
+  // A refetch kills at its op without a trap report
+  if (!explained && seq_in_flight(t, k) && t->sent[k].excepted &&
+      t->sent[k].exc_reported_cause == CAUSE_REFETCH && k == t->rt_seq) {
+    explained = 1;
+    t->stat_refetches++;
+    if (t->sent[k].trace_idx >= 0) t->exc_plan[t->sent[k].trace_idx] = EXC_NONE;
+  }
+  if (!explained)
+    error("thread %d: kill at %u with no mispredict, exception or refetch to explain it", tid, k);
+
+  // Front end restarts on the committed path at the kill point
+  if (k != t->fe_seq) t->fetch_idx = t->sent[k].resume_idx;
+  else if (t->ahead_count) t->fetch_idx = t->ahead[0].resume_idx;
+  t->wrong_mode = 0;
+  t->ahead_count = 0;
+  for (uint32_t s = k; s != t->fe_seq; s = seq_add(s, 1))
+    t->sent[s].valid = 0;
+  t->fe_seq = k;
+  release_owned(tid, k);
+}
+
+void sfm_trap(int tid, int kind, int cause, int tseq, int brtag, int kill_same_cycle, int kseq)
+{
+  thread_t *t = &m.thread[tid];
+  uint32_t s = (uint32_t)tseq & m.seq_mask;
+
+  if (!kill_same_cycle || (uint32_t)kseq != s)
+    error("thread %d: trap report at %u without a kill at the same point", tid, s);
+  if (kind != 0) {
+    error("thread %d: trap of kind %d, none was requested", tid, kind);
+    return;
+  }
+  if (!seq_in_flight(t, s) || !t->sent[s].excepted) {
+    error("thread %d: exception trap names %u, which reported no exception", tid, s);
+    return;
+  }
+  if (s != t->rt_seq)
+    error("thread %d: exception trap at %u while %u is the oldest op", tid, s, t->rt_seq);
+  if (cause != t->sent[s].exc_reported_cause)
+    error("thread %d: trap cause %d, expected %d", tid, cause, t->sent[s].exc_reported_cause);
+  if (brtag != t->sent[s].br_tag)
+    error("thread %d: trap br_tag %02x, expected %02x", tid, brtag, t->sent[s].br_tag);
+  if (t->sent[s].trace_idx >= 0) t->exc_plan[t->sent[s].trace_idx] = EXC_NONE;
+  t->stat_traps++;
+}
+
+// Deadline check for mispredict kills, once per cycle
+void sfm_end_cycle(void)
+{
+  for (int tid = 0; tid < m.threads; tid++) {
+    thread_t *t = &m.thread[tid];
+    for (int e = 0; e < 8; e++)
+      if (t->expect[e].pending && m.cycle >= t->expect[e].kill_cycle) {
+        error("thread %d: no kill for the mispredicted branch %u by cycle %ld", tid,
+              t->expect[e].branch_seq, t->expect[e].kill_cycle);
+        t->expect[e].pending = 0;
+      }
+  }
+}
+
+// =============================================================================
+// Issue and execution
+// =============================================================================
+static int expected_class_ok(const rv_inst_t *i, int cls, int *part)
+{
+  *part = PART_MAIN;
+  if (i->cls != OC_STORE) return cls == i->cls;
+  if (m.edge) return cls == OC_STORE;
+  if (cls == OC_STD) *part = PART_DATA;
+  return cls == OC_STA || cls == OC_STD;
+}
+
+static int plan_exception(thread_t *t, sent_t *op, int part)
+{
+  int idx = op->trace_idx;
+  if (idx < 0 || part == PART_DATA || op->inst.cls == OC_BRANCH || op->inst.cls == OC_SYS)
+    return -1;
+  if (t->exc_plan[idx] == EXC_UNDECIDED) {
+    if (chance(m.exception_rate)) {
+      t->exc_plan[idx] = EXC_PLANTED;
+      t->exc_cause[idx] = rv_is_load(&op->inst) ? 13 : rv_is_store(&op->inst) ? 15 : 2;
+    } else if (chance(m.refetch_rate)) {
+      t->exc_plan[idx] = EXC_PLANTED;
+      t->exc_cause[idx] = CAUSE_REFETCH;
+    } else {
+      t->exc_plan[idx] = EXC_NONE;
+    }
+  }
+  return t->exc_plan[idx] == EXC_PLANTED ? t->exc_cause[idx] : -1;
+}
+
+static uint64_t read_src(int k, int valid, int fp, int preg, const sent_t *op, int tid,
+                         uint32_t seq, int needed)
+{
+  const rv_reg_t *r = &op->inst.rs[k];
+  if (!needed) {
+    if (valid)
+      error("thread %d seq %u: packet source %d valid, the op has none there", tid, seq, k + 1);
+    return 0;
+  }
+  if (!valid) {
+    error("thread %d seq %u: packet source %d missing", tid, seq, k + 1);
+    return 0;
+  }
+  if (fp != r->fp) {
+    error("thread %d seq %u: packet source %d in the wrong register file", tid, seq, k + 1);
+    return 0;
+  }
+  if (preg >= m.pregs[fp]) {
+    error("thread %d seq %u: source %d tag %d out of range", tid, seq, k + 1, preg);
+    return 0;
+  }
+  return m.prf[fp][preg];
+}
+
+// Returns a record number, or -1 when the packet is in error
+int sfm_issue(int port, int tid, int seq, int cls, int func,
+              int s1v, int s1fp, int s1p, int s2v, int s2fp, int s2p,
+              int s3v, int s3fp, int s3p, int dv, int dfp, int dp)
+{
+  thread_t *t;
+  sent_t *op;
+  int part;
+  uint32_t s = (uint32_t)seq & m.seq_mask;
+
+  if (tid >= m.threads || !m.thread[tid].trace) {
+    error("port %d: packet for thread %d, which is not running", port, tid);
+    return -1;
+  }
+  t = &m.thread[tid];
+  op = &t->sent[s];
+  if (!seq_in_flight(t, s) || !op->valid) {
+    error("port %d: packet thread %d seq %u, which is not in flight", port, tid, s);
+    return -1;
+  }
+  if (!((m.port_classes[port] >> cls) & 1u) && !(cls == OC_STORE && m.edge &&
+      ((m.port_classes[port] >> OC_STA) & 1u))) {
+    error("port %d: class %d may not issue here", port, cls);
+    return -1;
+  }
+  if (!expected_class_ok(&op->inst, cls, &part) || func != op->inst.func) {
+    error("port %d: thread %d seq %u class %d func %d, the op is %s (class %d func %d)", port,
+          tid, s, cls, func, rv_name(op->inst.op), op->inst.cls, op->inst.func);
+    return -1;
+  }
+
+  if (uop_is_zero_idiom(&op->inst))
+    error("port %d: thread %d seq %u is a zero idiom, which completes at dispatch", port, tid, s);
+
+  // Operands from the register file model at the packet tags
+  int need1 = op->inst.rs[0].valid && !(op->inst.cls == OC_STORE && part == PART_DATA);
+  int need2 = op->inst.rs[1].valid && !(op->inst.cls == OC_STORE && !m.edge && part == PART_MAIN);
+  int need3 = op->inst.rs[2].valid;
+  uint64_t src[3];
+  src[0] = read_src(0, s1v, s1fp, s1p, op, tid, s, need1);
+  src[1] = read_src(1, s2v, s2fp, s2p, op, tid, s, need2);
+  src[2] = read_src(2, s3v, s3fp, s3p, op, tid, s, need3);
+
+  // Destination must be a register no one else holds
+  int writes = op->inst.rd.valid && part == PART_MAIN;
+  if (writes != dv || (dv && dfp != op->inst.rd.fp)) {
+    error("thread %d seq %u: packet destination valid %d fp %d, the op %s has valid %d fp %d",
+          tid, s, dv, dfp, rv_name(op->inst.op), writes, op->inst.rd.fp);
+    dv = 0;
+  }
+  if (dv) {
+    int key = tid * SFM_SEQ_SPACE + (int)s;
+    if (dp == 0 || dp >= m.pregs[dfp]) {
+      error("thread %d seq %u: destination tag %d is not writable", tid, s, dp);
+      dv = 0;
+    } else {
+      for (int o = 0; o < m.threads; o++)
+        for (int a = 0; a < 64; a++)
+          if (m.thread[o].cmap[a] == dp && (a >= 32) == dfp)
+            error("thread %d seq %u: destination %c%d is committed to thread %d %c%d", tid, s,
+                  dfp ? 'f' : 'p', dp, o, a >= 32 ? 'f' : 'x', a & 31);
+      if (m.owner[dfp][dp] >= 0 && m.owner[dfp][dp] != key)
+        error("thread %d seq %u: destination %c%d already held by thread %d seq %d", tid, s,
+              dfp ? 'f' : 'p', dp, m.owner[dfp][dp] / SFM_SEQ_SPACE,
+              m.owner[dfp][dp] % SFM_SEQ_SPACE);
+      if (op->dst_seen && op->dst_tag != dp)
+        error("thread %d seq %u: reissued with destination %d, first issue had %d", tid, s, dp,
+              op->dst_tag);
+      m.owner[dfp][dp] = key;
+      op->dst_seen = 1;
+      op->dst_tag = dp;
+    }
+  }
+
+  // Execute
+  uint64_t load_data = 0;
+  rv_result_t res;
+  if (rv_is_load(&op->inst)) {
+    uint64_t addr = src[0] + (uint64_t)op->inst.imm;
+    const trace_rec_t *r = op->trace_idx >= 0 ? &t->trace[op->trace_idx] : NULL;
+    load_data = (r && r->has_addr && r->addr == addr) ? r->value
+                                                      : (addr * 0x9e3779b97f4a7c15ull) ^ 0x5a5a;
+  }
+  rv_execute(&op->inst, op->pc, src, load_data, &res);
+
+  if (rv_is_load(&op->inst) || (rv_is_store(&op->inst) && part == PART_MAIN)) {
+    op->addr_seen = 1;
+    op->addr = res.addr;
+  }
+  if (rv_is_store(&op->inst) && (part == PART_DATA || m.edge)) {
+    op->sdata_seen = 1;
+    op->sdata = res.store_data;
+  }
+  op->issues[part]++;
+
+  // Record
+  int id = m.next_rec;
+  m.next_rec = (m.next_rec + 1) % SFM_RECORDS;
+  record_t *rc = &m.rec[id];
+  memset(rc, 0, sizeof *rc);
+  rc->used = 1;
+  rc->tid = tid;
+  rc->seq = s;
+  rc->part = part;
+  rc->port = port;
+  rc->cls = cls;
+  rc->dst_valid = dv;
+  rc->dst_fp = dfp;
+  rc->dst_preg = dp;
+  rc->value = res.value;
+  rc->fflags = res.fflags;
+  rc->exc_cause = plan_exception(t, op, part);
+  rc->latency = 0;
+  rc->replay = op->issues[part] > 1;
+
+  if (op->inst.cls == OC_DIV) {
+    // Radix-4 early out: two quotient bits per cycle past the set-up
+    uint64_t a = src[0];
+    uint64_t b = src[1];
+    int words = op->inst.op >= RV_DIVW;
+    if (words) { a = (uint32_t)a; b = (uint32_t)b; }
+    if ((int64_t)a < 0 && !words) a = -a;
+    if ((int64_t)b < 0 && !words) b = -b;
+    int abits = a ? 64 - __builtin_clzll(a) : 0;
+    int bbits = b ? 64 - __builtin_clzll(b) : 0;
+    int qbits = abits - bbits + 1;
+    if (qbits < 0 || !b) qbits = 0;
+    rc->latency = 6 + (qbits + 1) / 2;
+    if (rc->latency > 36) rc->latency = 36;
+  } else if (op->inst.cls == OC_FDIV) {
+    uint64_t mant = src[1] & 0x000fffffffffffffull;
+    rc->latency = (op->inst.op == RV_FSQRT) ? 30 : (mant == 0 ? 8 : 28);
+  }
+
+  if (op->inst.cls == OC_BRANCH) {
+    rc->next_pc = res.next_pc;
+    rc->mispredict = op->wrong_follow || op->planted_mispredict;
+  }
+  return id;
+}
+
+// Resolution of a branch packet that was not dropped. Its operands must
+// have been right, so its target must follow the trace.
+int sfm_branch_resolve(int id)
+{
+  record_t *rc = &m.rec[id];
+  thread_t *t = &m.thread[rc->tid];
+  sent_t *op = &t->sent[rc->seq];
+
+  if (!seq_in_flight(t, rc->seq) || !op->valid) return rc->mispredict;
+  if (op->trace_idx >= 0 && op->trace_idx + 1 < t->count &&
+      rc->next_pc != t->trace[op->trace_idx + 1].pc)
+    error("thread %d seq %u: %s at %" PRIx64 " goes to %" PRIx64 ", the trace to %" PRIx64,
+          rc->tid, rc->seq, rv_name(op->inst.op), op->pc, rc->next_pc,
+          t->trace[op->trace_idx + 1].pc);
+  return rc->mispredict;
+}
+
+int sfm_rec_latency(int id)    { return m.rec[id].latency; }
+int sfm_rec_exc(int id)        { return m.rec[id].exc_cause; }
+int sfm_rec_fflags(int id)     { return (int)m.rec[id].fflags; }
+int sfm_rec_replay(int id)     { return m.rec[id].replay; }
+
+// Result written into the register file model
+void sfm_write(int id)
+{
+  record_t *r = &m.rec[id];
+  if (r->used && r->dst_valid)
+    m.prf[r->dst_fp][r->dst_preg] = r->value;
+}
+
+// The op's packet was dropped by a shadow kill, a bank conflict or a
+// divider reject, so it must be issued once more.
+void sfm_cancel(int id)
+{
+  record_t *r = &m.rec[id];
+  thread_t *t = &m.thread[r->tid];
+  if (!seq_in_flight(t, r->seq) || !t->sent[r->seq].valid) return;
+  t->sent[r->seq].cancels[r->part]++;
+  t->stat_cancels++;
+}
+
+// Completion driven to the engine; exc is the cause or -1
+void sfm_complete(int id, int exc)
+{
+  record_t *r = &m.rec[id];
+  thread_t *t = &m.thread[r->tid];
+  sent_t *op;
+  if (!seq_in_flight(t, r->seq)) return;
+  op = &t->sent[r->seq];
+  op->completed[r->part] = 1;
+  op->fflags |= r->fflags;
+  if (exc >= 0) {
+    op->excepted = 1;
+    op->exc_reported_cause = exc;
+  }
+}
+
+// Branch resolution driven with mispredict set in this cycle
+void sfm_resolved_mispredict(int id, int on_checkpoint)
+{
+  record_t *r = &m.rec[id];
+  thread_t *t = &m.thread[r->tid];
+  for (int e = 0; e < 8; e++)
+    if (!t->expect[e].pending) {
+      t->expect[e].pending = 1;
+      t->expect[e].branch_seq = r->seq;
+      t->expect[e].kill_cycle = m.cycle + 2;
+      t->stat_mispredicts++;
+      if (on_checkpoint) t->stat_mispredicts_ckpt++;
+      else t->stat_mispredicts_walk++;
+      return;
+    }
+  error("thread %d: more than eight mispredicts pending", r->tid);
+}
+
+// =============================================================================
+// Load and store credits
+// =============================================================================
+// kind 0 is a load slot, 1 a store slot
+void sfm_credit_grant(int kind, int count)
+{
+  m.credit[kind] += count;
+  m.grants[kind] += count;
+}
+
+// A slot-filling packet reached the load-store queue
+void sfm_credit_fill(int kind, int tid, int seq)
+{
+  if (m.credit[kind] <= 0) {
+    error("%s slot filled by thread %d seq %d with no credit granted", kind ? "store" : "load",
+          tid, seq);
+    return;
+  }
+  m.credit[kind]--;
+  m.filled[kind]++;
+}
+
+void sfm_credit_free(int kind)
+{
+  if (m.filled[kind] <= 0) {
+    error("%s slot freed with none filled", kind ? "store" : "load");
+    return;
+  }
+  m.filled[kind]--;
+}
+
+// =============================================================================
+// Retire
+// =============================================================================
+int sfm_retire(int tid, int seq, int br_tag, int dst, int pdst, int store, int load, int fflags)
+{
+  thread_t *t;
+  sent_t *op;
+  const trace_rec_t *r;
+  uint32_t s = (uint32_t)seq & m.seq_mask;
+  int before = (int)m.errors;
+
+  if (tid >= m.threads || !m.thread[tid].trace) {
+    error("retire of thread %d, which is not running", tid);
+    return -1;
+  }
+  t = &m.thread[tid];
+  if (t->done) {
+    error("thread %d: retire of seq %u after the program ended", tid, s);
+    return -1;
+  }
+  if (s != t->rt_seq) {
+    error("thread %d: retired seq %u, expected %u in program order", tid, s, t->rt_seq);
+    return -1;
+  }
+  op = &t->sent[s];
+  if (!op->valid || !seq_in_flight(t, s)) {
+    error("thread %d: retired seq %u, which was never accepted or was killed", tid, s);
+    return -1;
+  }
+  if (op->trace_idx != t->rt_idx) {
+    error("thread %d: retired seq %u is a wrong-path op", tid, s);
+    return -1;
+  }
+  for (int e = 0; e < 8; e++)
+    if (t->expect[e].pending && seq_older(t->expect[e].branch_seq, s))
+      error("thread %d: retired seq %u past the mispredicted branch %u", tid, s,
+            t->expect[e].branch_seq);
+
+  r = &t->trace[op->trace_idx];
+  if (br_tag != op->br_tag)
+    error("thread %d seq %u: br_tag %02x, expected %02x", tid, s, br_tag, op->br_tag);
+  if (dst != areg_bits(&op->inst.rd))
+    error("thread %d seq %u: retired destination %02x, expected %02x", tid, s, dst,
+          areg_bits(&op->inst.rd));
+  if (store != rv_is_store(&op->inst) || load != rv_is_load(&op->inst))
+    error("thread %d seq %u: store %d load %d flags wrong for %s", tid, s, store, load,
+          rv_name(op->inst.op));
+  if (op->excepted)
+    error("thread %d seq %u: op with an exception retired", tid, s);
+
+  // Completion and reissue counts
+  int eliminated = uop_is_zero_idiom(&op->inst) || uop_is_move(&op->inst);
+  int parts = (rv_is_store(&op->inst) && !m.edge) ? 2 : 1;
+  for (int p = 0; p < parts; p++) {
+    if (!op->issues[p] && !eliminated)
+      error("thread %d seq %u: %s retired without being issued", tid, s, rv_name(op->inst.op));
+    else if (op->issues[p] && !op->completed[p])
+      error("thread %d seq %u: %s retired before its completion", tid, s, rv_name(op->inst.op));
+    if (op->issues[p] && op->issues[p] != 1 + op->cancels[p])
+      error("thread %d seq %u: %s issued %d times for %d cancels", tid, s, rv_name(op->inst.op),
+            op->issues[p], op->cancels[p]);
+  }
+  if (!op->issues[0] && eliminated) {
+    if (uop_is_zero_idiom(&op->inst)) t->stat_zero_idioms++;
+    else t->stat_moves_elim++;
+  }
+
+  // Register value
+  if (op->inst.rd.valid) {
+    int fp = op->inst.rd.fp;
+    uint64_t v = 0;
+    if (pdst >= m.pregs[fp])
+      error("thread %d seq %u: pdst %d out of range", tid, s, pdst);
+    else
+      v = m.prf[fp][pdst];
+    if (op->dst_seen && pdst != op->dst_tag)
+      error("thread %d seq %u: pdst %d, the op was issued to %d", tid, s, pdst, op->dst_tag);
+    if (!op->issues[0] && uop_is_zero_idiom(&op->inst) && pdst != 0)
+      error("thread %d seq %u: zero idiom retired to pdst %d", tid, s, pdst);
+    if (!op->issues[0] && uop_is_move(&op->inst)) {
+      const rv_reg_t *src = &op->inst.rs[0];
+      int from = t->cmap[src->fp * 32 + src->idx];
+      if (pdst != from)
+        error("thread %d seq %u: eliminated move retired to pdst %d, its source %c%d holds %d",
+              tid, s, pdst, src->fp ? 'f' : 'x', src->idx, from);
+    }
+    if (!r->has_dst || v != r->value)
+      error("thread %d seq %u pc %" PRIx64 " %s: %c%d = %016" PRIx64 ", trace %016" PRIx64, tid,
+            s, r->pc, rv_name(op->inst.op), fp ? 'f' : 'x', op->inst.rd.idx, v, r->value);
+
+    // Mapping state
+    int a = fp * 32 + op->inst.rd.idx;
+    if (pdst != 0) {
+      for (int o = 0; o < m.threads; o++)
+        for (int b = 0; b < 64; b++) {
+          if ((b >= 32) != fp || m.thread[o].cmap[b] != pdst || (o == tid && b == a)) continue;
+          if (o != tid || !uop_is_move(&op->inst))
+            error("thread %d seq %u: pdst %d is also committed to thread %d %c%d", tid, s, pdst,
+                  o, b >= 32 ? 'f' : 'x', b & 31);
+        }
+      if (m.owner[fp][pdst] == tid * SFM_SEQ_SPACE + (int)s) m.owner[fp][pdst] = -1;
+    } else if (r->value != 0) {
+      error("thread %d seq %u: retired to register 0 with a non-zero result", tid, s);
+    }
+    t->cmap[a] = pdst;
+  }
+
+  // Memory
+  if (rv_is_load(&op->inst) || rv_is_store(&op->inst)) {
+    if (op->addr_seen && op->addr != r->addr)
+      error("thread %d seq %u: %s address %016" PRIx64 ", trace %016" PRIx64, tid, s,
+            rv_name(op->inst.op), op->addr, r->addr);
+  }
+  if (rv_is_store(&op->inst) && op->sdata_seen && op->sdata != r->sdata)
+    error("thread %d seq %u: store data %016" PRIx64 ", trace %016" PRIx64, tid, s, op->sdata,
+          r->sdata);
+
+  // Accrued FP flags
+  t->fflags |= (uint32_t)fflags & 0x1f;
+  if (t->fflags != r->fflags)
+    error("thread %d seq %u: accrued fflags %02x, trace %02x", tid, s, t->fflags, r->fflags);
+
+  op->valid = 0;
+  t->rt_seq = seq_add(t->rt_seq, 1);
+  t->rt_idx++;
+  t->stat_retired++;
+  if (t->rt_idx == t->count) t->done = 1;
+  return (int)m.errors - before;
+}
+
+// =============================================================================
+// Status
+// =============================================================================
+int sfm_done(int tid)     { return m.thread[tid].done; }
+int sfm_retired(int tid)  { return (int)m.thread[tid].stat_retired; }
+int sfm_errors(void)      { return (int)m.errors; }
+
+// Oldest op of the thread, for a hang report
+void sfm_describe_oldest(int tid)
+{
+  thread_t *t = &m.thread[tid];
+  sent_t *op = &t->sent[t->rt_seq];
+
+  printf("load slots: %ld granted and unfilled, %ld filled, %ld grants in all; "
+         "store slots: %ld, %ld, %ld\n", m.credit[0], m.filled[0], m.grants[0], m.credit[1],
+         m.filled[1], m.grants[1]);
+  if (t->rt_seq == t->fe_seq || !op->valid) {
+    printf("thread %d: no op in flight, next sequence %u, trace index %d\n", tid, t->fe_seq,
+           t->fetch_idx);
+    return;
+  }
+  printf("thread %d: oldest op seq %u pc %" PRIx64 " %s, issued %d/%d, cancelled %d/%d, "
+         "completed %d/%d, exception %d\n", tid, t->rt_seq, op->pc, rv_name(op->inst.op),
+         op->issues[0], op->issues[1], op->cancels[0], op->cancels[1], op->completed[0],
+         op->completed[1], op->excepted ? op->exc_reported_cause : -1);
+}
+
+void sfm_report(void)
+{
+  for (int tid = 0; tid < m.threads; tid++) {
+    thread_t *t = &m.thread[tid];
+    if (!t->trace) continue;
+    printf("thread %d: retired %ld of %d, mispredicts %ld (checkpoint %ld, walk %ld), traps %ld, "
+           "refetches %ld, cancels %ld, moves eliminated %ld, zero idioms %ld, "
+           "wrong-path ops %ld\n",
+           tid, t->stat_retired, t->count, t->stat_mispredicts, t->stat_mispredicts_ckpt,
+           t->stat_mispredicts_walk, t->stat_traps, t->stat_refetches, t->stat_cancels,
+           t->stat_moves_elim, t->stat_zero_idioms, t->stat_wrong_ops);
+  }
+}

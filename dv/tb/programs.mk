@@ -1,0 +1,61 @@
+# =============================================================================
+# programs.mk : test programs and their QEMU commit traces
+# =============================================================================
+
+RV_CC       ?= riscv64-unknown-elf-gcc
+RV_OBJDUMP  ?= riscv64-unknown-elf-objdump
+QEMU_RV     ?= qemu-riscv64
+HOST_CC     ?= gcc
+
+PROG_SRC    := dv/tests/cases
+PROG_DIR    := $(BUILD_DIR)/programs
+PROG_NAMES  := $(sort $(basename $(notdir $(filter-out %/crt0.S,\
+                 $(wildcard $(PROG_SRC)/*.c $(PROG_SRC)/*.S)))))
+PROG_TRACES := $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(PROG_NAMES)))
+TRACE_TOOL  := $(PROG_DIR)/sf_commit_trace
+
+RV_CFLAGS   := -march=rv64gc -mabi=lp64d -nostdlib -static -O2 -ffreestanding \
+               -fno-math-errno -fno-tree-loop-distribute-patterns \
+               -T $(PROG_SRC)/link.ld
+
+# One instruction per translation block and no chaining, so the CPU dump
+# comes before every instruction that executes.
+QEMU_FLAGS  := -one-insn-per-tb -d cpu,fpu,nochain
+
+.PHONY: programs programs-tools
+.SECONDARY:
+
+programs: programs-tools $(PROG_TRACES)
+	@echo "programs: $(words $(PROG_TRACES)) traces in $(PROG_DIR)"
+
+programs-tools:
+	@for tool in $(RV_CC) $(RV_OBJDUMP) $(QEMU_RV) $(HOST_CC); do \
+	  command -v $$tool >/dev/null || { echo "programs: $$tool not found" >&2; exit 1; }; \
+	done
+
+# -----------------------------------------------------------------------------
+# Build
+# -----------------------------------------------------------------------------
+$(PROG_DIR)/%.elf: $(PROG_SRC)/%.c $(PROG_SRC)/crt0.S $(PROG_SRC)/link.ld | programs-tools
+	@mkdir -p $(@D)
+	$(RV_CC) $(RV_CFLAGS) $(PROG_SRC)/crt0.S $< -o $@
+
+$(PROG_DIR)/%.elf: $(PROG_SRC)/%.S $(PROG_SRC)/link.ld | programs-tools
+	@mkdir -p $(@D)
+	$(RV_CC) $(RV_CFLAGS) $< -o $@
+
+$(TRACE_TOOL): dv/scripts/sf_commit_trace.c dv/model/sf_rv.c dv/model/sf_rv.h | programs-tools
+	@mkdir -p $(@D)
+	$(HOST_CC) -std=gnu11 -O2 -Wall -Idv/model dv/scripts/sf_commit_trace.c dv/model/sf_rv.c -lm -o $@
+
+# -----------------------------------------------------------------------------
+# Run and convert
+# -----------------------------------------------------------------------------
+$(PROG_DIR)/%.qlog: $(PROG_DIR)/%.elf
+	rm -f $@
+	$(QEMU_RV) $(QEMU_FLAGS) -D $@ $<
+	$(RV_OBJDUMP) -d $< > $(PROG_DIR)/$*.dis
+
+$(PROG_DIR)/%.trace: $(PROG_DIR)/%.qlog $(PROG_DIR)/%.elf $(TRACE_TOOL)
+	$(TRACE_TOOL) $(PROG_DIR)/$*.elf $< $@.tmp
+	mv $@.tmp $@

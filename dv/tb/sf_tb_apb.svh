@@ -1,0 +1,79 @@
+// =============================================================================
+// sf_tb_apb.svh : APB4 master with read checks
+// =============================================================================
+
+class sf_tb_apb_xfer;
+
+  bit          write;
+  logic [11:0] addr;
+  logic [31:0] data;
+  bit          check;
+  logic [31:0] expect_data;
+
+endclass
+
+class sf_tb_apb;
+
+  virtual sf_tb_if vif;
+  sf_tb_apb_xfer   pending [$];
+  sf_tb_apb_xfer   active;
+  int              completed;
+
+  function new(virtual sf_tb_if vif);
+    this.vif = vif;
+  endfunction
+
+  function void reset();
+    pending.delete();
+    active = null;
+  endfunction
+
+  function void push(bit write, logic [11:0] addr, logic [31:0] data, bit check = 1'b0,
+                     logic [31:0] expect_data = '0);
+    sf_tb_apb_xfer x = new();
+    x.write       = write;
+    x.addr        = addr;
+    x.data        = data;
+    x.check       = check;
+    x.expect_data = expect_data;
+    pending.push_back(x);
+  endfunction
+
+  function bit idle();
+    return active == null && pending.size() == 0;
+  endfunction
+
+  // Setup and access phases back to back. The access phase is checked in
+  // its own cycle, because the engine answers without wait states.
+  function void step();
+    vif.psel    = 1'b0;
+    vif.penable = 1'b0;
+
+    if (active != null) begin
+      string kind = active.write ? "write" : "read";
+      vif.psel    = 1'b1;
+      vif.penable = 1'b1;
+      if (!vif.pready)
+        tb_error($sformatf("APB %s of 0x%03h: pready low in the access phase", kind, active.addr));
+      else if (vif.pslverr)
+        tb_error($sformatf("APB %s of 0x%03h: pslverr", kind, active.addr));
+      else if (!active.write && active.check && vif.prdata !== active.expect_data)
+        tb_error($sformatf("APB read of 0x%03h: 0x%08h, expected 0x%08h", active.addr,
+                           vif.prdata, active.expect_data));
+      completed++;
+      active = null;
+      return;
+    end
+
+    if (pending.size() > 0) begin
+      active      = pending.pop_front();
+      vif.psel    = 1'b1;
+      vif.pwrite  = active.write;
+      vif.paddr   = active.addr;
+      vif.pwdata  = active.data;
+      vif.pstrb   = 4'hf;
+      vif.pprot   = '0;
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,418 @@
+// =============================================================================
+// sf_tb_exec.svh : execution units, dividers and load pipelines
+// =============================================================================
+
+class sf_tb_op;
+
+  int        id;
+  int        port;
+  int        tid;
+  seq_t      seq;
+  rob_id_t   rob;
+  op_class_e cls;
+  shadow_t   shadow;
+  logic      ckpt_valid;
+  ckpt_id_t  ckpt;
+  ptag_t     dst;
+  longint    issued;
+  longint    write_at;
+  longint    done_at;
+  longint    refill_at;
+  int        exc;
+  bit        missed;
+  bit        div_wait;
+
+endclass
+
+class sf_tb_exec;
+
+  virtual sf_tb_if vif;
+  sf_tb_cfg        cfg;
+  sf_tb_lsq        lsq;
+
+  sf_tb_op         ops [$];
+  sf_tb_op         div_busy;
+  sf_tb_op         fdiv_busy;
+  longint          div_free_at;
+  longint          fdiv_free_at;
+
+  longint          issues;
+  longint          replays;
+  longint          drops_shadow;
+  longint          drops_kill;
+  longint          stale_shadow;
+  longint          hits;
+  longint          misses;
+  longint          bank_conflicts;
+  longint          div_accepts;
+  longint          div_rejects;
+  longint          excs_planted;
+
+  function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_lsq lsq);
+    this.vif = vif;
+    this.cfg = cfg;
+    this.lsq = lsq;
+  endfunction
+
+  // Counts restart with the engine
+  function void reset();
+    ops.delete();
+    div_busy       = null;
+    fdiv_busy      = null;
+    issues         = 0;
+    replays        = 0;
+    drops_shadow   = 0;
+    drops_kill     = 0;
+    stale_shadow   = 0;
+    hits           = 0;
+    misses         = 0;
+    bank_conflicts = 0;
+    div_accepts    = 0;
+    div_rejects    = 0;
+    excs_planted   = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Port tables
+  // ---------------------------------------------------------------------------
+  static function int ld_lane(int port);
+    for (int i = 0; i < NUM_LD_PORTS; i++)
+      if (LD_PORT[i] == port) return i;
+    return -1;
+  endfunction
+
+  static function int br_lane(int port);
+    for (int i = 0; i < NUM_BR_PORTS; i++)
+      if (BR_PORT[i] == port) return i;
+    return -1;
+  endfunction
+
+  static function int fixed_latency(op_class_e cls);
+    case (cls)
+      OC_MUL:  return LAT_MUL;
+      OC_FPU:  return LAT_FMA;
+      default: return LAT_ALU;
+    endcase
+  endfunction
+
+  function bit killed(sf_tb_op op);
+    return vif.kill_valid[op.tid] && seq_at_or_after(op.seq, vif.kill_seq[op.tid]);
+  endfunction
+
+  // Applies in the cycle a packet is on its port only. The engine reuses
+  // shadow bits while older packets in flight still carry stale copies.
+  function bit shadow_killed(sf_tb_op op);
+    return (op.shadow & vif.skill_mask) != '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Idle inputs
+  // ---------------------------------------------------------------------------
+  function void clear_inputs();
+    vif.wb_valid      = '0;
+    vif.wb_tid        = '0;
+    vif.wb_rob        = '0;
+    vif.wb_exc        = '0;
+    vif.wb_cause      = '0;
+    vif.wb_fflags     = '0;
+    vif.ld_resp_valid = '0;
+    vif.ld_resp_kind  = '{default: LR_HIT};
+    vif.ld_resp_tid   = '0;
+    vif.ld_resp_rob   = '0;
+    vif.ld_resp_exc   = '0;
+    vif.ld_resp_cause = '0;
+    vif.refill_valid  = '0;
+    vif.refill_tid    = '0;
+    vif.refill_rob    = '0;
+    vif.refill_tag    = '0;
+    vif.refill_exc    = '0;
+    vif.refill_cause  = '0;
+    vif.div_acc       = 1'b0;
+    vif.div_acc_lat   = '0;
+    vif.div_rej       = 1'b0;
+    vif.fdiv_acc      = 1'b0;
+    vif.fdiv_acc_lat  = '0;
+    vif.fdiv_rej      = 1'b0;
+    vif.br_valid      = '0;
+    vif.br_tid        = '0;
+    vif.br_seq        = '0;
+    vif.br_rob        = '0;
+    vif.br_ckpt_valid = '0;
+    vif.br_ckpt       = '0;
+    vif.br_mispredict = '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
+  function void step();
+    sf_tb_op keep [$];
+    int      refills;
+
+    clear_inputs();
+    if (cfg.verbose && vif.skill_mask != '0)
+      $display("[tb] cycle %0d: skill_mask %b", tb_cycle, vif.skill_mask);
+
+    // Drops in flight, by the kill bus only
+    foreach (ops[i]) begin
+      sf_tb_op op = ops[i];
+      if (killed(op)) begin
+        drops_kill++;
+        free_divider(op);
+      end else begin
+        if (shadow_killed(op)) stale_shadow++;
+        keep.push_back(op);
+      end
+    end
+    ops = keep;
+
+    // New packets
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (vif.is_valid[p]) accept_packet(p);
+
+    // Due events in issue order
+    keep.delete();
+    refills = 0;
+    foreach (ops[i]) begin
+      sf_tb_op op = ops[i];
+      bit      done = 1'b0;
+
+      if (op.div_wait && tb_cycle == op.issued + 1) divider_report(op, done);
+      if (!done && op.cls inside {OC_LOAD, OC_AMO} && !op.missed && tb_cycle == op.issued + 3)
+        load_response(op, done);
+      if (!done && op.missed && op.refill_at <= tb_cycle && refills < NUM_LD_PORTS) begin
+        refill(op, refills);
+        refills++;
+        done = 1'b1;
+      end
+      if (!done && op.write_at == tb_cycle) sfm_write(op.id);
+      if (!done && op.done_at == tb_cycle) begin
+        complete(op);
+        done = 1'b1;
+      end
+      if (!done) keep.push_back(op);
+    end
+    ops = keep;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+  function void accept_packet(int p);
+    pkt_t    k = vif.is_pkt[p];
+    sf_tb_op op = new();
+
+    op.port       = p;
+    op.tid        = int'(k.tid);
+    op.seq        = k.seq;
+    op.rob        = k.rob;
+    op.cls        = k.cls;
+    op.shadow     = k.shadow;
+    op.ckpt_valid = k.ckpt_valid;
+    op.ckpt       = k.ckpt;
+    op.dst        = k.dst.tag;
+    op.issued     = tb_cycle;
+    op.write_at   = -1;
+    op.done_at    = -1;
+    op.missed     = 1'b0;
+    op.div_wait   = 1'b0;
+
+    if (op.tid >= NUM_THREADS) begin
+      tb_error($sformatf("port %0d: packet of thread %0d", p, op.tid));
+      return;
+    end
+    if (killed(op)) begin
+      drops_kill++;
+      return;
+    end
+
+    issues++;
+    if (cfg.verbose)
+      $display("[tb] cycle %0d: port %0d issues thread %0d seq %0d class %s dst %0d shadow %b",
+               tb_cycle, p, op.tid, op.seq, op.cls.name(), k.dst.tag.preg, op.shadow);
+    op.id = sfm_issue(p, op.tid, int'(k.seq), int'(k.cls), int'(k.func),
+                      k.src1.valid, k.src1.tag.fp, int'(k.src1.tag.preg),
+                      k.src2.valid, k.src2.tag.fp, int'(k.src2.tag.preg),
+                      k.src3.valid, k.src3.tag.fp, int'(k.src3.tag.preg),
+                      k.dst.valid, k.dst.tag.fp, int'(k.dst.tag.preg));
+    if (op.id < 0) return;
+    op.exc = sfm_rec_exc(op.id);
+    if (sfm_rec_replay(op.id)) replays++;
+
+    if (shadow_killed(op)) begin
+      drops_shadow++;
+      if (cfg.verbose)
+        $display("[tb] cycle %0d: shadow kill drops seq %0d on port %0d", tb_cycle, op.seq, p);
+      sfm_cancel(op.id);
+      return;
+    end
+
+    // A packet that survives its port cycle fills its load or store slot
+    case (op.cls)
+      OC_LOAD, OC_AMO:   lsq.fill_load(op.tid, int'(op.seq));
+      OC_STA, OC_STORE:  lsq.fill_store(op.tid, int'(op.seq));
+      default: ;
+    endcase
+
+    case (op.cls)
+      OC_LOAD, OC_AMO: ;
+      OC_DIV, OC_FDIV: op.div_wait = 1'b1;
+      OC_BRANCH: begin
+        op.write_at = op.issued;
+        op.done_at  = op.issued + 1;
+      end
+      OC_STA, OC_STD, OC_STORE: op.done_at = op.issued + 1;
+      default: begin
+        op.write_at = op.issued + fixed_latency(op.cls) - 1;
+        op.done_at  = op.issued + fixed_latency(op.cls);
+      end
+    endcase
+    ops.push_back(op);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Dividers
+  // ---------------------------------------------------------------------------
+  function void free_divider(sf_tb_op op);
+    if (div_busy == op) div_busy = null;
+    if (fdiv_busy == op) fdiv_busy = null;
+  endfunction
+
+  // Reached the divider in S+1 and reports in S+2. A divide accepted in S
+  // holds the divider until S+L.
+  function void divider_report(sf_tb_op op, output bit done);
+    bit fp   = (op.cls == OC_FDIV);
+    bit busy = fp ? (fdiv_busy != null && op.issued < fdiv_free_at)
+                  : (div_busy != null && op.issued < div_free_at);
+    int lat;
+
+    done = 1'b0;
+    if (cfg.verbose)
+      $display("[tb] cycle %0d: divider %s seq %0d", tb_cycle, busy ? "rejects" : "accepts",
+               op.seq);
+    if (busy) begin
+      div_rejects++;
+      if (fp) vif.fdiv_rej = 1'b1;
+      else vif.div_rej = 1'b1;
+      sfm_cancel(op.id);
+      done = 1'b1;
+      return;
+    end
+
+    lat = sfm_rec_latency(op.id);
+    div_accepts++;
+    if (fp) begin
+      vif.fdiv_acc     = 1'b1;
+      vif.fdiv_acc_lat = lat_t'(lat);
+      fdiv_busy        = op;
+      fdiv_free_at     = op.issued - 1 + lat;
+    end else begin
+      vif.div_acc      = 1'b1;
+      vif.div_acc_lat  = lat_t'(lat);
+      div_busy         = op;
+      div_free_at      = op.issued - 1 + lat;
+    end
+    op.div_wait = 1'b0;
+    op.write_at = op.issued - 1 + lat;
+    op.done_at  = op.issued + lat;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Loads
+  // ---------------------------------------------------------------------------
+  function void load_response(sf_tb_op op, output bit done);
+    int lane = ld_lane(op.port);
+    int roll = $urandom_range(999, 0);
+
+    done = 1'b1;
+    if (lane < 0) begin
+      tb_error($sformatf("load on port %0d, which has no response lane", op.port));
+      return;
+    end
+    vif.ld_resp_valid[lane] = 1'b1;
+    vif.ld_resp_tid[lane]   = tid_t'(op.tid);
+    vif.ld_resp_rob[lane]   = op.rob;
+
+    if (roll < cfg.bank_rate) begin
+      bank_conflicts++;
+      vif.ld_resp_kind[lane] = LR_BANK;
+      sfm_cancel(op.id);
+    end else if (roll < cfg.bank_rate + cfg.miss_rate) begin
+      misses++;
+      vif.ld_resp_kind[lane] = LR_MISS;
+      op.missed    = 1'b1;
+      op.refill_at = tb_cycle + $urandom_range(cfg.refill_max, cfg.refill_min);
+      done = 1'b0;
+    end else begin
+      hits++;
+      vif.ld_resp_kind[lane] = LR_HIT;
+      if (op.exc >= 0) begin
+        excs_planted++;
+        vif.ld_resp_exc[lane]   = 1'b1;
+        vif.ld_resp_cause[lane] = cause_t'(op.exc);
+      end
+      sfm_write(op.id);
+      sfm_complete(op.id, op.exc);
+    end
+    if (cfg.verbose)
+      $display("[tb] cycle %0d: load seq %0d responds %s on lane %0d", tb_cycle, op.seq,
+               vif.ld_resp_kind[lane].name(), lane);
+  endfunction
+
+  function void refill(sf_tb_op op, int lane);
+    vif.refill_valid[lane] = 1'b1;
+    vif.refill_tid[lane]   = tid_t'(op.tid);
+    vif.refill_rob[lane]   = op.rob;
+    vif.refill_tag[lane]   = op.dst;
+    if (op.exc >= 0) begin
+      excs_planted++;
+      vif.refill_exc[lane]   = 1'b1;
+      vif.refill_cause[lane] = cause_t'(op.exc);
+    end
+    sfm_write(op.id);
+    sfm_complete(op.id, op.exc);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Completion lanes
+  // ---------------------------------------------------------------------------
+  function void complete(sf_tb_op op);
+    if (op.cls == OC_BRANCH) begin
+      int lane = br_lane(op.port);
+      bit mispredict = sfm_branch_resolve(op.id) != 0;
+      if (lane < 0) begin
+        tb_error($sformatf("branch on port %0d, which has no resolution lane", op.port));
+        return;
+      end
+      vif.br_valid[lane]      = 1'b1;
+      vif.br_tid[lane]        = tid_t'(op.tid);
+      vif.br_seq[lane]        = op.seq;
+      vif.br_rob[lane]        = op.rob;
+      vif.br_ckpt_valid[lane] = op.ckpt_valid;
+      vif.br_ckpt[lane]       = op.ckpt;
+      vif.br_mispredict[lane] = mispredict;
+      if (mispredict) sfm_resolved_mispredict(op.id, op.ckpt_valid);
+      if (cfg.verbose)
+        $display("[tb] cycle %0d: branch seq %0d resolves%s", tb_cycle, op.seq,
+                 mispredict ? " mispredicted" : "");
+      sfm_complete(op.id, -1);
+      return;
+    end
+
+    if (vif.wb_valid[op.port]) begin
+      tb_error($sformatf("two completions on port %0d in one cycle", op.port));
+      return;
+    end
+    vif.wb_valid[op.port]  = 1'b1;
+    vif.wb_tid[op.port]    = tid_t'(op.tid);
+    vif.wb_rob[op.port]    = op.rob;
+    vif.wb_fflags[op.port] = fflags_t'(sfm_rec_fflags(op.id));
+    if (op.exc >= 0) begin
+      excs_planted++;
+      vif.wb_exc[op.port]   = 1'b1;
+      vif.wb_cause[op.port] = cause_t'(op.exc);
+    end
+    sfm_complete(op.id, op.exc);
+  endfunction
+
+endclass

@@ -1,0 +1,78 @@
+// =============================================================================
+// sf_tb_pkg.sv : testbench classes and reference model imports
+// =============================================================================
+
+package sf_tb_pkg;
+
+  import sf_build_pkg::*;
+  import sf_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function int  sfm_init(int threads, int width, int seq_w, int int_pregs,
+                                        int fp_pregs, int move_elim, int edge_build, int seed);
+  import "DPI-C" function void sfm_set_knobs(int mispredict_rate, int exception_rate,
+                                             int refetch_rate);
+  import "DPI-C" function void sfm_set_oracle(int oracle);
+  import "DPI-C" function void sfm_set_port_classes(int port, int classes);
+  import "DPI-C" function int  sfm_load_trace(int tid, string path);
+  import "DPI-C" function void sfm_reset();
+  import "DPI-C" function void sfm_set_cycle(longint cycle);
+  import "DPI-C" function int  sfm_fe_avail(int tid);
+  import "DPI-C" function void sfm_fe_uop(int tid, int lane, output int cls, output int func,
+                                          output int src1, output int src2, output int src3,
+                                          output int dst, output int use_imm, output int imm,
+                                          output int br_tag);
+  import "DPI-C" function void sfm_fe_accept(int tid, int count);
+  import "DPI-C" function void sfm_kill(int tid, int kseq, int trap);
+  import "DPI-C" function void sfm_trap(int tid, int kind, int cause, int tseq, int brtag,
+                                        int kill_same_cycle, int kseq);
+  import "DPI-C" function void sfm_end_cycle();
+  import "DPI-C" function int  sfm_issue(int port, int tid, int seq, int cls, int func,
+                                         int s1v, int s1fp, int s1p, int s2v, int s2fp, int s2p,
+                                         int s3v, int s3fp, int s3p, int dv, int dfp, int dp);
+  import "DPI-C" function int  sfm_rec_latency(int id);
+  import "DPI-C" function int  sfm_rec_exc(int id);
+  import "DPI-C" function int  sfm_rec_fflags(int id);
+  import "DPI-C" function int  sfm_rec_replay(int id);
+  import "DPI-C" function int  sfm_branch_resolve(int id);
+  import "DPI-C" function void sfm_write(int id);
+  import "DPI-C" function void sfm_cancel(int id);
+  import "DPI-C" function void sfm_complete(int id, int exc);
+  import "DPI-C" function void sfm_resolved_mispredict(int id, int on_checkpoint);
+  import "DPI-C" function void sfm_credit_grant(int kind, int count);
+  import "DPI-C" function void sfm_credit_fill(int kind, int tid, int seq);
+  import "DPI-C" function void sfm_credit_free(int kind);
+  import "DPI-C" function int  sfm_retire(int tid, int seq, int br_tag, int dst, int pdst,
+                                          int store, int load, int fflags);
+  import "DPI-C" function int  sfm_done(int tid);
+  import "DPI-C" function int  sfm_retired(int tid);
+  import "DPI-C" function int  sfm_errors();
+  import "DPI-C" function void sfm_report();
+  import "DPI-C" function void sfm_describe_oldest(int tid);
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+  int     tb_errors = 0;
+  longint tb_cycle  = 0;
+
+  function automatic void tb_error(string msg);
+    tb_errors++;
+    $display("ERROR [tb] cycle %0d: %s", tb_cycle, msg);
+  endfunction
+
+  function automatic bit chance(int permille);
+    return $urandom_range(999, 0) < permille;
+  endfunction
+
+  `include "sf_tb_cfg.svh"
+  `include "sf_tb_frontend.svh"
+  `include "sf_tb_lsq.svh"
+  `include "sf_tb_apb.svh"
+  `include "sf_tb_exec.svh"
+  `include "sf_tb_retire.svh"
+  `include "sf_tb_env.svh"
+
+endpackage

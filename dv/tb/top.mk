@@ -1,0 +1,58 @@
+# =============================================================================
+# top.mk : top-level testbench build and tests
+# =============================================================================
+
+include dv/tb/programs.mk
+
+TB_DIR       := $(BUILD_DIR)/dv
+TB_JOBS      := 2
+TB_SV        := dv/tb/sf_tb_if.sv dv/tb/sf_tb_pkg.sv dv/tb/tb_top.sv
+TB_SVH       := $(wildcard dv/tb/*.svh)
+TB_C         := dv/model/sf_model.c dv/model/sf_rv.c
+TB_H         := $(wildcard dv/model/*.h)
+TB_KNOWN     := dv/tb/known_failures.list
+
+# Bound checkers are picked up as they land
+TB_CHECKERS   = $(wildcard rtl/chk/*.sv) $(wildcard dv/bind/*.sv)
+
+# The generated C++ of the whole engine is large, so it is compiled without
+# optimisation. That builds in minutes where -Os takes far longer.
+TB_VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                --top-module tb_top +incdir+dv/tb --build-jobs $(TB_JOBS) -O2 \
+                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+
+.PHONY: test-top-main test-top-edge
+TOP_TESTS += test-top-main test-top-edge
+
+# -----------------------------------------------------------------------------
+# Reference model library, compiled as C
+# -----------------------------------------------------------------------------
+$(TB_DIR)/libsfm.a: $(TB_C) $(TB_H)
+	@mkdir -p $(TB_DIR)/obj
+	$(HOST_CC) -std=gnu11 -O2 -Wall -fPIC -Idv/model -c dv/model/sf_model.c -o $(TB_DIR)/obj/sf_model.o
+	$(HOST_CC) -std=gnu11 -O2 -Wall -fPIC -Idv/model -c dv/model/sf_rv.c -o $(TB_DIR)/obj/sf_rv.o
+	ar rcs $@ $(TB_DIR)/obj/sf_model.o $(TB_DIR)/obj/sf_rv.o
+
+# -----------------------------------------------------------------------------
+# Simulators, one per build
+# -----------------------------------------------------------------------------
+TB_RTL        = $(wildcard rtl/*/*.sv rtl/*.f dv/bind/*.sv)
+
+$(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) -f rtl/sf_$*.f $(TB_CHECKERS) $(TB_SV) \
+	  $(abspath $(TB_DIR)/libsfm.a) -LDFLAGS -lm > $(@D)/build.log 2>&1 || \
+	  { tail -40 $(@D)/build.log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test-top-main: programs $(TB_DIR)/top_main/Vtb_top
+	@mkdir -p $(TB_DIR)/top_main/logs
+	dv/scripts/sf_run_top.sh main $(TB_DIR)/top_main/Vtb_top dv/tb/tests.list $(PROG_DIR) \
+	  $(TB_DIR)/top_main/logs $(TB_KNOWN)
+
+test-top-edge: programs $(TB_DIR)/top_edge/Vtb_top
+	@mkdir -p $(TB_DIR)/top_edge/logs
+	dv/scripts/sf_run_top.sh edge $(TB_DIR)/top_edge/Vtb_top dv/tb/tests.list $(PROG_DIR) \
+	  $(TB_DIR)/top_edge/logs $(TB_KNOWN)
