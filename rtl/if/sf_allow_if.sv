@@ -12,8 +12,10 @@ interface sf_allow_if;
   logic [NUM_THREADS-1:0][OFF_W:0]     tail_room;
   // less occupied integer queue, for steering at TS
   logic                                int_b_first;
+  // free units of each resource (ROB in segments) after the same groups
+  cnt_t [NUM_RES-1:0]                  pool;
 
-  modport src (output allow, tail_room, int_b_first);
-  modport dst (input  allow, tail_room, int_b_first);
+  modport src (output allow, tail_room, int_b_first, pool);
+  modport dst (input  allow, tail_room, int_b_first, pool);
 
 endinterface

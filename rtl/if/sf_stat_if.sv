@@ -19,7 +19,7 @@ interface sf_stat_if;
   // something issued to the port is still in flight or kept
   logic   [NUM_PORTS-1:0]                port_busy;
 
-  modport ts     (output stall, ckpt_fallback);
+  modport ts     (output stall, ckpt_fallback, input retired);
   modport disp   (output renamed, occ);
   modport rob    (output retired);
   modport replay (output replayed);

@@ -1,19 +1,430 @@
-// stub
-module sf_dispatch import sf_build_pkg::*, sf_pkg::*; (
-  input logic clk,
-  input logic rst_n,
-  sf_ts_if.dst ts,
-  sf_rn_if.ds rn,
-  sf_ckpt_if.disp ckpt,
-  sf_regcnt_if.disp regcnt,
-  sf_allow_if.src allow,
-  sf_rob_ds_if.disp rob_ds,
-  sf_iq_ds_if.disp iq_ds,
-  sf_busy_ds_if.disp busy_ds,
-  sf_kill_if.dst kill,
-  sf_ctl_if.unit ctl,
-  sf_stat_if.disp stat,
-  input logic [1:0] ld_grant,
-  input logic [1:0] st_grant
+// =============================================================================
+// sf_dispatch.sv : resource accounting, allowances and dispatch
+// =============================================================================
+
+module sf_dispatch
+  import sf_build_pkg::*, sf_pkg::*, sf_thread_sel_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+          sf_ts_if.dst             ts,
+          sf_rn_if.ds              rn,
+          sf_ckpt_if.disp          ckpt,
+          sf_regcnt_if.disp        regcnt,
+          sf_allow_if.src          allow,
+          sf_rob_ds_if.disp        rob_ds,
+          sf_iq_ds_if.disp         iq_ds,
+          sf_busy_ds_if.disp       busy_ds,
+          sf_kill_if.dst           kill,
+          sf_ctl_if.unit           ctl,
+          sf_stat_if.disp          stat,
+    input logic              [1:0] ld_grant,
+    input logic              [1:0] st_grant
 );
+
+  localparam int SUM_W = CNT_W + $clog2(NUM_THREADS) + 2;
+  localparam int CNT_MAX = (1 << CNT_W) - 1;
+  localparam int ROOM_W8 = OFF_W + 1;
+
+  typedef logic [NUM_RES-1:0] takes_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [ROOM_W8-1:0] seg_room_t;
+
+  // largest take of one resource by one group
+  function automatic int group_take(int r);
+    if (r == RES_ROB) return RANKS;
+    if (r == RES_CKPT) return CKPT_GROUP;
+    if (r >= RES_Q0) return INS_MAX;
+    return WIDTH;
+  endfunction
+
+  function automatic cnt_t clamp_cnt(sum_t v);
+    if (v[SUM_W-1]) return '0;
+    if (v > sum_t'(CNT_MAX)) return cnt_t'(CNT_MAX);
+    return cnt_t'(v);
+  endfunction
+
+  function automatic logic killed(tid_t tid, seq_t seq);
+    return kill.valid[tid] && seq_at_or_after(seq, kill.seq[tid]);
+  endfunction
+
+  // ===========================================================================
+  // Rename pipeline copies
+  // ===========================================================================
+  // RN1 is the thread select register itself. RN2 and DS keep the takes and
+  // steering of their group and drop killed slots as the group advances.
+  logic     [WIDTH-1:0] rn1_live;
+  takes_t   [WIDTH-1:0] rn1_takes;
+
+  logic     [WIDTH-1:0] rn2_valid_q;
+  tid_t     [WIDTH-1:0] rn2_tid_q;
+  seq_t     [WIDTH-1:0] rn2_seq_q;
+  takes_t   [WIDTH-1:0] rn2_takes_q;
+  queue_t   [WIDTH-1:0] rn2_queue_q;
+  port_t    [WIDTH-1:0] rn2_port_q;
+  logic     [WIDTH-1:0] rn2_live;
+
+  logic     [WIDTH-1:0] ds_valid_q;
+  tid_t     [WIDTH-1:0] ds_tid_q;
+  seq_t     [WIDTH-1:0] ds_seq_q;
+  takes_t   [WIDTH-1:0] ds_takes_q;
+  queue_t   [WIDTH-1:0] ds_queue_q;
+  port_t    [WIDTH-1:0] ds_port_q;
+  logic     [WIDTH-1:0] ds_ckpt_valid_q;
+  ckpt_id_t [WIDTH-1:0] ds_ckpt_q;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      rn1_live[i]  = ts.valid[i] && !killed(ts.tid[i], ts.seq[i]);
+      rn1_takes[i] = op_takes(op_decode(ts.uop[i]), ts.ckpt[i], ts.queue[i]);
+      rn2_live[i]  = rn2_valid_q[i] && !killed(rn2_tid_q[i], rn2_seq_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rn2_valid_q <= '0;
+      ds_valid_q  <= '0;
+    end else begin
+      rn2_valid_q <= rn1_live;
+      ds_valid_q  <= rn2_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rn2_tid_q       <= ts.tid;
+    rn2_seq_q       <= ts.seq;
+    rn2_takes_q     <= rn1_takes;
+    rn2_queue_q     <= ts.queue;
+    rn2_port_q      <= ts.port;
+    ds_tid_q        <= rn2_tid_q;
+    ds_seq_q        <= rn2_seq_q;
+    ds_takes_q      <= rn2_takes_q;
+    ds_queue_q      <= rn2_queue_q;
+    ds_port_q       <= rn2_port_q;
+    ds_ckpt_valid_q <= ckpt.rn2_valid & rn2_live;
+    ds_ckpt_q       <= ckpt.rn2_id;
+  end
+
+  // ===========================================================================
+  // DS writes
+  // ===========================================================================
+  logic [WIDTH-1:0] ds_live;
+
+  sf_dispatch_ds u_ds (
+      .rn        (rn),
+      .rob_ds    (rob_ds),
+      .iq_ds     (iq_ds),
+      .busy_ds   (busy_ds),
+      .kill_valid(kill.valid),
+      .kill_seq  (kill.seq),
+      .queue     (ds_queue_q),
+      .port      (ds_port_q),
+      .ckpt_valid(ds_ckpt_valid_q),
+      .ckpt      (ds_ckpt_q),
+      .live      (ds_live)
+  );
+
+  // ===========================================================================
+  // Takes not yet in the registered counts
+  // ===========================================================================
+  num_t [NUM_THREADS-1:0][NUM_RES-1:0] rn1_cnt;
+  num_t [NUM_THREADS-1:0][NUM_RES-1:0] rn2_cnt;
+  num_t [NUM_THREADS-1:0][NUM_RES-1:0] ds_cnt;
+  num_t [NUM_THREADS-1:0]              ds_ops;
+
+  always_comb begin
+    rn1_cnt = '0;
+    rn2_cnt = '0;
+    ds_cnt  = '0;
+    ds_ops  = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (rn1_live[i] && rn1_takes[i][r]) begin
+          rn1_cnt[ts.tid[i]][r] = rn1_cnt[ts.tid[i]][r] + 1'b1;
+        end
+        if (rn2_live[i] && rn2_takes_q[i][r]) begin
+          rn2_cnt[rn2_tid_q[i]][r] = rn2_cnt[rn2_tid_q[i]][r] + 1'b1;
+        end
+      end
+
+      // entries the queues take in DS, by lane
+      if (iq_ds.valid[i]) begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (iq_ds.queue[i] == queue_t'(q)) begin
+            ds_cnt[iq_ds.tid[i]][RES_Q0+q] = ds_cnt[iq_ds.tid[i]][RES_Q0+q] + 1'b1;
+          end
+        end
+      end
+
+      // credits held by live ops written into the ROB this cycle
+      if (ds_live[i]) begin
+        ds_cnt[rn.tid[i]][RES_LDC] = ds_cnt[rn.tid[i]][RES_LDC] + num_t'(ds_takes_q[i][RES_LDC]);
+        ds_cnt[rn.tid[i]][RES_STC] = ds_cnt[rn.tid[i]][RES_STC] + num_t'(ds_takes_q[i][RES_STC]);
+      end
+      if (rn.valid[i]) ds_ops[rn.tid[i]] = ds_ops[rn.tid[i]] + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Segments
+  // ===========================================================================
+  // A thread's run takes a new segment when it outgrows the tail segment.
+  // The ROB counts cover DS writes of earlier cycles, so the segments of the
+  // DS, RN2 and RN1 groups are added here in order.
+  seg_room_t [NUM_THREADS-1:0] tail_room;
+  cnt_t      [NUM_THREADS-1:0] seg_occ;
+  sum_t                        seg_new;
+
+  always_comb begin
+    seg_new = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      seg_room_t room;
+      num_t      n;
+      cnt_t      segs;
+      room = rob_ds.tail_room[t];
+      segs = '0;
+      for (int g = 0; g < 3; g++) begin
+        n = (g == 0) ? ds_ops[t] : (g == 1) ? rn2_cnt[t][RES_ROB] : rn1_cnt[t][RES_ROB];
+        if (seg_room_t'(n) > room) begin
+          room = room + seg_room_t'(SEG_ENTRIES) - seg_room_t'(n);
+          segs = segs + 1'b1;
+        end else begin
+          room = room - seg_room_t'(n);
+        end
+      end
+      tail_room[t] = room;
+      seg_occ[t]   = rob_ds.seg_occ[t] + segs;
+      seg_new      = seg_new + sum_t'(segs);
+    end
+  end
+
+  // ===========================================================================
+  // Credit pools
+  // ===========================================================================
+  // A credit leaves the pool as its op enters RN1 alive and comes back with
+  // a grant, with the queues' returns, or when its slot is killed in RN2 or
+  // DS.
+  logic [1:0] ld_grant_q;
+  logic [1:0] st_grant_q;
+  cnt_t       ld_free_q;
+  cnt_t       st_free_q;
+  cnt_t       ld_free_d;
+  cnt_t       st_free_d;
+  sum_t       ld_total;
+  sum_t       st_total;
+
+  always_comb begin
+    ld_total = sum_t'(ld_free_q) + sum_t'(ld_grant_q[0]) + sum_t'(ld_grant_q[1]) +
+         sum_t'(iq_ds.ld_credit_ret);
+    st_total = sum_t'(st_free_q) + sum_t'(st_grant_q[0]) + sum_t'(st_grant_q[1]) +
+         sum_t'(iq_ds.st_credit_ret);
+    for (int i = 0; i < WIDTH; i++) begin
+      if (rn2_valid_q[i] && !rn2_live[i]) begin
+        ld_total = ld_total + sum_t'(rn2_takes_q[i][RES_LDC]);
+        st_total = st_total + sum_t'(rn2_takes_q[i][RES_STC]);
+      end
+      if (ds_valid_q[i] && killed(ds_tid_q[i], ds_seq_q[i])) begin
+        ld_total = ld_total + sum_t'(ds_takes_q[i][RES_LDC]);
+        st_total = st_total + sum_t'(ds_takes_q[i][RES_STC]);
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ld_total = ld_total - sum_t'(rn1_cnt[t][RES_LDC]);
+      st_total = st_total - sum_t'(rn1_cnt[t][RES_STC]);
+    end
+    ld_free_d = clamp_cnt(ld_total);
+    st_free_d = clamp_cnt(st_total);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ld_grant_q <= '0;
+      st_grant_q <= '0;
+      ld_free_q  <= '0;
+      st_free_q  <= '0;
+    end else begin
+      ld_grant_q <= ld_grant;
+      st_grant_q <= st_grant;
+      ld_free_q  <= ld_free_d;
+      st_free_q  <= st_free_d;
+    end
+  end
+
+  // ===========================================================================
+  // Occupancy and free units after every group up to RN1
+  // ===========================================================================
+  cnt_t [    NUM_RES-1:0][NUM_THREADS-1:0] occ;
+  cnt_t [    NUM_RES-1:0]                  free;
+  logic [NUM_THREADS-1:0]                  counting;
+  logic [NUM_THREADS-1:0]                  active;
+
+  always_comb begin
+    sum_t holding;
+    sum_t int_spec;
+    sum_t fp_spec;
+    sum_t int_real;
+    sum_t fp_real;
+    sum_t ckpt_free;
+    sum_t ld_pool;
+    sum_t st_pool;
+    sum_t [NUM_QUEUES-1:0] q_free;
+
+    holding = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      counting[t] = (ctl.state[t] == TS_ACTIVE) || (ctl.state[t] == TS_STOPPING);
+      active[t]   = (ctl.state[t] == TS_ACTIVE);
+      holding     = holding + sum_t'(ctl.state[t] != TS_OFFLINE);
+    end
+
+    // The speculative pools leave room for every online or parked thread's
+    // committed mappings at their largest. Eliminated moves can keep
+    // registers out of the free lists after their counts are given back, so
+    // the real free count less the pops still owed caps the pool as well.
+    int_spec  = sum_t'(INT_PREGS - 1) - holding * sum_t'(NUM_AREGS - 1);
+    fp_spec   = sum_t'(FP_PREGS - 1) - holding * sum_t'(NUM_AREGS);
+    int_real  = sum_t'(regcnt.int_free);
+    fp_real   = sum_t'(regcnt.fp_free);
+    ckpt_free = sum_t'(ckpt.free_cnt);
+    ld_pool   = sum_t'(ld_free_q);
+    st_pool   = sum_t'(st_free_q);
+    for (int q = 0; q < NUM_QUEUES; q++) q_free[q] = sum_t'(iq_ds.free_cnt[q]);
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      sum_t o;
+      occ[RES_ROB][t] = seg_occ[t];
+
+      o = sum_t'(regcnt.int_occ[t]) + sum_t'(rn2_cnt[t][RES_IREG]) + sum_t'(rn1_cnt[t][RES_IREG]);
+      occ[RES_IREG][t] = clamp_cnt(o);
+      int_spec = int_spec - o;
+      int_real = int_real - sum_t'(rn2_cnt[t][RES_IREG]) - sum_t'(rn1_cnt[t][RES_IREG]);
+
+      o = sum_t'(regcnt.fp_occ[t]) + sum_t'(rn2_cnt[t][RES_FREG]) + sum_t'(rn1_cnt[t][RES_FREG]);
+      occ[RES_FREG][t] = clamp_cnt(o);
+      fp_spec = fp_spec - o;
+      fp_real = fp_real - sum_t'(rn2_cnt[t][RES_FREG]) - sum_t'(rn1_cnt[t][RES_FREG]);
+
+      occ[RES_CKPT][t] = clamp_cnt(sum_t'(ckpt.occ[t]) + sum_t'(rn1_cnt[t][RES_CKPT]));
+      ckpt_free = ckpt_free - sum_t'(rn1_cnt[t][RES_CKPT]);
+
+      occ[RES_LDC][t] = clamp_cnt(sum_t'(rob_ds.ld_occ[t]) + sum_t'(ds_cnt[t][RES_LDC]) +
+                                  sum_t'(rn2_cnt[t][RES_LDC]) + sum_t'(rn1_cnt[t][RES_LDC]));
+      occ[RES_STC][t] = clamp_cnt(sum_t'(rob_ds.st_occ[t]) + sum_t'(ds_cnt[t][RES_STC]) +
+                                  sum_t'(rn2_cnt[t][RES_STC]) + sum_t'(rn1_cnt[t][RES_STC]));
+      ld_pool = ld_pool - sum_t'(rn1_cnt[t][RES_LDC]);
+      st_pool = st_pool - sum_t'(rn1_cnt[t][RES_STC]);
+
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        o = sum_t'(ds_cnt[t][RES_Q0+q]) + sum_t'(rn2_cnt[t][RES_Q0+q]) +
+            sum_t'(rn1_cnt[t][RES_Q0+q]);
+        occ[RES_Q0+q][t] = clamp_cnt(sum_t'(iq_ds.occ[q][t]) + o);
+        q_free[q] = q_free[q] - o;
+      end
+    end
+
+    free[RES_ROB]  = clamp_cnt(sum_t'(rob_ds.seg_free) - seg_new);
+    free[RES_IREG] = clamp_cnt((int_spec < int_real) ? int_spec : int_real);
+    free[RES_FREG] = clamp_cnt((fp_spec < fp_real) ? fp_spec : fp_real);
+    free[RES_CKPT] = clamp_cnt(ckpt_free);
+    free[RES_LDC]  = clamp_cnt(ld_pool);
+    free[RES_STC]  = clamp_cnt(st_pool);
+    for (int q = 0; q < NUM_QUEUES; q++) free[RES_Q0+q] = clamp_cnt(q_free[q]);
+  end
+
+  // ===========================================================================
+  // Partitions
+  // ===========================================================================
+  cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] part;
+
+  for (genvar r = 0; r < NUM_RES; r++) begin : g_part
+    cnt_t [NUM_THREADS-1:0] limit;
+    cnt_t [NUM_THREADS-1:0] reserve;
+
+    always_comb begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        limit[t]   = ctl.limit[t][r];
+        reserve[t] = ctl.reserve[t][r];
+      end
+    end
+
+    sf_partition #(
+        .GUARD(2 * group_take(r))
+    ) u_part (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .occ     (occ[r]),
+        .free    (free[r]),
+        .limit   (limit),
+        .reserve (reserve),
+        .counting(counting),
+        .active  (active),
+        .allow   (part[r])
+    );
+  end
+
+  // ===========================================================================
+  // Allowance register
+  // ===========================================================================
+  // ROB allowances go out in entries: the tail room plus whole segments.
+  cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] allow_d;
+  cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] allow_q;
+  seg_room_t [NUM_THREADS-1:0]              tail_q;
+  cnt_t      [    NUM_RES-1:0]              pool_q;
+  logic                                     int_b_first_q;
+  cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] occ_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) allow_d[t][r] = part[r][t];
+      allow_d[t][RES_ROB] = active[t] ?
+          clamp_cnt(sum_t'(tail_room[t]) + sum_t'(part[RES_ROB][t]) * sum_t'(SEG_ENTRIES)) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allow_q       <= '0;
+      tail_q        <= '0;
+      pool_q        <= '0;
+      int_b_first_q <= 1'b0;
+      occ_q         <= '0;
+    end else begin
+      allow_q       <= allow_d;
+      tail_q        <= tail_room;
+      pool_q        <= free;
+      int_b_first_q <= free[RES_Q0+Q_INT_B] > free[RES_Q0+Q_INT_A];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int r = 0; r < NUM_RES; r++) occ_q[t][r] <= occ[r][t];
+      end
+    end
+  end
+
+  assign allow.allow       = allow_q;
+  assign allow.tail_room   = tail_q;
+  assign allow.pool        = pool_q;
+  assign allow.int_b_first = int_b_first_q;
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+  logic [NUM_THREADS-1:0][SLOT_W:0] renamed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      renamed_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        logic [SLOT_W:0] n;
+        n = '0;
+        for (int i = 0; i < WIDTH; i++) begin
+          if (ds_live[i] && rn.tid[i] == tid_t'(t)) n = n + 1'b1;
+        end
+        renamed_q[t] <= n;
+      end
+    end
+  end
+
+  assign stat.renamed = renamed_q;
+  assign stat.occ     = occ_q;
+
 endmodule

@@ -1,15 +1,617 @@
-// stub
-module sf_thread_sel import sf_build_pkg::*, sf_pkg::*; (
-  input logic clk,
-  input logic rst_n,
-  input  logic [NUM_THREADS-1:0][WIDTH-1:0] in_valid,
-  input  uop_t [NUM_THREADS-1:0][WIDTH-1:0] in_uop,
-  output logic [NUM_THREADS-1:0] in_ready,
-  sf_ts_if.src ts,
-  sf_allow_if.dst allow,
-  sf_recov_if.ts recov,
-  sf_kill_if.dst kill,
-  sf_ctl_if.unit ctl,
-  sf_stat_if.ts stat
+// =============================================================================
+// sf_thread_sel.sv : input staging and rename slot assignment
+// =============================================================================
+
+module sf_thread_sel
+  import sf_build_pkg::*, sf_pkg::*, sf_thread_sel_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic           [NUM_THREADS-1:0][WIDTH-1:0] in_valid,
+    input  uop_t           [NUM_THREADS-1:0][WIDTH-1:0] in_uop,
+    output logic           [NUM_THREADS-1:0]            in_ready,
+           sf_ts_if.src                                 ts,
+           sf_allow_if.dst                              allow,
+           sf_recov_if.ts                               recov,
+           sf_kill_if.dst                               kill,
+           sf_ctl_if.unit                               ctl,
+           sf_stat_if.ts                                stat
 );
+
+  localparam int STAGED_W = $clog2(STG_DEPTH + 1);
+
+  typedef logic [NUM_RES-1:0] takes_t;
+
+  // ===========================================================================
+  // Staging
+  // ===========================================================================
+  logic    [NUM_THREADS-1:0][   WIDTH-1:0] win_valid;
+  uop_t    [NUM_THREADS-1:0][   WIDTH-1:0] win_uop;
+  op_dec_t [NUM_THREADS-1:0][   WIDTH-1:0] win_dec;
+  seq_t    [NUM_THREADS-1:0]               head_seq;
+  logic    [NUM_THREADS-1:0][STAGED_W-1:0] staged;
+  seq_t    [NUM_THREADS-1:0]               in_flight;
+  logic    [NUM_THREADS-1:0]               idle;
+  logic    [NUM_THREADS-1:0]               fb_open;
+  num_t    [NUM_THREADS-1:0]               br_room;
+  logic    [NUM_THREADS-1:0]               active;
+  num_t    [NUM_THREADS-1:0]               take_n;
+  logic    [NUM_THREADS-1:0]               fb_set;
+  seq_t    [NUM_THREADS-1:0]               fb_set_seq;
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_stage
+    assign active[t] = (ctl.state[t] == TS_ACTIVE);
+
+    sf_thread_sel_stage #(
+        .TID(t)
+    ) u_stage (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (in_valid[t]),
+        .in_uop    (in_uop[t]),
+        .in_ready  (in_ready[t]),
+        .active    (active[t]),
+        .init      (ctl.init[t]),
+        .kill_valid(kill.valid[t]),
+        .kill_seq  (kill.seq[t]),
+        .retired   (stat.retired[t]),
+        .res_valid (recov.res_valid),
+        .res_tid   (recov.res_tid),
+        .res_seq   (recov.res_seq),
+        .take_n    (take_n[t]),
+        .fb_set    (fb_set[t]),
+        .fb_set_seq(fb_set_seq[t]),
+        .win_valid (win_valid[t]),
+        .win_uop   (win_uop[t]),
+        .win_dec   (win_dec[t]),
+        .head_seq  (head_seq[t]),
+        .staged    (staged[t]),
+        .in_flight (in_flight[t]),
+        .idle      (idle[t]),
+        .fb_open   (fb_open[t]),
+        .br_room   (br_room[t])
+    );
+  end
+
+  // ===========================================================================
+  // Group ahead, still missing from the allowances
+  // ===========================================================================
+  logic   [      WIDTH-1:0]              ts_valid_q;
+  tid_t   [      WIDTH-1:0]              ts_tid_q;
+  seq_t   [      WIDTH-1:0]              ts_seq_q;
+  uop_t   [      WIDTH-1:0]              ts_uop_q;
+  logic   [      WIDTH-1:0]              ts_ckpt_q;
+  queue_t [      WIDTH-1:0]              ts_queue_q;
+  port_t  [      WIDTH-1:0]              ts_port_q;
+  takes_t [      WIDTH-1:0]              ts_takes_q;
+  room_t  [NUM_THREADS-1:0]              tail_q;
+
+  num_t   [NUM_THREADS-1:0][NUM_RES-1:0] lag;
+  num_t   [    NUM_RES-1:0]              lag_all;
+  logic   [NUM_THREADS-1:0]              lag_seg;
+  num_t                                  lag_segs;
+
+  always_comb begin
+    lag      = '0;
+    lag_all  = '0;
+    lag_segs = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (ts_valid_q[i] && ts_takes_q[i][r]) begin
+          lag[ts_tid_q[i]][r] = lag[ts_tid_q[i]][r] + 1'b1;
+          lag_all[r]          = lag_all[r] + 1'b1;
+        end
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      lag_seg[t] = room_t'(lag[t][RES_ROB]) > tail_q[t];
+      lag_segs   = lag_segs + num_t'(lag_seg[t]);
+    end
+  end
+
+  // ===========================================================================
+  // Room for this group
+  // ===========================================================================
+  // Allowances cover every group up to the one ahead. Each thread's own take
+  // in that group comes off its allowance, and the whole group's take comes
+  // off the free pools, so the pools are never over-committed.
+  room_t [NUM_THREADS-1:0][NUM_RES-1:0] own;
+  room_t [    NUM_RES-1:0]              pool;
+  room_t                                pool_segs;
+  room_t [NUM_THREADS-1:0]              tail;
+  logic  [NUM_THREADS-1:0]              pref_b;
+  logic  [NUM_THREADS-1:0]              go;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RES; r++) begin
+      pool[r] = room_sub(room_sat(allow.pool[r]), room_t'(lag_all[r]));
+    end
+    pool_segs = room_sub(room_sat(allow.pool[RES_ROB]), room_t'(lag_segs));
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      room_t tr;
+      room_t lr;
+      for (int r = 0; r < NUM_RES; r++) begin
+        own[t][r] = room_sub(room_sat(allow.allow[t][r]), room_t'(lag[t][r]));
+      end
+
+      // tail segment room after the thread's ops in the group ahead
+      tr = room_t'(allow.tail_room[t]);
+      lr = room_t'(lag[t][RES_ROB]);
+      tail[t] = (lr <= tr) ? tr - lr : tr + room_t'(SEG_ENTRIES) - lr;
+
+      // less occupied integer queue, unless the thread has no room in it
+      if (allow.int_b_first) begin
+        pref_b[t] = (own[t][RES_Q0+Q_INT_B] != '0) || (own[t][RES_Q0+Q_INT_A] == '0);
+      end else begin
+        pref_b[t] = (own[t][RES_Q0+Q_INT_A] == '0) && (own[t][RES_Q0+Q_INT_B] != '0);
+      end
+
+      go[t] = active[t] && !recov.hold[t] && !kill.valid[t];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tail_q <= '0;
+    else tail_q <= tail;
+  end
+
+  // ===========================================================================
+  // First pass: every thread as if first in the group
+  // ===========================================================================
+  logic   [NUM_THREADS-1:0][  WIDTH-1:0] take1;
+  logic   [NUM_THREADS-1:0][  WIDTH-1:0] to_b1;
+  logic   [NUM_THREADS-1:0][  WIDTH-1:0] ckpt1;
+  logic   [NUM_THREADS-1:0][  WIDTH-1:0] fb1;
+  num_t   [NUM_THREADS-1:0][NUM_RES-1:0] used1;
+  room_t  [NUM_THREADS-1:0]              lanes1;
+  stall_e [NUM_THREADS-1:0]              why1;
+  logic   [NUM_THREADS-1:0]              eligible;
+
+  function automatic room_t rob_cap(room_t own_rob, room_t tail_room, room_t segs);
+    room_t reach;
+    reach = (segs != '0) ? tail_room + room_t'(SEG_ENTRIES) : tail_room;
+    return room_min(own_rob, reach);
+  endfunction
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_first
+    room_t [NUM_QUEUES-1:0] cap_q;
+
+    always_comb begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        cap_q[q] = room_min(room_min(own[t][RES_Q0+q], pool[RES_Q0+q]), room_t'(INS_MAX));
+      end
+    end
+
+    sf_thread_sel_run u_run (
+        .op_valid  (win_valid[t] & {WIDTH{go[t]}}),
+        .op_dec    (win_dec[t]),
+        .slots     (num_t'(WIDTH)),
+        .lanes     (room_t'(WIDTH)),
+        .cap_rob   (rob_cap(own[t][RES_ROB], tail[t], pool_segs)),
+        .cap_ireg  (room_min(own[t][RES_IREG], pool[RES_IREG])),
+        .cap_freg  (room_min(own[t][RES_FREG], pool[RES_FREG])),
+        .cap_ldc   (room_min(own[t][RES_LDC], pool[RES_LDC])),
+        .cap_stc   (room_min(own[t][RES_STC], pool[RES_STC])),
+        .cap_q     (cap_q),
+        .ckpt_own  (room_min(own[t][RES_CKPT], pool[RES_CKPT])),
+        .ckpt_group(room_t'(CKPT_GROUP)),
+        .pref_b    (pref_b[t]),
+        .first     (1'b1),
+        .idle      (idle[t]),
+        .fb_free   (!fb_open[t]),
+        .br_room   (br_room[t]),
+        .take      (take1[t]),
+        .to_b      (to_b1[t]),
+        .ckpt      (ckpt1[t]),
+        .fallback  (fb1[t]),
+        .used      (used1[t]),
+        .lanes_used(lanes1[t]),
+        .reason    (why1[t])
+    );
+
+    assign eligible[t] = take1[t][0];
+  end
+
+  // ===========================================================================
+  // Ranks
+  // ===========================================================================
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead;
+  logic [NUM_THREADS-1:0]                  rank0;
+  logic [NUM_THREADS-1:0]                  rank1;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rank0[t] = eligible[t];
+      for (int j = 0; j < NUM_THREADS; j++) begin
+        if (eligible[j] && ahead[j][t]) rank0[t] = 1'b0;
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rank1[t] = eligible[t] && !rank0[t];
+      for (int j = 0; j < NUM_THREADS; j++) begin
+        if (eligible[j] && !rank0[j] && ahead[j][t]) rank1[t] = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Second pass: room left after the first thread
+  // ===========================================================================
+  num_t  [NUM_RES-1:0] used0;
+  room_t               lanes0;
+  logic                serial0;
+  logic                seg0;
+
+  always_comb begin
+    used0   = '0;
+    lanes0  = '0;
+    serial0 = 1'b0;
+    seg0    = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (rank0[t]) begin
+        used0   = used0 | used1[t];
+        lanes0  = lanes0 | lanes1[t];
+        serial0 = serial0 | win_dec[t][0].serial;
+        seg0    = seg0 | (room_t'(used1[t][RES_ROB]) > tail[t]);
+      end
+    end
+  end
+
+  logic   [NUM_THREADS-1:0][WIDTH-1:0] take2;
+  logic   [NUM_THREADS-1:0][WIDTH-1:0] to_b2;
+  logic   [NUM_THREADS-1:0][WIDTH-1:0] ckpt2;
+  logic   [NUM_THREADS-1:0][WIDTH-1:0] fb2;
+  stall_e [NUM_THREADS-1:0]            why2;
+
+  room_t  [    NUM_RES-1:0]            pool2;
+  room_t                               pool2_segs;
+  num_t                                slots2;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RES; r++) pool2[r] = room_sub(pool[r], room_t'(used0[r]));
+    pool2_segs = room_sub(pool_segs, room_t'(seg0));
+    slots2     = serial0 ? '0 : num_t'(WIDTH) - used0[RES_ROB];
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_second
+    room_t [NUM_QUEUES-1:0] cap_q;
+    num_t  [   NUM_RES-1:0] used;
+    room_t                  lanes_used;
+
+    always_comb begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        cap_q[q] = room_min(
+          room_min(
+            own[t][RES_Q0+q], pool2[RES_Q0+q]
+          ),
+          room_sub(
+            room_t'(INS_MAX), room_t'(used0[RES_Q0+q]))
+        );
+      end
+    end
+
+    sf_thread_sel_run u_run (
+        .op_valid  (win_valid[t] & {WIDTH{go[t]}}),
+        .op_dec    (win_dec[t]),
+        .slots     (slots2),
+        .lanes     (room_sub(room_t'(WIDTH), lanes0)),
+        .cap_rob   (rob_cap(own[t][RES_ROB], tail[t], pool2_segs)),
+        .cap_ireg  (room_min(own[t][RES_IREG], pool2[RES_IREG])),
+        .cap_freg  (room_min(own[t][RES_FREG], pool2[RES_FREG])),
+        .cap_ldc   (room_min(own[t][RES_LDC], pool2[RES_LDC])),
+        .cap_stc   (room_min(own[t][RES_STC], pool2[RES_STC])),
+        .cap_q     (cap_q),
+        .ckpt_own  (room_min(own[t][RES_CKPT], pool2[RES_CKPT])),
+        .ckpt_group(room_sub(room_t'(CKPT_GROUP), room_t'(used0[RES_CKPT]))),
+        .pref_b    (pref_b[t]),
+        .first     (used0[RES_ROB] == '0),
+        .idle      (idle[t]),
+        .fb_free   (!fb_open[t]),
+        .br_room   (br_room[t]),
+        .take      (take2[t]),
+        .to_b      (to_b2[t]),
+        .ckpt      (ckpt2[t]),
+        .fallback  (fb2[t]),
+        .used      (used),
+        .lanes_used(lanes_used),
+        .reason    (why2[t])
+    );
+  end
+
+  // ===========================================================================
+  // Picks per thread
+  // ===========================================================================
+  logic [NUM_THREADS-1:0][WIDTH-1:0] take_f;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] to_b_f;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] ckpt_f;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] fb_f;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      take_f[t] = rank0[t] ? take1[t] : (rank1[t] ? take2[t] : '0);
+      to_b_f[t] = rank0[t] ? to_b1[t] : to_b2[t];
+      ckpt_f[t] = rank0[t] ? ckpt1[t] : ckpt2[t];
+      fb_f[t]   = (rank0[t] ? fb1[t] : fb2[t]) & take_f[t];
+      take_n[t] = '0;
+      for (int k = 0; k < WIDTH; k++) take_n[t] = take_n[t] + num_t'(take_f[t][k]);
+
+      fb_set[t]     = |fb_f[t];
+      fb_set_seq[t] = head_seq[t];
+      for (int k = 0; k < WIDTH; k++) begin
+        if (fb_f[t][k]) fb_set_seq[t] = head_seq[t] + seq_t'(k);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Group assembly
+  // ===========================================================================
+  // The first thread fills slots from zero and the second follows it.
+  logic    [WIDTH-1:0] g_valid;
+  tid_t    [WIDTH-1:0] g_tid;
+  seq_t    [WIDTH-1:0] g_seq;
+  uop_t    [WIDTH-1:0] g_uop;
+  op_dec_t [WIDTH-1:0] g_dec;
+  logic    [WIDTH-1:0] g_to_b;
+  logic    [WIDTH-1:0] g_ckpt;
+
+  logic    [WIDTH-1:0] r0_take;
+  uop_t    [WIDTH-1:0] r0_uop;
+  op_dec_t [WIDTH-1:0] r0_dec;
+  logic    [WIDTH-1:0] r0_to_b;
+  logic    [WIDTH-1:0] r0_ckpt;
+  seq_t                r0_seq;
+  tid_t                r0_tid;
+  logic    [WIDTH-1:0] r1_take;
+  uop_t    [WIDTH-1:0] r1_uop;
+  op_dec_t [WIDTH-1:0] r1_dec;
+  logic    [WIDTH-1:0] r1_to_b;
+  logic    [WIDTH-1:0] r1_ckpt;
+  seq_t                r1_seq;
+  tid_t                r1_tid;
+
+  always_comb begin
+    r0_take = '0;
+    r0_uop  = '0;
+    r0_dec  = '0;
+    r0_to_b = '0;
+    r0_ckpt = '0;
+    r0_seq  = '0;
+    r0_tid  = '0;
+    r1_take = '0;
+    r1_uop  = '0;
+    r1_dec  = '0;
+    r1_to_b = '0;
+    r1_ckpt = '0;
+    r1_seq  = '0;
+    r1_tid  = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (rank0[t]) begin
+        r0_take = r0_take | take_f[t];
+        r0_uop  = r0_uop | win_uop[t];
+        r0_dec  = r0_dec | win_dec[t];
+        r0_to_b = r0_to_b | to_b_f[t];
+        r0_ckpt = r0_ckpt | ckpt_f[t];
+        r0_seq  = r0_seq | head_seq[t];
+        r0_tid  = r0_tid | tid_t'(t);
+      end
+      if (rank1[t]) begin
+        r1_take = r1_take | take_f[t];
+        r1_uop  = r1_uop | win_uop[t];
+        r1_dec  = r1_dec | win_dec[t];
+        r1_to_b = r1_to_b | to_b_f[t];
+        r1_ckpt = r1_ckpt | ckpt_f[t];
+        r1_seq  = r1_seq | head_seq[t];
+        r1_tid  = r1_tid | tid_t'(t);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      g_valid[i] = r0_take[i];
+      g_tid[i]   = r0_tid;
+      g_seq[i]   = r0_seq + seq_t'(i);
+      g_uop[i]   = r0_uop[i];
+      g_dec[i]   = r0_dec[i];
+      g_to_b[i]  = r0_to_b[i];
+      g_ckpt[i]  = r0_ckpt[i];
+      if (!r0_take[i]) begin
+        for (int s = 0; s <= i; s++) begin
+          if (used0[RES_ROB] == num_t'(s)) begin
+            g_valid[i] = r1_take[i-s];
+            g_tid[i]   = r1_tid;
+            g_seq[i]   = r1_seq + seq_t'(i - s);
+            g_uop[i]   = r1_uop[i-s];
+            g_dec[i]   = r1_dec[i-s];
+            g_to_b[i]  = r1_to_b[i-s];
+            g_ckpt[i]  = r1_ckpt[i-s];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Steering
+  // ===========================================================================
+  // The slot carries the queue and port of the op's first entry. A store or
+  // atomic of the main build also takes a data entry in STD, which dispatch
+  // derives from the class with the same ROB entry.
+  localparam int ALT_A = 0;
+  localparam int ALT_B = 1;
+  localparam int ALT_LD = 2;
+  localparam int ALT_FP = 3;
+  localparam int ALTS = 4;
+
+  logic   [ ALTS-1:0]           alt_q;
+  logic   [WIDTH-1:0][ALTS-1:0] alt_of;
+  queue_t [WIDTH-1:0]           g_queue;
+  port_t  [WIDTH-1:0]           g_port;
+  logic   [ ALTS-1:0]           alt_d;
+
+  localparam port_t PORT_A = port_t'(Q_PORT0[Q_INT_A]);
+  localparam port_t PORT_B = port_t'(Q_PORT0[Q_INT_B]);
+  localparam port_t PORT_FP = port_t'(Q_PORT0[Q_FP]);
+  localparam bit PAIR_A = Q_PORTS[Q_INT_A] > 1;
+  localparam bit PAIR_B = Q_PORTS[Q_INT_B] > 1;
+  localparam bit PAIR_FP = Q_PORTS[Q_FP] > 1;
+
+  typedef int port_list_t[NUM_PORTS];
+
+  // sibling of each port, the port itself where it has none
+  function automatic port_list_t sibling_list();
+    port_list_t list;
+    for (int k = 0; k < NUM_PORTS; k++) list[k] = (PORT_SIBLING[k] >= 0) ? PORT_SIBLING[k] : k;
+    return list;
+  endfunction
+
+  localparam port_list_t SIBLING = sibling_list();
+
+  // a fenced port sends its ops to an unfenced sibling
+  function automatic port_t unfenced(port_t p, logic [NUM_PORTS-1:0] fence);
+    port_t r;
+    r = p;
+    for (int k = 0; k < NUM_PORTS; k++) begin
+      if (p == port_t'(k) && SIBLING[k] != k && fence[k] && !fence[SIBLING[k]]) begin
+        r = port_t'(SIBLING[k]);
+      end
+    end
+    return r;
+  endfunction
+
+  always_comb begin
+    logic [ALTS-1:0] flip;
+    flip = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      op_class_e            c;
+      logic      [ALTS-1:0] turn;
+      port_t                p;
+      c                 = g_uop[i].cls;
+      g_queue[i]        = op_queue(g_dec[i], g_to_b[i]);
+      turn              = alt_q ^ flip;
+
+      alt_of[i]         = '0;
+      alt_of[i][ALT_A]  = g_dec[i].alu && !g_to_b[i];
+      alt_of[i][ALT_B]  = g_dec[i].int_b || (g_dec[i].alu && g_to_b[i]);
+      alt_of[i][ALT_LD] = (c == OC_LOAD);
+      alt_of[i][ALT_FP] = (c == OC_FPU);
+
+      if (g_dec[i].zero) p = '0;
+      else if (c == OC_MUL) p = port_t'(P_MUL);
+      else if (c == OC_DIV) p = port_t'(P_DIV);
+      else if (c == OC_SYS) p = port_t'(P_ALU0);
+      else if (c == OC_FDIV) p = port_t'(P_FDIV);
+      else if (c == OC_AMO) p = port_t'(LD_PORT[0]);
+      else if (cls_is_store(c)) p = port_t'(P_STA);
+      else if (c == OC_LOAD) p = turn[ALT_LD] ? port_t'(LD_PORT[1]) : port_t'(LD_PORT[0]);
+      else if (c == OC_FPU) p = PORT_FP + port_t'(PAIR_FP && turn[ALT_FP]);
+      else if (alt_of[i][ALT_B]) p = PORT_B + port_t'(PAIR_B && turn[ALT_B]);
+      else p = PORT_A + port_t'(PAIR_A && turn[ALT_A]);
+      g_port[i] = unfenced(p, ctl.fence);
+
+      if (g_valid[i]) flip = flip ^ alt_of[i];
+    end
+    alt_d = alt_q ^ flip;
+  end
+
+  // ===========================================================================
+  // Group register, RN1
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ts_valid_q <= '0;
+      ts_takes_q <= '0;
+      alt_q      <= '0;
+    end else begin
+      ts_valid_q <= g_valid;
+      alt_q      <= alt_d;
+      for (int i = 0; i < WIDTH; i++) begin
+        ts_takes_q[i] <= op_takes(g_dec[i], g_ckpt[i], g_queue[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ts_tid_q   <= g_tid;
+    ts_seq_q   <= g_seq;
+    ts_uop_q   <= g_uop;
+    ts_ckpt_q  <= g_ckpt & g_valid;
+    ts_queue_q <= g_queue;
+    ts_port_q  <= g_port;
+  end
+
+  assign ts.valid = ts_valid_q;
+  assign ts.tid   = ts_tid_q;
+  assign ts.seq   = ts_seq_q;
+  assign ts.uop   = ts_uop_q;
+  assign ts.ckpt  = ts_ckpt_q;
+  assign ts.queue = ts_queue_q;
+  assign ts.port  = ts_port_q;
+
+  // ===========================================================================
+  // Thread order and starvation
+  // ===========================================================================
+  // A thread counts as waiting when it could rename but for slots or room.
+  logic [NUM_THREADS-1:0] waiting;
+  logic [NUM_THREADS-1:0] served;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      waiting[t] = go[t] && win_valid[t][0] && !(win_dec[t][0].serial && !idle[t]) &&
+                   !(fb_open[t] && br_room[t] == '0);
+      served[t] = take_n[t] != '0;
+    end
+  end
+
+  sf_thread_sel_prio u_prio (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ready       (waiting),
+      .served      (served),
+      .in_flight   (in_flight),
+      .weight      (ctl.weight),
+      .starve_bound(ctl.starve_bound),
+      .init        (ctl.init),
+      .ahead       (ahead)
+  );
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+  stall_e [NUM_THREADS-1:0] stall_d;
+  stall_e [NUM_THREADS-1:0] stall_q;
+  logic   [NUM_THREADS-1:0] fallback_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      stall_e why;
+      why = rank1[t] ? why2[t] : why1[t];
+      if (rank0[t] || rank1[t] || !eligible[t]) begin
+        why = (why == STALL_NONE) ? STALL_SLOTS : why;
+      end else begin
+        why = STALL_SLOTS;
+      end
+      if (!active[t]) stall_d[t] = (staged[t] != '0) ? STALL_STATE : STALL_NONE;
+      else if (kill.valid[t] || recov.hold[t]) stall_d[t] = STALL_RECOV;
+      else if (staged[t] == '0) stall_d[t] = STALL_EMPTY;
+      else if (STAGED_W'(take_n[t]) == staged[t]) stall_d[t] = STALL_NONE;
+      else stall_d[t] = why;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_q    <= {NUM_THREADS{STALL_NONE}};
+      fallback_q <= '0;
+    end else begin
+      stall_q    <= stall_d;
+      fallback_q <= fb_set;
+    end
+  end
+
+  assign stat.stall         = stall_q;
+  assign stat.ckpt_fallback = fallback_q;
+
 endmodule

@@ -1,0 +1,28 @@
+// =============================================================================
+// sf_thread_sel_bind.sv : binds the thread select checker
+// =============================================================================
+
+bind sf_thread_sel sf_thread_sel_chk u_sf_thread_sel_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .g_valid   (g_valid),
+    .g_tid     (g_tid),
+    .g_seq     (g_seq),
+    .g_dec     (g_dec),
+    .g_ckpt    (g_ckpt),
+    .g_queue   (g_queue),
+    .g_port    (g_port),
+    .rank0     (rank0),
+    .rank1     (rank1),
+    .active    (active),
+    .hold      (recov.hold),
+    .kill_valid(kill.valid),
+    .idle      (idle),
+    .in_ready  (in_ready),
+    .staged    (staged),
+    .fence     (ctl.fence),
+    .allow     (allow.allow),
+    .pool      (allow.pool),
+    .lag       (lag),
+    .lag_all   (lag_all)
+);

@@ -1,0 +1,39 @@
+# =============================================================================
+# unit.mk : thread select and dispatch unit test, both builds
+# =============================================================================
+
+UNIT_TESTS += test-thread_sel
+
+THREAD_SEL_SRC := rtl/if/*.sv \
+                  rtl/units/sf_thread_sel_pkg.sv rtl/units/sf_thread_sel_run.sv \
+                  rtl/units/sf_thread_sel_stage.sv rtl/units/sf_thread_sel_prio.sv \
+                  rtl/units/sf_thread_sel.sv rtl/units/sf_partition.sv \
+                  rtl/units/sf_dispatch_ds.sv rtl/units/sf_dispatch.sv \
+                  rtl/chk/sf_thread_sel_chk.sv rtl/chk/sf_dispatch_chk.sv \
+                  dv/bind/sf_thread_sel_bind.sv dv/bind/sf_dispatch_bind.sv \
+                  dv/unit/thread_sel/tb_thread_sel.sv
+
+THREAD_SEL_TESTS := random_fair random_shared case1_new_reserve case2_move_pin \
+                    case4_guard_band case6_limit_sum r6_kill_giveback r7_credit_return \
+                    branch_cap serial_ops starve_bound
+
+.PHONY: test-thread_sel test-thread_sel-main test-thread_sel-edge
+test-thread_sel: test-thread_sel-main test-thread_sel-edge
+
+test-thread_sel-main test-thread_sel-edge: test-thread_sel-%:
+	@mkdir -p $(BUILD_DIR)/unit/thread_sel/$*
+	$(VERILATOR) --binary --assert -j 2 -Wno-fatal -Mdir $(BUILD_DIR)/unit/thread_sel/$* \
+	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv $(THREAD_SEL_SRC) \
+	  --top-module tb_thread_sel -o Vtb_thread_sel > $(BUILD_DIR)/unit/thread_sel/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD_DIR)/unit/thread_sel/$*/build.log; exit 1; }
+	@failed=""; \
+	for t in $(THREAD_SEL_TESTS); do \
+	  if $(BUILD_DIR)/unit/thread_sel/$*/Vtb_thread_sel +test=$$t +seed=1 \
+	       > $(BUILD_DIR)/unit/thread_sel/$*/$$t.log 2>&1; then \
+	    grep -h "^test " $(BUILD_DIR)/unit/thread_sel/$*/$$t.log; \
+	  else \
+	    tail -25 $(BUILD_DIR)/unit/thread_sel/$*/$$t.log; failed="$$failed $$t"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "thread_sel $*: failed:$$failed"; exit 1; fi; \
+	echo "thread_sel $*: all tests passed"

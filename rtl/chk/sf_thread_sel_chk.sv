@@ -1,0 +1,169 @@
+// =============================================================================
+// sf_thread_sel_chk.sv : thread select group and allowance invariants
+// =============================================================================
+
+module sf_thread_sel_chk
+  import sf_build_pkg::*, sf_pkg::*, sf_thread_sel_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ---------------------------------------------------------------------------
+    // Group being picked
+    // ---------------------------------------------------------------------------
+    input logic    [      WIDTH-1:0] g_valid,
+    input tid_t    [      WIDTH-1:0] g_tid,
+    input seq_t    [      WIDTH-1:0] g_seq,
+    input op_dec_t [      WIDTH-1:0] g_dec,
+    input logic    [      WIDTH-1:0] g_ckpt,
+    input queue_t  [      WIDTH-1:0] g_queue,
+    input port_t   [      WIDTH-1:0] g_port,
+    input logic    [NUM_THREADS-1:0] rank0,
+    input logic    [NUM_THREADS-1:0] rank1,
+
+    // ---------------------------------------------------------------------------
+    // Thread state
+    // ---------------------------------------------------------------------------
+    input logic [NUM_THREADS-1:0]                          active,
+    input logic [NUM_THREADS-1:0]                          hold,
+    input logic [NUM_THREADS-1:0]                          kill_valid,
+    input logic [NUM_THREADS-1:0]                          idle,
+    input logic [NUM_THREADS-1:0]                          in_ready,
+    input logic [NUM_THREADS-1:0][$clog2(STG_DEPTH+1)-1:0] staged,
+    input logic [  NUM_PORTS-1:0]                          fence,
+
+    // ---------------------------------------------------------------------------
+    // Allowances and the group ahead
+    // ---------------------------------------------------------------------------
+    input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow,
+    input cnt_t [    NUM_RES-1:0]              pool,
+    input num_t [NUM_THREADS-1:0][NUM_RES-1:0] lag,
+    input num_t [    NUM_RES-1:0]              lag_all
+);
+
+  typedef logic [NUM_RES-1:0] takes_t;
+
+  takes_t [      WIDTH-1:0]              takes;
+  num_t   [NUM_THREADS-1:0][NUM_RES-1:0] own;
+  num_t   [    NUM_RES-1:0]              total;
+  num_t                                  ckpts;
+  num_t                                  lanes;
+  num_t                                  switches;
+  logic   [      WIDTH-1:0]              steer_ok;
+
+  always_comb begin
+    own      = '0;
+    total    = '0;
+    ckpts    = '0;
+    lanes    = '0;
+    switches = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      takes[i] = op_takes(g_dec[i], g_ckpt[i], g_queue[i]);
+      if (g_valid[i]) begin
+        for (int r = 0; r < NUM_RES; r++) begin
+          own[g_tid[i]][r] = own[g_tid[i]][r] + num_t'(takes[i][r]);
+          total[r]         = total[r] + num_t'(takes[i][r]);
+        end
+        ckpts = ckpts + num_t'(g_ckpt[i]);
+        lanes = lanes + (g_dec[i].zero ? num_t'(0) : (g_dec[i].split ? num_t'(2) : num_t'(1)));
+        if (i > 0 && g_tid[i] != g_tid[i-1]) switches = switches + 1'b1;
+      end
+    end
+  end
+
+  // queue matches the port, and no fenced port while its sibling is open
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      steer_ok[i] = 1'b1;
+      if (g_valid[i] && !g_dec[i].zero) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (g_port[i] == port_t'(p)) begin
+            if (PORT_QUEUE[p] != int'(g_queue[i])) steer_ok[i] = 1'b0;
+            if (PORT_SIBLING[p] >= 0 && fence[p] && !fence[(PORT_SIBLING[p] >= 0) ? PORT_SIBLING[p] : p]) begin
+              steer_ok[i] = 1'b0;
+            end
+          end
+        end
+        if (int'(g_port[i]) >= NUM_PORTS) steer_ok[i] = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Ranks and order
+  // ===========================================================================
+  a_rank_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      rank0
+  ) && $onehot0(
+      rank1
+  ) && ((rank0 & rank1) == '0));
+
+  a_at_most_two_threads :
+  assert property (@(posedge clk) disable iff (!rst_n) switches <= num_t'(1));
+
+  for (genvar i = 1; i < WIDTH; i++) begin : g_order
+    a_prefix :
+    assert property (@(posedge clk) disable iff (!rst_n) !g_valid[i] || g_valid[i-1]);
+
+    a_program_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(g_valid[i] && g_tid[i] == g_tid[i-1]) || (g_seq[i] == g_seq[i-1] + 1'b1));
+  end
+
+  // ===========================================================================
+  // Group rules
+  // ===========================================================================
+  for (genvar i = 0; i < WIDTH; i++) begin : g_slot
+    a_no_held_pick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !g_valid[i] || (active[g_tid[i]] && !hold[g_tid[i]] && !kill_valid[g_tid[i]]));
+
+    a_serial_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(g_valid[i] && g_dec[i].serial) ||
+      (i == 0 && g_valid[WIDTH-1:1] == '0 && idle[g_tid[i]]));
+
+    a_ckpt_branch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(g_valid[i] && g_ckpt[i]) || g_dec[i].cbr);
+
+    a_steering :
+    assert property (@(posedge clk) disable iff (!rst_n) steer_ok[i]);
+  end
+
+  a_ckpt_per_group :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpts <= num_t'(CKPT_GROUP));
+
+  a_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes <= num_t'(WIDTH));
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ins
+    a_inserts :
+    assert property (@(posedge clk) disable iff (!rst_n) total[RES_Q0+q] <= num_t'(INS_MAX));
+  end
+
+  // ===========================================================================
+  // No pick beyond the allowance or the pool
+  // ===========================================================================
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    for (genvar r = 0; r < NUM_RES; r++) begin : g_res
+      a_within_allowance :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        own[t][r] == '0 || (cnt_t'(own[t][r]) + cnt_t'(lag[t][r]) <= allow[t][r]));
+    end
+
+    a_in_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !in_ready[t] || (active[t] && !kill_valid[t] && staged[t] <= ($clog2(
+        STG_DEPTH + 1
+    ))'(WIDTH)));
+  end
+
+  for (genvar r = 1; r < NUM_RES; r++) begin : g_pool
+    a_within_pool :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      total[r] == '0 || (cnt_t'(total[r]) + cnt_t'(lag_all[r]) <= pool[r]));
+  end
+
+endmodule

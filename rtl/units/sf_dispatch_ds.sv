@@ -1,0 +1,230 @@
+// =============================================================================
+// sf_dispatch_ds.sv : dispatch writes into the ROB, queues and busy table
+// =============================================================================
+
+module sf_dispatch_ds
+  import sf_build_pkg::*, sf_pkg::*, sf_thread_sel_pkg::*;
+(
+          sf_rn_if.ds                          rn,
+          sf_rob_ds_if.disp                    rob_ds,
+          sf_iq_ds_if.disp                     iq_ds,
+          sf_busy_ds_if.disp                   busy_ds,
+    input logic              [NUM_THREADS-1:0] kill_valid,
+    input seq_t              [NUM_THREADS-1:0] kill_seq,
+
+    // ---------------------------------------------------------------------------
+    // Steering and checkpoints carried from thread select
+    // ---------------------------------------------------------------------------
+    input queue_t   [WIDTH-1:0] queue,
+    input port_t    [WIDTH-1:0] port,
+    input logic     [WIDTH-1:0] ckpt_valid,
+    input ckpt_id_t [WIDTH-1:0] ckpt,
+
+    // ---------------------------------------------------------------------------
+    // What was written, for the counts
+    // ---------------------------------------------------------------------------
+    output logic [WIDTH-1:0] live
+);
+
+  localparam int NSRC = 3;
+
+  op_dec_t [WIDTH-1:0]           dec;
+  logic    [WIDTH-1:0]           killed;
+  logic    [WIDTH-1:0]           prim;
+  logic    [WIDTH-1:0]           half;
+  logic    [WIDTH-1:0]           one_cycle;
+  psrc_t   [WIDTH-1:0][NSRC-1:0] src;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      dec[i] = op_decode(rn.uop[i]);
+      killed[i] = rn.valid[i] && kill_valid[rn.tid[i]] &&
+          seq_at_or_after(rn.seq[i], kill_seq[rn.tid[i]]);
+      live[i] = rn.valid[i] && !killed[i];
+      prim[i] = live[i] && !rn.elim[i] && !rn.zero[i];
+      half[i] = live[i] && dec[i].split;
+      src[i][0] = rn.src1[i];
+      src[i][1] = rn.src2[i];
+      src[i][2] = rn.src3[i];
+
+      one_cycle[i] = prim[i] &&
+                     (rn.uop[i].cls == OC_ALU || rn.uop[i].cls == OC_BRANCH ||
+                      rn.uop[i].cls == OC_SYS) &&
+                     (queue[i] == queue_t'(Q_INT_A) || queue[i] == queue_t'(Q_INT_B));
+    end
+  end
+
+  // ===========================================================================
+  // Reorder buffer
+  // ===========================================================================
+  // Killed slots are written too, and the ROB marks them killed.
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      rob_ds.valid[i]      = rn.valid[i];
+      rob_ds.tid[i]        = rn.tid[i];
+      rob_ds.seq[i]        = rn.seq[i];
+      rob_ds.cls[i]        = rn.uop[i].cls;
+      rob_ds.adst[i]       = rn.uop[i].dst;
+      rob_ds.pdst[i]       = rn.dst[i].tag;
+      rob_ds.pold[i]       = rn.old[i];
+      rob_ds.alloc[i]      = rn.alloc[i];
+      rob_ds.done[i]       = rn.elim[i] || rn.zero[i];
+      rob_ds.two_halves[i] = dec[i].split;
+      rob_ds.ckpt_valid[i] = ckpt_valid[i];
+      rob_ds.ckpt[i]       = ckpt[i];
+      rob_ds.br_tag[i]     = rn.uop[i].br_tag;
+      rob_ds.serial[i]     = dec[i].serial;
+    end
+  end
+
+  // ===========================================================================
+  // Sources
+  // ===========================================================================
+  // A source written by an older slot of the group is not ready, and wakes
+  // through the producer's entry when that is a one-cycle op in INT_A or INT_B.
+  logic    [WIDTH-1:0][NSRC-1:0] s_ready;
+  shadow_t [WIDTH-1:0][NSRC-1:0] s_shadow;
+  logic    [WIDTH-1:0][NSRC-1:0] s_prod_valid;
+  logic    [WIDTH-1:0][NSRC-1:0] s_prod_b;
+  iq_idx_t [WIDTH-1:0][NSRC-1:0] s_prod_idx;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      for (int j = 0; j < NSRC; j++) begin
+        busy_ds.src_tag[i][j] = src[i][j].tag;
+        s_ready[i][j]         = busy_ds.src_ready[i][j];
+        s_shadow[i][j]        = busy_ds.src_shadow[i][j];
+        s_prod_valid[i][j]    = busy_ds.src_prod_valid[i][j];
+        s_prod_b[i][j]        = busy_ds.src_prod_b[i][j];
+        s_prod_idx[i][j]      = busy_ds.src_prod_idx[i][j];
+        for (int k = 0; k < i; k++) begin
+          if (rn.valid[k] && rn.alloc[k] && rn.dst[k].valid && rn.tid[k] == rn.tid[i] &&
+              rn.dst[k].tag == src[i][j].tag) begin
+            s_ready[i][j]      = 1'b0;
+            s_shadow[i][j]     = '0;
+            s_prod_valid[i][j] = one_cycle[k];
+            s_prod_b[i][j]     = (queue[k] == queue_t'(Q_INT_B));
+            s_prod_idx[i][j]   = iq_ds.idx[k];
+          end
+        end
+        if (!src[i][j].valid) begin
+          s_ready[i][j]      = 1'b1;
+          s_shadow[i][j]     = '0;
+          s_prod_valid[i][j] = 1'b0;
+          s_prod_b[i][j]     = 1'b0;
+          s_prod_idx[i][j]   = '0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Queue lanes
+  // ===========================================================================
+  // Lane i carries slot i's first entry. The STD halves of the main build's
+  // stores and atomics take the lanes left empty, in slot order. Thread
+  // select keeps the group's entries within the lanes.
+  logic [WIDTH-1:0][WIDTH-1:0] half_of;
+
+  always_comb begin
+    num_t [WIDTH-1:0] half_rank;
+    num_t [WIDTH-1:0] spare_rank;
+    num_t             n_half;
+    num_t             n_spare;
+    n_half  = '0;
+    n_spare = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      half_rank[i]  = n_half;
+      spare_rank[i] = n_spare;
+      n_half        = n_half + num_t'(half[i]);
+      n_spare       = n_spare + num_t'(!prim[i]);
+    end
+    for (int l = 0; l < WIDTH; l++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        half_of[l][i] = !prim[l] && half[i] && (half_rank[i] == spare_rank[l]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < WIDTH; l++) begin
+      op_class_e cls;
+      cls = rn.uop[l].cls;
+      if (cls_is_store(cls)) cls = HAS_STD ? OC_STA : OC_STORE;
+
+      iq_ds.valid[l]      = prim[l];
+      iq_ds.queue[l]      = queue[l];
+      iq_ds.port[l]       = port[l];
+      iq_ds.tid[l]        = rn.tid[l];
+      iq_ds.seq[l]        = rn.seq[l];
+      iq_ds.rob[l]        = rob_ds.rob_id[l];
+      iq_ds.cls[l]        = cls;
+      iq_ds.func[l]       = rn.uop[l].func;
+      iq_ds.dst[l]        = rn.dst[l];
+      iq_ds.ckpt_valid[l] = ckpt_valid[l];
+      iq_ds.ckpt[l]       = ckpt[l];
+      for (int j = 0; j < NSRC; j++) begin
+        iq_ds.src[l][j]            = src[l][j];
+        iq_ds.src_ready[l][j]      = s_ready[l][j];
+        iq_ds.src_shadow[l][j]     = s_shadow[l][j];
+        iq_ds.src_prod_valid[l][j] = s_prod_valid[l][j];
+        iq_ds.src_prod_b[l][j]     = s_prod_b[l][j];
+        iq_ds.src_prod_idx[l][j]   = s_prod_idx[l][j];
+      end
+
+      // the main build's store data goes to STD, not with the address
+      if (dec[l].split) begin
+        iq_ds.src[l][1]            = '0;
+        iq_ds.src_ready[l][1]      = 1'b1;
+        iq_ds.src_shadow[l][1]     = '0;
+        iq_ds.src_prod_valid[l][1] = 1'b0;
+        iq_ds.src_prod_b[l][1]     = 1'b0;
+        iq_ds.src_prod_idx[l][1]   = '0;
+      end
+
+      if (HAS_STD) begin
+        for (int i = 0; i < WIDTH; i++) begin
+          if (half_of[l][i]) begin
+            iq_ds.valid[l]             = 1'b1;
+            iq_ds.queue[l]             = queue_t'(Q_STD);
+            iq_ds.port[l]              = port_t'(P_STD);
+            iq_ds.tid[l]               = rn.tid[i];
+            iq_ds.seq[l]               = rn.seq[i];
+            iq_ds.rob[l]               = rob_ds.rob_id[i];
+            iq_ds.cls[l]               = OC_STD;
+            iq_ds.func[l]              = rn.uop[i].func;
+            iq_ds.dst[l]               = '0;
+            iq_ds.ckpt_valid[l]        = 1'b0;
+            iq_ds.ckpt[l]              = '0;
+            iq_ds.src[l]               = '0;
+            iq_ds.src_ready[l]         = '1;
+            iq_ds.src_shadow[l]        = '0;
+            iq_ds.src_prod_valid[l]    = '0;
+            iq_ds.src_prod_b[l]        = '0;
+            iq_ds.src_prod_idx[l]      = '0;
+            iq_ds.src[l][0]            = src[i][1];
+            iq_ds.src_ready[l][0]      = s_ready[i][1];
+            iq_ds.src_shadow[l][0]     = s_shadow[i][1];
+            iq_ds.src_prod_valid[l][0] = s_prod_valid[i][1];
+            iq_ds.src_prod_b[l][0]     = s_prod_b[i][1];
+            iq_ds.src_prod_idx[l][0]   = s_prod_idx[i][1];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Busy table
+  // ===========================================================================
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      busy_ds.dst_valid[i]      = live[i] && rn.alloc[i];
+      busy_ds.dst_tag[i]        = rn.dst[i].tag;
+      busy_ds.dst_prod_valid[i] = one_cycle[i];
+      busy_ds.dst_prod_b[i]     = (queue[i] == queue_t'(Q_INT_B));
+      busy_ds.dst_prod_idx[i]   = iq_ds.idx[i];
+    end
+  end
+
+endmodule

@@ -1,0 +1,205 @@
+// =============================================================================
+// sf_thread_sel_stage.sv : one thread's staging buffer and sequence state
+// =============================================================================
+
+module sf_thread_sel_stage
+  import sf_build_pkg::*, sf_pkg::*, sf_thread_sel_pkg::*;
+#(
+    parameter int TID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ---------------------------------------------------------------------------
+    // Input lanes
+    // ---------------------------------------------------------------------------
+    input  logic [WIDTH-1:0] in_valid,
+    input  uop_t [WIDTH-1:0] in_uop,
+    output logic             in_ready,
+
+    // ---------------------------------------------------------------------------
+    // Thread control
+    // ---------------------------------------------------------------------------
+    input logic                    active,
+    input logic                    init,
+    input logic                    kill_valid,
+    input seq_t                    kill_seq,
+    input logic [        SLOT_W:0] retired,
+    input logic [NUM_BR_PORTS-1:0] res_valid,
+    input tid_t [NUM_BR_PORTS-1:0] res_tid,
+    input seq_t [NUM_BR_PORTS-1:0] res_seq,
+
+    // ---------------------------------------------------------------------------
+    // Picks
+    // ---------------------------------------------------------------------------
+    input num_t take_n,
+    input logic fb_set,
+    input seq_t fb_set_seq,
+
+    // ---------------------------------------------------------------------------
+    // Oldest ops and state
+    // ---------------------------------------------------------------------------
+    output logic    [              WIDTH-1:0] win_valid,
+    output uop_t    [              WIDTH-1:0] win_uop,
+    output op_dec_t [              WIDTH-1:0] win_dec,
+    output seq_t                              head_seq,
+    output logic    [$clog2(STG_DEPTH+1)-1:0] staged,
+    output seq_t                              in_flight,
+    output logic                              idle,
+    output logic                              fb_open,
+    output num_t                              br_room
+);
+
+  localparam int PTR_W = $clog2(STG_DEPTH);
+  localparam int COUNT_W = $clog2(STG_DEPTH + 1);
+
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic ptr_t wrap(int unsigned p);
+    return ptr_t'((p >= STG_DEPTH) ? p - STG_DEPTH : p);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  uop_t    stg_uop_q [STG_DEPTH];
+  op_dec_t stg_dec_q [STG_DEPTH];
+  ptr_t    head_q;
+  count_t  count_q;
+  seq_t    head_seq_q;
+  seq_t    ret_seq_q;
+  logic    fb_open_q;
+  seq_t    fb_seq_q;
+
+  // ---------------------------------------------------------------------------
+  // Window of the oldest ops
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int k = 0; k < WIDTH; k++) begin
+      ptr_t p;
+      p            = wrap(int'(head_q) + k);
+      win_valid[k] = count_t'(k) < count_q;
+      win_uop[k]   = stg_uop_q[p];
+      win_dec[k]   = stg_dec_q[p];
+    end
+  end
+
+  assign head_seq  = head_seq_q;
+  assign staged    = count_q;
+  assign in_flight = head_seq_q - ret_seq_q;
+  assign idle      = (head_seq_q == ret_seq_q);
+
+  // ---------------------------------------------------------------------------
+  // Input acceptance
+  // ---------------------------------------------------------------------------
+  num_t accept_n;
+
+  // Ready is gated by the reset input so that no lane transfers during reset.
+  assign in_ready = rst_n && active && !init && !kill_valid && (count_q <= count_t'(WIDTH));
+
+  always_comb begin
+    logic run;
+    run      = in_ready;
+    accept_n = '0;
+    for (int j = 0; j < WIDTH; j++) begin
+      run = run && in_valid[j];
+      if (run) accept_n = accept_n + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < WIDTH; j++) begin
+      if (num_t'(j) < accept_n) begin
+        stg_uop_q[wrap(int'(head_q)+int'(count_q)+j)] <= in_uop[j];
+        stg_dec_q[wrap(int'(head_q)+int'(count_q)+j)] <= op_decode(in_uop[j]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pointers and sequence numbers
+  // ---------------------------------------------------------------------------
+  // A kill keeps only staged ops older than the flush point, so the next op
+  // accepted takes the kill's sequence number. A thread that is not active
+  // renames nothing, so its staged ops are dropped.
+  seq_t   kill_dist;
+  count_t kept;
+
+  assign kill_dist = kill_seq - head_seq_q;
+
+  always_comb begin
+    if (kill_dist[SEQ_W-1] || kill_dist == '0) kept = '0;
+    else if (kill_dist < seq_t'(count_q)) kept = count_t'(kill_dist);
+    else kept = count_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q     <= '0;
+      count_q    <= '0;
+      head_seq_q <= '0;
+      ret_seq_q  <= '0;
+    end else if (init) begin
+      head_q     <= '0;
+      count_q    <= '0;
+      head_seq_q <= '0;
+      ret_seq_q  <= '0;
+    end else begin
+      ret_seq_q <= ret_seq_q + seq_t'(retired);
+      if (kill_valid) begin
+        count_q <= kept;
+        if (kept == '0) head_seq_q <= kill_seq;
+      end else if (!active) begin
+        count_q <= '0;
+      end else begin
+        head_q     <= wrap(int'(head_q) + int'(take_n));
+        head_seq_q <= head_seq_q + seq_t'(take_n);
+        count_q    <= count_q - count_t'(take_n) + count_t'(accept_n);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Branch without a checkpoint
+  // ---------------------------------------------------------------------------
+  logic fb_resolved;
+  logic fb_killed;
+  seq_t br_dist;
+
+  always_comb begin
+    fb_resolved = 1'b0;
+    for (int b = 0; b < NUM_BR_PORTS; b++) begin
+      if (res_valid[b] && res_tid[b] == tid_t'(TID) && res_seq[b] == fb_seq_q) fb_resolved = 1'b1;
+    end
+  end
+
+  assign fb_killed = kill_valid && seq_at_or_after(fb_seq_q, kill_seq);
+
+  // ops with sequence numbers up to 32 past the branch may still be renamed
+  assign br_dist   = fb_seq_q + seq_t'(BR_CAP + 1) - head_seq_q;
+
+  always_comb begin
+    if (!fb_open_q) br_room = num_t'(WIDTH);
+    else if (br_dist[SEQ_W-1]) br_room = '0;
+    else if (br_dist > seq_t'(WIDTH)) br_room = num_t'(WIDTH);
+    else br_room = num_t'(br_dist);
+  end
+
+  assign fb_open = fb_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fb_open_q <= 1'b0;
+      fb_seq_q  <= '0;
+    end else if (init) begin
+      fb_open_q <= 1'b0;
+    end else if (fb_set) begin
+      fb_open_q <= 1'b1;
+      fb_seq_q  <= fb_set_seq;
+    end else if (fb_resolved || fb_killed) begin
+      fb_open_q <= 1'b0;
+    end
+  end
+
+endmodule
