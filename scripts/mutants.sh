@@ -15,6 +15,10 @@ timeout_s=${MUTANT_TIMEOUT:-300}
 
 # Rows of these units only, named sf_iq or iq
 units=${MUTANT_UNITS:-}
+# Build suffix of the test targets (-main runs the main build only), and
+# parallel rows
+suffix=${MUTANT_SUFFIX:-}
+jobs=${MUTANT_JOBS:-1}
 
 die() {
   echo "mutants: $*" >&2
@@ -161,16 +165,19 @@ run() {
   tests=$(awk -F'\t' -v list=" ${rows[*]} " '!/^#/ && $1 != "id" && index(list, " " $1 " ") {print $7}' "$table" | sort -u)
   copy_repo "$work/base"
   for test in $tests; do
-    baseline[$test]=$(run_test "$work/base" "$test" "$work/base-$test.log")
-    echo "baseline $test: ${baseline[$test]}"
+    run_test "$work/base" "$test$suffix" "$work/base-$test.log" > "$work/base-$test.result" &
+  done
+  wait
+  for test in $tests; do
+    baseline[$test$suffix]=$(cat "$work/base-$test.result")
+    echo "baseline $test$suffix: ${baseline[$test$suffix]}"
   done
   rm -rf "$work/base"
 
-  local killed=0 survived=0 waived=0 other=0
-  while IFS=$'\t' read -r id file line old new unit test waiver; do
-    [[ " ${rows[*]} " == *" $id "* ]] || continue
+  # Rows run in parallel, each in its own copy
+  run_row() {
+    local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
     local dir="$work/$id" log="$work/$id.log" result
-
     if [ "${baseline[$test]}" != passed ]; then
       result="not-run (baseline $test ${baseline[$test]})"
     else
@@ -200,7 +207,26 @@ PY
       fi
       [ -n "${MUTANT_KEEP:-}" ] || rm -rf "$dir"
     fi
+    echo "$result" > "$work/$id.result"
+  }
 
+  local running=0
+  while IFS=$'\t' read -r id file line old new unit test waiver; do
+    [[ " ${rows[*]} " == *" $id "* ]] || continue
+    run_row "$id" "$file" "$line" "$old" "$new" "$test$suffix" &
+    running=$((running + 1))
+    if [ "$running" -ge "$jobs" ]; then
+      wait -n || true
+      running=$((running - 1))
+    fi
+  done < "$table"
+  wait || true
+
+  local killed=0 survived=0 waived=0 other=0
+  while IFS=$'\t' read -r id file line old new unit test waiver; do
+    [[ " ${rows[*]} " == *" $id "* ]] || continue
+    local result
+    result=$(cat "$work/$id.result" 2>/dev/null || echo "no result")
     if [ "$result" = survived ] && [ -n "$waiver" ]; then
       result="survived, waived: $waiver"
       waived=$((waived + 1))
@@ -211,7 +237,7 @@ PY
     else
       other=$((other + 1))
     fi
-    printf '%-5s %-14s %-16s %s\n' "$id" "$unit" "$test" "$result"
+    printf '%-5s %-14s %-20s %s\n' "$id" "$unit" "$test$suffix" "$result"
   done < "$table"
 
   echo "summary: ${#rows[@]} rows, $killed killed, $survived survived, $waived waived, $other not decided"
