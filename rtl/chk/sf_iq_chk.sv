@@ -130,9 +130,11 @@ module sf_iq_chk
   // Entries
   // ---------------------------------------------------------------------------
   // An entry is armed when written and when a cancel, a load replay or a
-  // divider reject sends it back. Every pick must find it armed.
+  // divider reject sends it back. Every pick must find it armed. A replay in
+  // the cycle after a pick belongs to the previous owner of the load's bit.
   logic [ENTRIES-1:0] armed_q;
   logic [ENTRIES-1:0] picked;
+  logic [ENTRIES-1:0] picked_q;
   logic [ENTRIES-1:0] rearm;
   logic [ENTRIES-1:0] kill_now;
   logic [ENTRIES-1:0] killed_q;
@@ -147,7 +149,7 @@ module sf_iq_chk
       end
       rearm[e] = issued_q[e] &&
                  (cancel_any[e] ||
-                  ((cls_q[e] == OC_LOAD || cls_q[e] == OC_AMO) && ld_replay[own_q[e]]) ||
+                  ((cls_q[e] == OC_LOAD || cls_q[e] == OC_AMO) && !picked_q[e] && ld_replay[own_q[e]]) ||
                   (div_cnt_q[e] == DIV_RESP && ((cls_q[e] == OC_DIV && div_rej) ||
                                                 (cls_q[e] == OC_FDIV && fdiv_rej))));
       kill_now[e] = valid_q[e] && killed(tid_q[e], seq_q[e]);
@@ -159,9 +161,11 @@ module sf_iq_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       armed_q  <= '0;
+      picked_q <= '0;
       killed_q <= '0;
     end else begin
       armed_q  <= write | rearm | (armed_q & ~picked);
+      picked_q <= picked;
       killed_q <= kill_now;
     end
   end

@@ -153,6 +153,7 @@ module sf_iq_queue
   logic      [ENTRIES-1:0]              acc_q;
   div_cnt_t  [ENTRIES-1:0]              div_cnt_q;
   own_t      [ENTRIES-1:0]              own_q;
+  logic      [ENTRIES-1:0]              own_new_q;
   bind_t     [ENTRIES-1:0]              port_q;
   bind_t     [ENTRIES-1:0]              bind_q;
   tid_t      [ENTRIES-1:0]              tid_q;
@@ -431,6 +432,7 @@ module sf_iq_queue
   logic     [ENTRIES-1:0] acc_d;
   div_cnt_t [ENTRIES-1:0] div_cnt_d;
   own_t     [ENTRIES-1:0] own_d;
+  logic     [ENTRIES-1:0] own_new_d;
   bind_t    [ENTRIES-1:0] port_d;
 
   always_comb begin
@@ -466,15 +468,18 @@ module sf_iq_queue
       acc_d[e] = acc_q[e];
       div_cnt_d[e] = div_cnt_q[e];
       own_d[e] = own_q[e];
+      own_new_d[e] = 1'b0;
       port_d[e] = port_q[e];
 
       acc_now  = (div_cnt_q[e] == div_cnt_t'(DIV_RESP)) &&
                  ((is_div[e] && div_acc) || (is_fdiv[e] && fdiv_acc));
       rej_now  = (div_cnt_q[e] == div_cnt_t'(DIV_RESP)) &&
                  ((is_div[e] && div_rej) || (is_fdiv[e] && fdiv_rej));
-      resp_now = is_load[e] && ld_done[own_q[e]];
+      // A shadow bit returns to a new load one cycle before the outcome of its
+      // previous owner, so outcomes are ignored in the cycle after a pick.
+      resp_now = is_load[e] && !own_new_q[e] && ld_done[own_q[e]];
       sent_now = sent_q[e] || (issued_q[e] && left[e]);
-      rearm = cancel_any[e] || (is_load[e] && ld_replay[own_q[e]]) || rej_now;
+      rearm = cancel_any[e] || (is_load[e] && !own_new_q[e] && ld_replay[own_q[e]]) || rej_now;
       shadow_clear = (entry_shadow[e] == '0);
 
       if (write[e]) begin
@@ -498,6 +503,7 @@ module sf_iq_queue
             acc_d[e]     = 1'b0;
             div_cnt_d[e] = (is_div[e] || is_fdiv[e]) ? div_cnt_t'(1) : '0;
             own_d[e]     = pick_own[e];
+            own_new_d[e] = 1'b1;
             port_d[e]    = pick_port[e];
           end
         end
@@ -530,6 +536,7 @@ module sf_iq_queue
       acc_q     <= '0;
       div_cnt_q <= '0;
       own_q     <= '0;
+      own_new_q <= '0;
       port_q    <= '0;
     end else begin
       valid_q   <= valid_d;
@@ -539,6 +546,7 @@ module sf_iq_queue
       acc_q     <= acc_d;
       div_cnt_q <= div_cnt_d;
       own_q     <= own_d;
+      own_new_q <= own_new_d;
       port_q    <= port_d;
     end
   end

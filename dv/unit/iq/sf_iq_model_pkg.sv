@@ -462,6 +462,7 @@ package sf_iq_model_pkg;
             bit rej;
             bit acc_now;
             bit rearm;
+            bit own_live;
             left = 0;
             for (int p = Q_PORT0[q]; p < Q_PORT0[q] + Q_PORTS[q]; p++) begin
               if (iss_valid[p] && iss_idx[p] == e && !hits(
@@ -474,7 +475,9 @@ package sf_iq_model_pkg;
             at_answer = is_divide(cur.cls) && cycle == cur.pick_cycle + 3;
             rej       = at_answer && ((cur.cls == OC_DIV) ? in.div_rej : in.fdiv_rej);
             acc_now   = at_answer && ((cur.cls == OC_DIV) ? in.div_acc : in.fdiv_acc);
-            rearm     = any_cancel || (is_load(cur.cls) && in.ld_replay[cur.own]) || rej;
+            // the bit's previous owner answers in the cycle after a pick
+            own_live  = cycle != cur.pick_cycle + 1;
+            rearm     = any_cancel || (is_load(cur.cls) && own_live && in.ld_replay[cur.own]) || rej;
             if (rearm) begin
               upd.issued = 0;
               if (any_cancel) hit("rearm_cancel");
@@ -482,7 +485,7 @@ package sf_iq_model_pkg;
               else hit("rearm_load");
             end else begin
               shadow_t m;
-              if (is_load(cur.cls) && in.ld_done[cur.own]) upd.resp = 1;
+              if (is_load(cur.cls) && own_live && in.ld_done[cur.own]) upd.resp = 1;
               if (acc_now) upd.acc = 1;
               m = '0;
               for (int i = 0; i < NSRC; i++) m |= upd.src[i].mask;

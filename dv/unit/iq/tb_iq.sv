@@ -727,6 +727,16 @@ module tb_iq;
     cycle(in);
     expect_issue(Q_PORT0[Q_MEM], 1, l, "replayed load");
     owe_done.delete();
+
+    // the bit's previous owner answers in the cycle after the pick
+    in = idle();
+    in.ld_done = SHADOW_W'(1) << own;
+    cycle(in);
+    for (int k = 0; k < 3; k++) begin
+      in = idle();
+      cycle(in);
+    end
+    expect_free(Q_MEM, Q_ENTRIES[Q_MEM] - 1, "load kept past the previous owner's response");
     in = idle();
     in.ld_done = SHADOW_W'(1) << own;
     cycle(in);
