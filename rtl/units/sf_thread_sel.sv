@@ -170,7 +170,8 @@ module sf_thread_sel
 
   function automatic room_t rob_cap(room_t own_rob, room_t tail_room, room_t segs);
     room_t reach;
-    reach = (segs != '0) ? tail_room + room_t'(SEG_ENTRIES) : tail_room;
+    // A whole tail segment plus a new one passes the room width, so saturate
+    reach = (segs != '0) ? room_sat(cnt_t'(tail_room) + cnt_t'(SEG_ENTRIES)) : tail_room;
     return room_min(own_rob, reach);
   endfunction
 
