@@ -13,7 +13,7 @@ its ports. Execution units, the physical register file and the load-store
 queue are outside the engine. They report completions, load outcomes,
 divider state and branch resolutions back, and the engine reports retired
 ops and traps. A 32-bit APB4 port holds the configuration and status
-registers, which are listed in the Safi-SMT Register Map.
+registers, which are listed in the Safi-SMT Engine Configuration Registers.
 
 The engine has one clock (``clk``) and one synchronous active-low reset
 (``rst_n``). Every output is driven from a register except where a port
@@ -175,7 +175,9 @@ Field             Bits           Meaning
 ``ckpt``          CKPT_W         checkpoint number
 ================  =============  ==============================================
 
-Each source keeps the field that it had in the micro-op. A packet of a main
+The ``shadow`` field of a load's packet holds the bits of the loads it
+depends on, never the load's own bit. Each source keeps the field that it
+had in the micro-op. A packet of a main
 build store address half carries ``src1`` only, and a data half carries
 ``src2`` only. An edge build store carries both on its single port, with
 class ``OC_STORE``. An atomic carries ``src1`` and its destination on load
@@ -502,7 +504,8 @@ first such packet of a store address half (main) or store (edge) fills a
 store slot. The slot then belongs to the load-store queue, even if a kill
 drops the op in flight afterwards. Later packets of the same op, after a bank
 conflict, use the same slot. A main build data half fills nothing, and the load-store queue
-drops a data half whose address half it never received. The load-store queue
+drops a data half whose address half it never received. That happens only
+for a store that is being killed, so the data half needs no completion. The load-store queue
 frees a load slot when the load retires or is killed, and a store slot when
 the store has been committed after its retire report or is killed. The
 engine returns to itself the credit of an op killed before a slot-filling
@@ -546,7 +549,7 @@ interrupt trap report, and then holds ``irq_ack[t]`` high until
 cycle, the exception is reported and the interrupt is taken after it.
 
 ``park_req[t]`` and ``offline_req[t]`` are levels. The state of each thread
-and the stop mode are described in the Safi-SMT Register Map. A thread that
+and the stop mode are described in the Safi-SMT Engine Configuration Registers. A thread that
 is asked to stop takes no new ops and ``in_ready[t]`` falls. In drain mode its
 ops retire until none is left or the drain bound expires. Every stop then
 ends with a kill at the next unretired op, and a park also gives a park trap
@@ -571,8 +574,8 @@ The APB4 port has no wait states. ``pready`` is high in every access phase
 after reset, and ``prdata`` and ``pslverr`` are valid with it. ``pslverr`` is
 set for an unmapped address, a write to a read-only register and a refused
 write, and such a write changes nothing except the error register. Writes
-honour ``pstrb`` per byte. The register map is given in the Safi-SMT
-Register Map.
+honour ``pstrb`` per byte. The registers are listed in the Safi-SMT Engine
+Configuration Registers.
 
 6 Simultaneous Events
 =====================

@@ -108,7 +108,8 @@ for offset, row in enumerate(open(pick).read().splitlines()):
     unit = max((u for u in units if module == u or module.startswith(u + '_')),
                key=len, default='top')
     test = 'test-top-main'
-    own = {'sf_busy': 'sched', 'sf_replay': 'sched'}.get(unit, unit[3:])
+    own = {'sf_busy': 'sched', 'sf_replay': 'sched', 'sf_dispatch': 'thread_sel',
+           'sf_partition': 'thread_sel'}.get(unit, unit[3:])
     if unit != 'top' and f"test-{own}" in targets:
         test = f"test-{own}"
     print(f"m{ident:02d}\t{path}\t{number}\t{text.strip()}\t{new.strip()}\t{unit}\t{test}\t")

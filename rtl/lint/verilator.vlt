@@ -6,11 +6,16 @@ lint_off -rule DECLFILENAME -file "*sf_build_edge_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // Helpers in the common package read only some fields of a micro-op.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/sf_pkg.sv"
-// A unit linted alone has only its own side of each interface. Interface
-// signals that no unit drives or reads are caught when the whole engine is
-// linted and by the structural check of the elaboration run.
-lint_off -rule UNDRIVEN -file "*rtl/if/*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
+// Free-list head counts and the snapshot thread and sequence are read only
+// by the bound checkers.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sf_rename_if.sv" -match "*'int_avail'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sf_rename_if.sv" -match "*'fp_avail'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sf_ckpt_if.sv" -match "*'snap_tid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sf_ckpt_if.sv" -match "*'snap_seq'*"
+// The ROB takes a branch's checkpoint from its resolution, so the checkpoint
+// fields of the dispatch write are not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sf_rob_ds_if.sv" -match "*'ckpt_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sf_rob_ds_if.sv" -match "*'ckpt'*"
 // The dispatch interface keeps the architecture's field name "queue"; the
 // generated C++ mangles it, so the clash with the C++ word is harmless.
 lint_off -rule SYMRSVDWORD -file "*rtl/if/sf_iq_ds_if.sv" -match "*queue*"

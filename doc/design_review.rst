@@ -1,0 +1,183 @@
+=============================
+Safi-SMT Engine Design Review
+=============================
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown with a concrete
+failing case and changed the plan. A second reading of the plan later added
+the cases of section 2. Every row names the test or run that covers it, and
+a row without one says so.
+
+1.1 First Review
+----------------
+
+The table below lists the findings of the first review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A divide with no speculative source is freed at pick. The divider
+       rejects it as busy two cycles later and nothing is left to re-arm.
+     - High
+     - Divides stay in their queue until the divider accepts them.
+     - ``test-iq`` (divide kept until accepted, rejected divide re-armed), ``test-sched`` (``test_divider_reject``, ``test_cex_div_confirmed_at_pick``), top-level ``div_stress``
+   * - R2
+     - Three moves of one register in one group, or moves in two groups in
+       flight, each see a count below seven and wrap the 3-bit count.
+     - High
+     - Elimination checks the count plus the increments still pending, and
+       every change to one count in a cycle is merged.
+     - ``test-rat`` (moves of one register in one group and in two groups, set and increment in one cycle), ``test-freelist`` (merged count updates)
+   * - R3
+     - A mispredicted branch completes at the head with completed wrong-path
+       ops behind it, and all of them retire before the kill.
+     - High
+     - A retire prefix ends after a mispredicted branch, and the kill also
+       clears both retire stages.
+     - ``test-rob`` directed test ``r3``
+   * - R4
+     - An older branch mispredicts during the forward walk of a younger one
+       while new ops reuse entries behind the walker, so entries are walked
+       twice or never.
+     - High
+     - The walker keeps per thread the entries it has not walked, and a new
+       kill adds only those.
+     - ``test-rob`` directed test ``r4``
+   * - R5
+     - A consumer in DS reads a busy entry in the cycle its load's hit or
+       miss is acted on, and keeps a dead shadow bit or escapes the cancel.
+     - High
+     - DS readiness takes in the same cycle's wakeups, clears and cancels.
+     - ``test-iq`` (cancel, clear and grant in the write cycle), ``test-sched`` (``test_cex_ds_clear``, ``test_cex_ds_cancel``, ``test_cex_ds_wake_bypass``)
+   * - R6
+     - Ops of a killed thread in TS to RN2 are dropped without giving back
+       their registers, reservations or checkpoints.
+     - High
+     - Killed ops are dropped before they pop, write or take a checkpoint,
+       and their takes are given back at once.
+     - ``test-rat`` (kill in RN1 and RN2 pops nothing), ``test-thread_sel`` scenario ``r6_kill_giveback``, top-level ``branch_storm``
+   * - R7
+     - A load or store killed before it issues holds a credit that the
+       load-store queue never sees.
+     - High
+     - The engine returns the credit of an op killed before a slot-filling
+       packet left.
+     - ``test-iq`` (credit returns on kill), ``test-thread_sel`` scenario ``r7_credit_return``, top-level ``mem_credit``
+   * - R8
+     - A move whose source count is seven must execute, but it was charged
+       nothing at TS and nothing after TS may stall.
+     - High
+     - Every move is charged as an ordinary op, and an eliminated move gives
+       the charge back in DS.
+     - ``test-rat`` (a move whose source count is seven executes)
+   * - R9
+     - A backward walk of 300 ops keeps its thread from renaming for up to
+       150 cycles.
+     - Medium
+     - At most 32 ops are renamed past an unresolved branch without a
+       checkpoint, and backward walks go first.
+     - ``test-thread_sel`` scenario ``branch_cap``, top-level ``branch_walk``, ``moves_walk`` and ``calls_walk``
+   * - R10
+     - An older checkpointed branch resolves during a younger backward walk,
+       and the following forward walk releases walked entries again.
+     - High
+     - Same walk bookkeeping as R4, and table writes still owed by an
+       interrupted backward walk are dropped.
+     - ``test-rob`` directed test ``r10``
+   * - R11
+     - A tag-broadcast wakeup-select loop takes about 3.6 ns at the slow
+       corner against a 2.5 ns cycle.
+     - High
+     - One-cycle producers wake their consumers through a producer-entry
+       record, and every other wakeup is a registered tag broadcast.
+     - ``make synth-iq_loop``, not yet measured (see the known issues)
+   * - R12
+     - Thread select that reads counts including the previous group forms a
+       loop of about 7 ns through the allowance arithmetic.
+     - High
+     - Allowances come from registered counts, and thread select subtracts
+       the exact takes of the groups not yet counted.
+     - ``make synth-thread_sel``: -570 ps, a missed target (see the known issues)
+   * - R13
+     - A divider result announced two cycles ahead collides on its port's
+       writeback with an op picked earlier.
+     - High
+     - The divider reports its completion cycle when it starts, and the
+       result slot is reserved.
+     - ``test-sched`` (``test_slot_reservation``, ``test_mul_slot``)
+   * - R14
+     - Reserves counted committed registers, so a reserve was met with no
+       usable register and the thread starved.
+     - High
+     - Occupancy counts only registers of unretired ops, and reserves are
+       checked against the speculative pools with floors.
+     - ``test-thread_sel`` scenarios ``random_shared`` and ``case4_guard_band``; no top-level test, because every top-level test runs one thread
+
+1.2 Second Reading
+------------------
+
+The table below lists the cases of the second reading of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A thread that becomes active gets a reserve that other threads
+       already occupy, so it either pops an empty free list or waits behind
+       another thread's misses.
+     - High
+     - A new or raised reserve is charged against the other threads at once, and the thread renames from it only while the free entries cover every unmet reserve.
+     - ``test-thread_sel`` scenario ``case1_new_reserve``
+   * - S2
+     - The walker returns register charges of killed ops while eliminated
+       moves still hold the registers, so thread select sees free registers
+       that the free list does not have.
+     - High
+     - The register take is also capped by the real free-list count less the
+       registers promised to groups not yet popped.
+     - ``test-thread_sel`` scenario ``case2_move_pin``
+   * - S3
+     - A drained thread keeps accepted ops in staging, which run again after
+       unpark or run for the next tenant.
+     - High
+     - Every stop ends with a kill at the next unretired op, which empties
+       staging, and that op is the resume point.
+     - ``test-rob`` (configuration flush of an empty thread), ``test-cfg`` (park and offline end with a flush); no top-level test
+   * - S4
+     - The guard band is larger than the smallest legal limit and reserve,
+       so a thread at its floor can never rename.
+     - High
+     - Each thread's exact lagging takes are subtracted from its own
+       headroom and reserve, and only the shared part takes the worst case.
+     - ``test-thread_sel`` scenario ``case4_guard_band``
+   * - S5
+     - A load replayed after a bank conflict fills a second load-store queue
+       slot with one credit, and both halves of a store may return one
+       credit.
+     - High
+     - The first undropped packet fills the slot, replays reuse it, and a
+       store's address half alone fills a store slot.
+     - Interface specification, section 5.9; top-level load-store queue model checks every slot fill against the credits (``mem_stress``, ``mem_credit``)
+   * - S6
+     - A thread within its queue limit waits behind another thread's miss
+       for about 100 cycles, past the 32-cycle bound.
+     - High
+     - The limits of the active threads may not sum past a pool, checked at
+       apply and at activation.
+     - ``test-cfg`` (apply refused when limits sum past a pool), ``test-thread_sel`` scenario ``case6_limit_sum``
