@@ -55,8 +55,10 @@ clean:
 # Continuous integration: the README's test command
 # -----------------------------------------------------------------------------
 .PHONY: ci
+CI_JOBS := $(shell n=$$(( $(NPROC) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+
 ci:
 	$(MAKE) lint
-	$(MAKE) test
-	$(MAKE) elab
+	$(MAKE) -j$(CI_JOBS) --output-sync=target test
+	$(MAKE) -j2 --output-sync=target elab
 	$(MAKE) mutants-ci

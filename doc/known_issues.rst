@@ -7,16 +7,14 @@ Safi-SMT Known Issues
 
 A failing test stays in the suite. The top-level runner reports a test of
 ``dv/tb/known_failures.list`` as KNOWN, so it does not fail CI, and it fails
-CI for any other failure. The table below lists the failing tests.
+CI for any other failure. No test fails at present. The last entry, an FP
+divide trap after which the thread never renamed again (test
+``fp_traps_alt``), came from a ROB room sum in thread select that wrapped at
+a whole free tail segment, and is fixed.
 
-==================  =====  ====================================================
-Test                Build  Failure
-==================  =====  ====================================================
-``fp_traps_alt``    main   After an exception trap at an FP divide kills a younger
-                           FP divide that the divider had accepted, no op of the
-                           thread issues again and the watchdog ends the run.
-                           The edge build passes the same seed.
-==================  =====  ====================================================
+One mutant survives its unit test: row ``m08`` changes the order of the
+stall reasons that thread select reports, and no test checks the stall
+reasons yet. It is waived in the mutant table for that reason.
 
 2 Missed Targets
 ================

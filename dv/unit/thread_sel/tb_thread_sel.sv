@@ -799,7 +799,6 @@ module tb_thread_sel;
         end else begin
           o.alloc    = 1'b1;
           o.dst_preg = fifo[f].pop_front();
-          if ($test$plusargs("trace_ref")) $display("[%0d] alloc f%0d p%0d t%0d seq %0d", cyc, f, o.dst_preg, o.tid, o.seq);
           refcnt[f][o.dst_preg] = 1;
           occ[f][o.tid]++;
         end
@@ -1198,10 +1197,10 @@ module tb_thread_sel;
 
   task automatic drop_ref(int f, int preg, Op o);
     if (preg == 0) return;
-    if ($test$plusargs("trace_ref")) $display("[%0d] drop f%0d p%0d count %0d by t%0d seq %0d alloc %0d elim %0d zero %0d killed %0d old %0d", cyc, f, preg, refcnt[f][preg], o.tid, o.seq, o.alloc, o.elim, o.zero, o.killed, o.old_preg);
     refcnt[f][preg]--;
     if (refcnt[f][preg] == 0) pushes[f].push_back(preg);
-    if (refcnt[f][preg] < 0) tb_error($sformatf("register count below zero, file %0d p%0d", f, preg));
+    if (refcnt[f][preg] < 0) tb_error($sformatf("register count below zero, file %0d p%0d, thread %0d seq %0d",
+                                                f, preg, o.tid, o.seq));
   endtask
 
   task automatic schedule_kill(int t, int k);
@@ -1479,11 +1478,6 @@ module tb_thread_sel;
     prior = 0;
     for (int t = 0; t < NT; t++) prior += head_ent[t];
     if (cyc >= debug_from && cyc <= debug_to) debug_print();
-    if ($test$plusargs("trace_flight")) begin
-      for (int t = 0; t < NT; t++) begin
-        if (int'(u_thread_sel.in_flight[t]) < inflight[t]) $display("[%0d] t%0d dut in flight %0d tb %0d", cyc, t, u_thread_sel.in_flight[t], inflight[t]);
-      end
-    end
     observe_rn1();
     snapshot();
     accept_inputs();
@@ -1662,11 +1656,8 @@ module tb_thread_sel;
           q_stall[Q_INT_A]  = 1'b0;
           issue_pm[Q_INT_A] = 400;
         end
-        if (cyc > phase_at[0] && cyc < phase_at[1] && q_free >= c_reserve[NEW][RES_Q0+Q_INT_A] / 2) begin
-          q_stall[Q_INT_A] = 1'b1;
-        end
-        if ($test$plusargs("trace_case1") && cyc % 10 == 0) begin
-          $display("[%0d] INT_A free %0d stall %0d staged0 %0d", cyc, q_free, q_stall[Q_INT_A], staged[0].size());
+        if (cyc > phase_at[0] && cyc < phase_at[1]) begin
+          q_stall[Q_INT_A] = q_free >= c_reserve[NEW][RES_Q0+Q_INT_A] / 2;
         end
         if (cyc == phase_at[1]) begin
           if (q_free == 0 || q_free >= c_reserve[NEW][RES_Q0+Q_INT_A]) begin
@@ -1801,10 +1792,12 @@ module tb_thread_sel;
 
       // a light thread stays behind heavy ones that always fill the group
       "starve_bound": begin
+        for (int q = 0; q < NUM_QUEUES; q++) issue_pm[q] = 1000;
         for (int t = 0; t < NT; t++) begin
           for (int k = 0; k < MIX_N; k++) mix[t][k] = 0;
-          mix[t][OC_ALU]  = 10;
-          mix[t][OC_LOAD] = 1;
+          mix[t][OC_ALU]  = 4;
+          mix[t][OC_LOAD] = (t == NEW) ? 0 : 2;
+          mix[t][OC_FPU]  = (t == NEW) ? 0 : 2;
           c_weight[t] = (t == NEW) ? 4'd1 : 4'd15;
           fe_full[t]  = (t != NEW);
           lat_lo[t]   = (t == NEW) ? 50 : 1;
