@@ -190,8 +190,12 @@ try:
     lines = open(path).read().split('\n')
 except OSError:
     sys.exit(1)
+# A line that moved since the draw is found again by its text, if unique
 if number > len(lines) or lines[number - 1].strip() != old:
-    sys.exit(1)
+    found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+    if len(found) != 1:
+        sys.exit(1)
+    number = found[0]
 text = lines[number - 1]
 lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
 open(path, 'w').write('\n'.join(lines))
