@@ -124,6 +124,10 @@ The items below were not measured, or were measured on an earlier revision.
 * ``make synth-iq`` was started but its ASAP7 mapping had not finished
   after more than an hour, so ``sf_iq`` and its wakeup-select loop have no
   figure.
+* ``make synth-iq_loop`` synthesizes one integer queue alone with its own
+  grants fed back through the producer-entry records (wrapper
+  ``syn/sf_iq_loop_syn_top.sv``), so that the loop is a flop-to-flop path
+  inside it. Its mapping had not finished after about an hour either.
 * ``sf_freelist``, ``sf_dispatch``, ``sf_rob``, ``sf_busy`` and ``sf_replay``
   have not been synthesized alone.
 * The ``sf_thread_sel`` and ``sf_ckpt`` figures were taken with an earlier
