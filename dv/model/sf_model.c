@@ -54,6 +54,7 @@ typedef struct {
   long          stat_cancels;
   long          stat_wrong_ops;
   long          stat_moves_elim;
+  long          stat_moves_ckpt;
   long          stat_zero_idioms;
 } thread_t;
 
@@ -276,31 +277,48 @@ int sfm_load_trace(int tid, const char *path)
   return t->count;
 }
 
+static void restart_thread(thread_t *t)
+{
+  t->fetch_idx = 0;
+  t->wrong_mode = 0;
+  t->fe_seq = 0;
+  t->ahead_count = 0;
+  t->rt_seq = 0;
+  t->rt_idx = 0;
+  t->fflags = 0;
+  t->done = 0;
+  t->stat_retired = 0;
+  memset(t->cmap, 0, sizeof t->cmap);
+  memset(t->sent, 0, sizeof t->sent);
+  memset(t->expect, 0, sizeof t->expect);
+  memset(t->bht, 1, sizeof t->bht);
+}
+
 // Called after every reset of the engine: the program starts again
 void sfm_reset(void)
 {
-  for (int tid = 0; tid < m.threads; tid++) {
-    thread_t *t = &m.thread[tid];
-    t->fetch_idx = 0;
-    t->wrong_mode = 0;
-    t->fe_seq = 0;
-    t->ahead_count = 0;
-    t->rt_seq = 0;
-    t->rt_idx = 0;
-    t->fflags = 0;
-    t->done = 0;
-    t->stat_retired = 0;
-    memset(t->cmap, 0, sizeof t->cmap);
-    memset(t->sent, 0, sizeof t->sent);
-    memset(t->expect, 0, sizeof t->expect);
-    memset(t->bht, 1, sizeof t->bht);
-  }
+  for (int tid = 0; tid < m.threads; tid++)
+    restart_thread(&m.thread[tid]);
   memset(m.prf, 0, sizeof m.prf);
   memset(m.owner, 0xff, sizeof m.owner);
   memset(m.credit, 0, sizeof m.credit);
   memset(m.filled, 0, sizeof m.filled);
   memset(m.grants, 0, sizeof m.grants);
   memset(m.rec, 0, sizeof m.rec);
+}
+
+// The thread comes online again: numbering from zero, every register zero,
+// its program from the first op. Registers it held are the engine's again.
+void sfm_restart_thread(int tid)
+{
+  if (tid < 0 || tid >= m.threads) {
+    error("restart of thread %d, which does not exist", tid);
+    return;
+  }
+  restart_thread(&m.thread[tid]);
+  for (int fp = 0; fp < 2; fp++)
+    for (int p = 0; p < m.pregs[fp]; p++)
+      if (m.owner[fp][p] >= 0 && m.owner[fp][p] / SFM_SEQ_SPACE == tid) m.owner[fp][p] = -1;
 }
 
 void sfm_set_cycle(long long cycle)
@@ -446,6 +464,14 @@ void sfm_fe_uop(int tid, int lane, int *cls, int *func, int *src1, int *src2, in
   *use_imm = i->use_imm;
   *imm = (int)(int32_t)i->imm;
   *br_tag = t->ahead[lane].br_tag;
+}
+
+// Committed-path ops of the thread that the front end has not yet fetched
+int sfm_fe_remaining(int tid)
+{
+  thread_t *t = &m.thread[tid];
+  if (!t->trace) return 0;
+  return t->count - t->fetch_idx;
 }
 
 // The engine took the first count lanes
@@ -785,6 +811,31 @@ int sfm_branch_resolve(int id)
   return rc->mispredict;
 }
 
+// A correct-path conditional branch or JALR may be reported mispredicted
+// at will. The kill then refetches the same committed path.
+int sfm_force_mispredict(int id)
+{
+  record_t *rc = &m.rec[id];
+  thread_t *t = &m.thread[rc->tid];
+  sent_t *op = &t->sent[rc->seq];
+
+  if (rc->mispredict) return 1;
+  if (!seq_in_flight(t, rc->seq) || !op->valid || op->trace_idx < 0 ||
+      op->inst.cls != OC_BRANCH || op->inst.op == RV_JAL || op->wrong_follow)
+    return 0;
+  op->planted_mispredict = 1;
+  rc->mispredict = 1;
+  return 1;
+}
+
+// The op is the oldest the thread has not retired
+int sfm_is_oldest(int tid, int seq)
+{
+  thread_t *t = &m.thread[tid];
+  return ((uint32_t)seq & m.seq_mask) == t->rt_seq && t->rt_seq != t->fe_seq;
+}
+
+int sfm_rec_mispredict(int id) { return m.rec[id].mispredict; }
 int sfm_rec_latency(int id)    { return m.rec[id].latency; }
 int sfm_rec_exc(int id)        { return m.rec[id].exc_cause; }
 int sfm_rec_fflags(int id)     { return (int)m.rec[id].fflags; }
@@ -836,6 +887,9 @@ void sfm_resolved_mispredict(int id, int on_checkpoint)
       t->expect[e].branch_seq = r->seq;
       t->expect[e].kill_cycle = m.cycle + 2;
       t->stat_mispredicts++;
+      if (on_checkpoint)
+        for (uint32_t s = t->rt_seq; s != r->seq; s = seq_add(s, 1))
+          t->sent[s].before_mispredict = 1;
       if (on_checkpoint) t->stat_mispredicts_ckpt++;
       else t->stat_mispredicts_walk++;
       return;
@@ -939,6 +993,7 @@ int sfm_retire(int tid, int seq, int br_tag, int dst, int pdst, int store, int l
   if (!op->issues[0] && eliminated) {
     if (uop_is_zero_idiom(&op->inst)) t->stat_zero_idioms++;
     else t->stat_moves_elim++;
+    if (!uop_is_zero_idiom(&op->inst) && op->before_mispredict) t->stat_moves_ckpt++;
   }
 
   // Register value
@@ -1011,6 +1066,12 @@ int sfm_done(int tid)     { return m.thread[tid].done; }
 int sfm_retired(int tid)  { return (int)m.thread[tid].stat_retired; }
 int sfm_errors(void)      { return (int)m.errors; }
 
+// Eliminated moves that a checkpoint restore of a younger branch kept
+int sfm_moves_across_mispredict(int tid)
+{
+  return (int)m.thread[tid].stat_moves_ckpt;
+}
+
 // Oldest op of the thread, for a hang report
 void sfm_describe_oldest(int tid)
 {
@@ -1037,10 +1098,10 @@ void sfm_report(void)
     thread_t *t = &m.thread[tid];
     if (!t->trace) continue;
     printf("thread %d: retired %ld of %d, mispredicts %ld (checkpoint %ld, walk %ld), traps %ld, "
-           "refetches %ld, cancels %ld, moves eliminated %ld, zero idioms %ld, "
-           "wrong-path ops %ld\n",
+           "refetches %ld, cancels %ld, moves eliminated %ld (%ld across a checkpoint restore), "
+           "zero idioms %ld, wrong-path ops %ld\n",
            tid, t->stat_retired, t->count, t->stat_mispredicts, t->stat_mispredicts_ckpt,
            t->stat_mispredicts_walk, t->stat_traps, t->stat_refetches, t->stat_cancels,
-           t->stat_moves_elim, t->stat_zero_idioms, t->stat_wrong_ops);
+           t->stat_moves_elim, t->stat_moves_ckpt, t->stat_zero_idioms, t->stat_wrong_ops);
   }
 }

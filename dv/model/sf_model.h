@@ -69,6 +69,7 @@ typedef struct {
   int       sdata_seen;
   uint64_t  sdata;
   uint32_t  fflags;
+  int       before_mispredict;  // older than a branch that mispredicted on its checkpoint
 } sent_t;
 
 // One execution of a packet

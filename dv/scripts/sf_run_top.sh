@@ -6,14 +6,15 @@ set -u
 
 build=$1
 sim=$2
-list=$3
-programs=$4
-logs=$5
-known_list=${6:-}
+programs=$3
+logs=$4
+known_list=$5
+shift 5
+lists=("$@")
 jobs=${TOP_JOBS:-$(nproc)}
-time_limit=${TOP_TIME_LIMIT:-300}
+time_limit=${TOP_TIME_LIMIT:-600}
+filter=${TOP_FILTER:-}
 
-[[ $jobs -gt 2 ]] && jobs=2
 [[ $jobs -lt 1 ]] && jobs=1
 mkdir -p "$logs"
 
@@ -21,18 +22,28 @@ mkdir -p "$logs"
 # One test, verdict in its own file
 # -----------------------------------------------------------------------------
 run_one() {
-  local name=$1 program=$2 args=$3
+  local name=$1 program=$2
+  shift 2
   local log="$logs/$name.log"
-  local trace="$programs/$program.trace"
-  local status
+  local args=() missing="" arg status
+
+  for arg in "$@"; do
+    if [[ $arg =~ ^\+prog([0-9])=(.+)$ ]]; then
+      args+=("+prog${BASH_REMATCH[1]}=$programs/${BASH_REMATCH[2]}.trace")
+      [[ -s "$programs/${BASH_REMATCH[2]}.trace" ]] || missing="$programs/${BASH_REMATCH[2]}.trace"
+    else
+      args+=("$arg")
+    fi
+  done
+  [[ -s "$programs/$program.trace" ]] || missing="$programs/$program.trace"
 
   if [[ ! -x "$sim" ]]; then
     echo "no simulator $sim" > "$log"
-  elif [[ ! -s "$trace" ]]; then
-    echo "no commit trace $trace" > "$log"
+  elif [[ -n "$missing" ]]; then
+    echo "no commit trace $missing" > "$log"
   else
-    # shellcheck disable=SC2086
-    timeout "$time_limit" "$sim" +test="$name" +prog="$trace" $args < /dev/null > "$log" 2>&1
+    timeout "$time_limit" "$sim" +test="$name" +prog="$programs/$program.trace" "${args[@]}" \
+      < /dev/null > "$log" 2>&1
     status=$?
     [[ $status -eq 124 ]] && echo "time-out after $time_limit s" >> "$log"
   fi
@@ -46,18 +57,53 @@ run_one() {
 }
 
 # -----------------------------------------------------------------------------
-# Run the list, at most two tests at a time
+# Read the lists
 # -----------------------------------------------------------------------------
+# A line holds a name, a program, an optional build column (main, edge or
+# all) and plusargs. TOP_FILTER keeps the names that match it.
 names=()
-while read -r name program args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  names+=("$name")
+declare -A seen
+declare -A lines
+for list in "${lists[@]}"; do
+  if [[ ! -f "$list" ]]; then
+    echo "FAIL  $build: no test list $list"
+    exit 1
+  fi
+  while read -r name program rest; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    read -r -a words <<< "$rest"
+    only=all
+    if [[ ${#words[@]} -gt 0 && ${words[0]} != +* ]]; then
+      only=${words[0]}
+      words=("${words[@]:1}")
+      if [[ $only != main && $only != edge && $only != all ]]; then
+        echo "FAIL  $build: test $name in $list has build column '$only'"
+        exit 1
+      fi
+    fi
+    [[ $only != all && $only != "$build" ]] && continue
+    [[ -n "$filter" && ! $name =~ $filter ]] && continue
+    if [[ -n "${seen[$name]+set}" ]]; then
+      echo "FAIL  $build: test $name listed twice (${seen[$name]} and $list)"
+      exit 1
+    fi
+    seen[$name]=$list
+    names+=("$name")
+    lines[$name]="$program ${words[*]}"
+  done < "$list"
+done
+
+# -----------------------------------------------------------------------------
+# Run them, as many at a time as there are processors
+# -----------------------------------------------------------------------------
+for name in "${names[@]}"; do
   rm -f "$logs/$name.verdict"
-  run_one "$name" "$program" "$args" < /dev/null &
+  # shellcheck disable=SC2086
+  run_one "$name" ${lines[$name]} < /dev/null &
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
     wait -n
   done
-done < "$list"
+done
 wait
 
 # -----------------------------------------------------------------------------

@@ -2,13 +2,22 @@
 // sf_tb_apb.svh : APB4 master with read checks
 // =============================================================================
 
+// A transfer fills in done, rdata and slverr when its access phase ends, so
+// a class that keeps the handle can act on the outcome.
 class sf_tb_apb_xfer;
 
   bit          write;
   logic [11:0] addr;
   logic [31:0] data;
+  logic [3:0]  strb          = 4'hf;
   bit          check;
   logic [31:0] expect_data;
+  bit          expect_slverr = 1'b0;
+
+  bit          done;
+  logic [31:0] rdata;
+  bit          slverr;
+  longint      done_cycle;
 
 endclass
 
@@ -39,6 +48,28 @@ class sf_tb_apb;
     pending.push_back(x);
   endfunction
 
+  function void push_xfer(sf_tb_apb_xfer x);
+    pending.push_back(x);
+  endfunction
+
+  // Read whose outcome the caller inspects through the returned handle
+  function sf_tb_apb_xfer read(logic [11:0] addr);
+    sf_tb_apb_xfer x = new();
+    x.write = 1'b0;
+    x.addr  = addr;
+    pending.push_back(x);
+    return x;
+  endfunction
+
+  function sf_tb_apb_xfer write(logic [11:0] addr, logic [31:0] data);
+    sf_tb_apb_xfer x = new();
+    x.write = 1'b1;
+    x.addr  = addr;
+    x.data  = data;
+    pending.push_back(x);
+    return x;
+  endfunction
+
   function bit idle();
     return active == null && pending.size() == 0;
   endfunction
@@ -53,13 +84,20 @@ class sf_tb_apb;
       string kind = active.write ? "write" : "read";
       vif.psel    = 1'b1;
       vif.penable = 1'b1;
-      if (!vif.pready)
+      if (!vif.pready) begin
         tb_error($sformatf("APB %s of 0x%03h: pready low in the access phase", kind, active.addr));
-      else if (vif.pslverr)
-        tb_error($sformatf("APB %s of 0x%03h: pslverr", kind, active.addr));
-      else if (!active.write && active.check && vif.prdata !== active.expect_data)
-        tb_error($sformatf("APB read of 0x%03h: 0x%08h, expected 0x%08h", active.addr,
-                           vif.prdata, active.expect_data));
+      end else begin
+        active.done       = 1'b1;
+        active.rdata      = vif.prdata;
+        active.slverr     = vif.pslverr;
+        active.done_cycle = tb_cycle;
+        if (vif.pslverr != active.expect_slverr)
+          tb_error($sformatf("APB %s of 0x%03h: pslverr %0b, expected %0b", kind, active.addr,
+                             vif.pslverr, active.expect_slverr));
+        else if (!active.write && active.check && vif.prdata !== active.expect_data)
+          tb_error($sformatf("APB read of 0x%03h: 0x%08h, expected 0x%08h", active.addr,
+                             vif.prdata, active.expect_data));
+      end
       completed++;
       active = null;
       return;
@@ -71,7 +109,7 @@ class sf_tb_apb;
       vif.pwrite  = active.write;
       vif.paddr   = active.addr;
       vif.pwdata  = active.data;
-      vif.pstrb   = 4'hf;
+      vif.pstrb   = active.write ? active.strb : 4'h0;
       vif.pprot   = '0;
     end
   endfunction

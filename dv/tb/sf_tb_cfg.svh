@@ -6,6 +6,12 @@ class sf_tb_cfg;
 
   string  test_name      = "top";
   string  program_path   = "";
+  string  programs [NUM_THREADS];           // commit trace per thread
+  int     mode           = 1;               // SMT mode set before traffic
+  string  limits   [int];                   // resource index to a list of shadow limits
+  string  reserves [int];                   // resource index to a list of shadow reserves
+  string  weights        = "";              // list of thread weights
+  int     starve_bound   = 0;               // 0 keeps the reset value
   int     seed           = 1;
   int     lane_hold      = 0;               // permille of cycles with fewer lanes offered
   int     grant_hold     = 0;               // permille of grant bits held back
@@ -22,13 +28,43 @@ class sf_tb_cfg;
   int     max_cycles     = 400000;
   int     max_errors     = 1;               // errors before the test stops
   int     replay_max     = -1;              // permille of issues, -1 for no check
+  int     rate_min       = -1;              // renamed ops per thousand cycles, -1 for no check
+  int     window_min     = 0;               // shortest rate window in cycles
   bit     oracle         = 1'b0;            // front end never mispredicts
   bit     no_checkpoints = 1'b0;
   bit     verbose        = 1'b0;
+  bit     steer          = 1'b0;            // time exception kills against mispredict kills
+  int     steer_max      = 400;             // longest hold of a steered refill
+  int     expect_mix     = 0;               // coincident kills the test must see
+  int     expect_all     = 0;
+  bit     steer_miss     = 1'b0;            // loads flushed in the next cycle miss
+  int     expect_miss_flush = 0;
+  int     expect_move_ckpt  = 0;
+  sf_tb_state state;
 
   function new();
+    string text;
+
+    state = new();
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("prog=%s", program_path));
+    programs[0] = program_path;
+    for (int t = 0; t < 4; t++)
+      if ($value$plusargs($sformatf("prog%0d=%%s", t), text)) begin
+        if (t < NUM_THREADS) programs[t] = text;
+        else $display("[tb] build has %0d threads, +prog%0d ignored", NUM_THREADS, t);
+      end
+    void'($value$plusargs("mode=%d", mode));
+    if (mode > NUM_THREADS) begin
+      $display("[tb] build has %0d threads, mode %0d lowered to it", NUM_THREADS, mode);
+      mode = NUM_THREADS;
+    end
+    for (int r = 0; r < NUM_RES; r++) begin
+      if ($value$plusargs($sformatf("limit%0d=%%s", r), text)) limits[r] = text;
+      if ($value$plusargs($sformatf("reserve%0d=%%s", r), text)) reserves[r] = text;
+    end
+    void'($value$plusargs("weights=%s", weights));
+    void'($value$plusargs("starve_bound=%d", starve_bound));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("lane_hold=%d", lane_hold));
     void'($value$plusargs("grant_hold=%d", grant_hold));
@@ -45,9 +81,32 @@ class sf_tb_cfg;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("max_errors=%d", max_errors));
     void'($value$plusargs("replay_max=%d", replay_max));
+    void'($value$plusargs("rate_min=%d", rate_min));
+    void'($value$plusargs("window_min=%d", window_min));
     oracle         = $test$plusargs("oracle");
     no_checkpoints = $test$plusargs("no_ckpt");
     verbose        = $test$plusargs("verbose");
+    steer          = $test$plusargs("steer");
+    void'($value$plusargs("steer_max=%d", steer_max));
+    void'($value$plusargs("expect_mix=%d", expect_mix));
+    void'($value$plusargs("expect_all=%d", expect_all));
+    steer_miss     = $test$plusargs("steer_miss");
+    void'($value$plusargs("expect_miss_flush=%d", expect_miss_flush));
+    void'($value$plusargs("expect_move_ckpt=%d", expect_move_ckpt));
   endfunction
 
 endclass
+
+// Comma-separated list of per-thread values; a short list repeats its last
+function automatic void sf_tb_parse_list(string text, output int values [NUM_THREADS]);
+  int count = 0;
+  int start = 0;
+
+  for (int i = 0; i <= text.len(); i++)
+    if (i == text.len() || text[i] == ",") begin
+      if (count < NUM_THREADS) values[count++] = text.substr(start, i - 1).atoi();
+      start = i + 1;
+    end
+  for (int t = count; t < NUM_THREADS; t++)
+    values[t] = (count > 0) ? values[count-1] : 0;
+endfunction

@@ -1,28 +1,58 @@
 // =============================================================================
-// sf_tb_env.svh : cycle loop, reset, watchdog and verdict
+// sf_tb_env.svh : cycle loop, reset, set-up, watchdog and verdict
 // =============================================================================
 
 class sf_tb_env;
 
-  // Register map addresses and reset values
+  // Register map addresses and values
   localparam logic [11:0] ID_ADDR            = 12'h000;
   localparam logic [11:0] VERSION_ADDR       = 12'h004;
+  localparam logic [11:0] MODE_ADDR          = 12'h008;
+  localparam logic [11:0] STATUS_ADDR        = 12'h014;
+  localparam logic [11:0] ERROR_ADDR         = 12'h018;
+  localparam logic [11:0] THREAD_STATE_ADDR  = 12'h024;
   localparam logic [11:0] APPLY_ADDR         = 12'h028;
-  localparam logic [11:0] CKPT_LIMIT_ADDR    = 12'h20C;
-  localparam logic [11:0] CKPT_LIVE_ADDR     = 12'h40C;
-  localparam logic [11:0] RENAMED_COUNT_ADDR = 12'h800;
-  localparam logic [11:0] RETIRED_COUNT_ADDR = 12'h804;
+  localparam logic [11:0] WEIGHT_ADDR        = 12'h038;
+  localparam logic [11:0] STARVE_BOUND_ADDR  = 12'h03C;
+  localparam logic [11:0] WEIGHT_LIVE_ADDR   = 12'h040;
+  localparam logic [11:0] LIMIT_BASE         = 12'h200;
+  localparam logic [11:0] RESERVE_BASE       = 12'h240;
+  localparam logic [11:0] LIMIT_LIVE_BASE    = 12'h400;
+  localparam logic [11:0] RESERVE_LIVE_BASE  = 12'h440;
+  localparam logic [11:0] COUNTER_BASE       = 12'h800;
+  localparam logic [11:0] THREAD_STRIDE      = 12'h080;
+  localparam int          CKPT_RES           = 3;
+  localparam int          COUNT_RENAMED      = 0;
+  localparam int          COUNT_RETIRED      = 1;
   localparam logic [31:0] ID_VALUE           = 32'h5346534D;
   localparam logic [31:0] VERSION_MAIN       = 32'h000A2064;
   localparam logic [31:0] VERSION_EDGE       = 32'h01071042;
+  localparam int          STATUS_MODE_CHANGE = 1;
+  localparam int          CHANGE_BOUND       = 1500;
+
+  // Pools and floors of the partition, by resource index
+  localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
+  localparam int POOL_EDGE [10] = '{24, 129, 95, 16, 32, 24, 16, 24, 24, 16};
+  localparam int FLOOR     [11] = '{2, 6, 6, 0, 1, 1, 1, 1, 1, 1, 1};
+
+  typedef enum int {
+    SETUP_IDLE,
+    SETUP_APPLY,
+    SETUP_MODE,
+    SETUP_POLL,
+    SETUP_DONE
+  } setup_e;
 
   virtual sf_tb_if vif;
   sf_tb_cfg        cfg;
+  sf_tb_state      state;
   sf_tb_frontend   front_end;
   sf_tb_lsq        lsq;
   sf_tb_exec       units;
   sf_tb_retire     monitor;
   sf_tb_apb        apb;
+  sf_tb_reconfig   reconfig;
+  sf_tb_regs       regs;
 
   int              reset_left;
   bit              reset_first;
@@ -31,15 +61,40 @@ class sf_tb_env;
   longint          start_cycle;
   longint          end_cycle = -1;
 
+  // Set-up of mode and partition
+  setup_e          setup_state;
+  sf_tb_apb_xfer   setup_last;
+  sf_tb_apb_xfer   status_read;
+  sf_tb_apb_xfer   thread_read;
+  longint          mode_write_cycle;
+  longint          setup_cycles;
+  int              limit   [NUM_THREADS][NUM_RES];
+  int              reserve [NUM_THREADS][NUM_RES];
+
+  // Rate window, while every running thread still has ops to fetch
+  longint          window_start;
+  longint          window_end;
+  longint          window_accepted_start;
+  longint          window_accepted_end;
+  longint          window_thread_start [NUM_THREADS];
+  longint          window_thread_end   [NUM_THREADS];
+
   function new(virtual sf_tb_if vif);
     this.vif = vif;
     cfg       = new();
+    state     = cfg.state;
     front_end = new(vif, cfg);
     lsq       = new(vif, cfg);
     units     = new(vif, cfg, lsq);
-    monitor   = new(vif, lsq);
+    monitor   = new(vif, lsq, state);
     apb       = new(vif);
+    reconfig  = new(vif, cfg, apb);
+    regs      = new(vif, cfg, apb);
     monitor.verbose = cfg.verbose;
+  endfunction
+
+  static function int pool(int r);
+    return EDGE_BUILD ? POOL_EDGE[r] : POOL_MAIN[r];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -54,10 +109,20 @@ class sf_tb_env;
     sfm_set_oracle(int'(cfg.oracle));
     for (int p = 0; p < NUM_PORTS; p++)
       sfm_set_port_classes(p, int'(PORT_CLASSES[p]));
-    if (cfg.program_path == "")
-      $fatal(1, "no program given (+prog=)");
-    if (sfm_load_trace(0, cfg.program_path) <= 0)
-      $fatal(1, "cannot load the commit trace %s", cfg.program_path);
+    if (cfg.mode != 1 && cfg.mode != 2 && cfg.mode != 4)
+      $fatal(1, "SMT mode %0d is not 1, 2 or 4", cfg.mode);
+    if (cfg.programs[0] == "")
+      $fatal(1, "no program given for thread 0 (+prog= or +prog0=)");
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (cfg.programs[t] == "") continue;
+      if (t >= cfg.mode)
+        $fatal(1, "thread %0d has a program but SMT mode %0d keeps it offline", t, cfg.mode);
+      if (sfm_load_trace(t, cfg.programs[t]) <= 0)
+        $fatal(1, "cannot load the commit trace %s", cfg.programs[t]);
+      state.running[t] = 1'b1;
+    end
+    state.mode = cfg.mode;
+    partition();
 
     vif.park_req    = '0;
     vif.offline_req = '0;
@@ -72,12 +137,51 @@ class sf_tb_env;
     apb.reset();
   endfunction
 
+  // Limits default to an even share of each pool among the threads of the
+  // mode, and reserves to their floors. Plusargs replace either per thread.
+  function void partition();
+    int values [NUM_THREADS];
+
+    for (int r = 0; r < NUM_RES; r++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        limit[t][r]   = (cfg.mode == 1) ? pool(r) : pool(r) / cfg.mode;
+        reserve[t][r] = FLOOR[r];
+      end
+      if (cfg.limits.exists(r)) begin
+        sf_tb_parse_list(cfg.limits[r], values);
+        foreach (values[t]) limit[t][r] = values[t];
+      end
+      if (cfg.reserves.exists(r)) begin
+        sf_tb_parse_list(cfg.reserves[r], values);
+        foreach (values[t]) reserve[t][r] = values[t];
+      end
+    end
+    if (cfg.no_checkpoints) limit[0][CKPT_RES] = 0;
+  endfunction
+
+  function bit partition_written();
+    return cfg.mode != 1 || cfg.limits.size() > 0 || cfg.reserves.size() > 0 ||
+           cfg.weights != "" || cfg.starve_bound != 0 || cfg.no_checkpoints;
+  endfunction
+
+  function logic [31:0] weight_word();
+    int          values [NUM_THREADS];
+    logic [31:0] word = '0;
+
+    sf_tb_parse_list(cfg.weights, values);
+    foreach (values[t]) word[4*t +: 4] = 4'(values[t]);
+    return word;
+  endfunction
+
   function void reset_models();
     sfm_reset();
+    state.reset();
     front_end.reset();
     lsq.reset();
     units.reset();
     monitor.reset();
+    reconfig.reset();
+    regs.reset();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -114,13 +218,100 @@ class sf_tb_env;
     apb.reset();
     apb.push(1'b0, ID_ADDR, '0, 1'b1, ID_VALUE);
     apb.push(1'b0, VERSION_ADDR, '0, 1'b1, EDGE_BUILD ? VERSION_EDGE : VERSION_MAIN);
+    setup_state  = SETUP_IDLE;
+    setup_cycles = 0;
+    window_start = -1;
+    window_end   = -1;
+  endfunction
 
-    // Checkpoint limit of thread 0 to zero, so every branch recovers by walk
-    if (cfg.no_checkpoints) begin
-      apb.push(1'b1, CKPT_LIMIT_ADDR, '0);
-      apb.push(1'b1, APPLY_ADDR, 32'h1);
-      apb.push(1'b0, CKPT_LIVE_ADDR, '0, 1'b1, '0);
-    end
+  // ---------------------------------------------------------------------------
+  // Mode and partition set-up
+  // ---------------------------------------------------------------------------
+  // The shadow partition is applied in mode 1 first, where only thread 0
+  // counts against the pools, and the mode is raised after it. Raising the
+  // mode with the reset limits in force would leave limits that no later
+  // apply could keep.
+  function void setup_step();
+    logic [31:0] expect_threads = '0;
+
+    case (setup_state)
+      SETUP_IDLE: begin
+        if (partition_written()) begin
+          for (int t = 0; t < NUM_THREADS; t++)
+            for (int r = 0; r < NUM_RES; r++) begin
+              apb.push(1'b1, LIMIT_BASE + THREAD_STRIDE * t + 4 * r, 32'(limit[t][r]));
+              apb.push(1'b1, RESERVE_BASE + THREAD_STRIDE * t + 4 * r, 32'(reserve[t][r]));
+            end
+          if (cfg.weights != "") apb.push(1'b1, WEIGHT_ADDR, weight_word());
+          if (cfg.starve_bound != 0) apb.push(1'b1, STARVE_BOUND_ADDR, 32'(cfg.starve_bound));
+          setup_last = apb.write(APPLY_ADDR, 32'h1);
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            apb.push(1'b0, LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * 1, '0, 1'b1,
+                     32'(limit[t][1]));
+            apb.push(1'b0, RESERVE_LIVE_BASE + THREAD_STRIDE * t + 4 * 1, '0, 1'b1,
+                     32'(reserve[t][1]));
+            apb.push(1'b0, LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * CKPT_RES, '0, 1'b1,
+                     32'(limit[t][CKPT_RES]));
+          end
+          if (cfg.weights != "") apb.push(1'b0, WEIGHT_LIVE_ADDR, '0, 1'b1, weight_word());
+          setup_state = SETUP_APPLY;
+        end else begin
+          setup_state = SETUP_MODE;
+        end
+      end
+
+      SETUP_APPLY: begin
+        if (setup_last.done) setup_state = SETUP_MODE;
+      end
+
+      SETUP_MODE: begin
+        if (cfg.mode == 1) begin
+          setup_done();
+        end else if (apb.idle()) begin
+          setup_last  = apb.write(MODE_ADDR, 32'(cfg.mode));
+          setup_state = SETUP_POLL;
+        end
+      end
+
+      SETUP_POLL: begin
+        if (!setup_last.done) return;
+        if (mode_write_cycle < 0) begin
+          mode_write_cycle = setup_last.done_cycle;
+
+          // The threads may turn active from the second cycle after the write
+          for (int t = 0; t < cfg.mode; t++) state.may_accept[t] = 1'b1;
+        end
+        if (thread_read != null && !thread_read.done) return;
+        if (status_read != null && !status_read.rdata[STATUS_MODE_CHANGE]) begin
+          for (int t = 0; t < cfg.mode; t++) expect_threads[4*t +: 4] = 4'h1;
+          if (thread_read.rdata != expect_threads)
+            tb_error($sformatf("THREAD_STATE 0x%08h after the mode change, expected 0x%08h",
+                               thread_read.rdata, expect_threads));
+          $display("[tb] cycle %0d: SMT mode %0d in force, %0d cycles after the write",
+                   tb_cycle, cfg.mode, status_read.done_cycle - mode_write_cycle);
+          setup_done();
+          return;
+        end
+        if (tb_cycle - mode_write_cycle > CHANGE_BOUND) begin
+          tb_error($sformatf("mode change to %0d still in progress after %0d cycles", cfg.mode,
+                             CHANGE_BOUND));
+          setup_done();
+          return;
+        end
+        status_read = apb.read(STATUS_ADDR);
+        thread_read = apb.read(THREAD_STATE_ADDR);
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  function void setup_done();
+    setup_state       = SETUP_DONE;
+    state.config_done = 1'b1;
+    window_start      = tb_cycle;
+    window_accepted_start = state.total_accepted();
+    foreach (window_thread_start[t]) window_thread_start[t] = state.accepted[t];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -144,6 +335,7 @@ class sf_tb_env;
         reset_left  = cfg.reset_length;
         reset_first = 1'b1;
         resets_done++;
+        done_at     = -1;
         $display("[tb] cycle %0d: reset in mid-traffic", tb_cycle);
       end
       vif.rst_n = (reset_left == 0);
@@ -160,41 +352,42 @@ class sf_tb_env;
       if (first_after_reset) begin
         reset_models();
         start_registers();
-        start_cycle = tb_cycle;
+        start_cycle      = tb_cycle;
+        mode_write_cycle = -1;
+        status_read      = null;
+        thread_read      = null;
         if (!vif.in_ready[0]) tb_error("in_ready[0] low in the first cycle after reset");
+        for (int t = 1; t < NUM_THREADS; t++)
+          if (vif.in_ready[t])
+            tb_error($sformatf("in_ready[%0d] high in the first cycle after reset", t));
       end
 
+      if (setup_state != SETUP_DONE) setup_step();
       monitor.step();
       units.step();
       lsq.step(1'b1);
       front_end.step();
+      reconfig.step();
+      regs.step();
       apb.step();
       sfm_end_cycle();
       first_after_reset = 1'b0;
+      rate_window();
 
       // Verdict
       if (sfm_errors() + tb_errors >= cfg.max_errors) finish("errors found");
-      if (done_at < 0 && sfm_done(0)) begin
+      if (done_at < 0 && programs_done() && setup_state == SETUP_DONE && reconfig.done() &&
+          regs.done()) begin
         done_at   = tb_cycle;
         end_cycle = tb_cycle;
       end
-      if (done_at >= 0 && tb_cycle == done_at + 20) begin
-        apb.push(1'b0, RETIRED_COUNT_ADDR, '0, 1'b1, 32'(monitor.retired));
-
-        // Without kills every accepted op is renamed
-        if (monitor.kills == 0)
-          apb.push(1'b0, RENAMED_COUNT_ADDR, '0, 1'b1, 32'(front_end.accepted));
-      end
-      if (done_at >= 0 && tb_cycle >= done_at + 50) begin
-        if (!apb.idle()) tb_error("register accesses still pending at the end");
+      if (done_at >= 0 && tb_cycle == done_at + 20) read_counters();
+      if (done_at >= 0 && tb_cycle >= done_at + 50 && apb.idle()) finish("");
+      if (done_at >= 0 && tb_cycle >= done_at + 1000) begin
+        tb_error("register accesses still pending at the end");
         finish("");
       end
-      if (done_at < 0 && tb_cycle - monitor.last_retire > cfg.watchdog) begin
-        tb_error($sformatf("watchdog: no retire for %0d cycles (%0d of the program retired)",
-                           cfg.watchdog, sfm_retired(0)));
-        sfm_describe_oldest(0);
-        finish("watchdog");
-      end
+      if (done_at < 0) watchdog();
       if (tb_cycle >= cfg.max_cycles) begin
         tb_error("cycle limit reached");
         finish("cycle limit");
@@ -202,16 +395,60 @@ class sf_tb_env;
     end
   endtask
 
+  function bit programs_done();
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (state.running[t] && !sfm_done(t)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A thread that is fed and has not finished must keep retiring
+  function void watchdog();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!state.running[t] || state.hold[t] || sfm_done(t)) continue;
+      if (tb_cycle - state.last_retire[t] > cfg.watchdog) begin
+        tb_error($sformatf("watchdog: thread %0d retired nothing for %0d cycles (%0d of its program retired)",
+                           t, cfg.watchdog, sfm_retired(t)));
+        sfm_describe_oldest(t);
+        finish("watchdog");
+      end
+    end
+  endfunction
+
+  // Event counters against the testbench counts. Without kills of a thread
+  // every op it accepted is renamed.
+  function void read_counters();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [11:0] base = COUNTER_BASE + THREAD_STRIDE * t;
+      apb.push(1'b0, base + 4 * COUNT_RETIRED, '0, 1'b1, 32'(state.retired[t]));
+      if (state.kills[t] == 0)
+        apb.push(1'b0, base + 4 * COUNT_RENAMED, '0, 1'b1, 32'(state.accepted[t]));
+    end
+  endfunction
+
+  function void rate_window();
+    if (window_start < 0 || window_end >= 0) return;
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (state.running[t] && sfm_fe_remaining(t) == 0) begin
+        window_end            = tb_cycle;
+        window_accepted_end   = state.total_accepted();
+        foreach (window_thread_end[u]) window_thread_end[u] = state.accepted[u];
+        return;
+      end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Measurement
   // ---------------------------------------------------------------------------
   // Rates cover the cycles from the first one after the last reset to the
-  // retire of the program's last op, or to the stop of a failing test.
+  // retire of the last program's last op, or to the stop of a failing test.
+  // The window rate covers the cycles from the end of the set-up until the
+  // first thread has fetched its whole program.
   function void measure();
     string  build  = EDGE_BUILD ? "edge" : "main";
     longint last   = (end_cycle >= 0) ? end_cycle : tb_cycle;
     longint cycles = last - start_cycle + 1;
     real    replay_fraction;
+    int     moves  = 0;
 
     if (cycles < 1) cycles = 1;
     replay_fraction = (units.issues > 0) ? real'(units.replays) / real'(units.issues) : 0.0;
@@ -226,6 +463,38 @@ class sf_tb_env;
     $display("MEASURE %s %s load_miss_fraction %.4f", cfg.test_name, build,
              (units.hits + units.misses + units.bank_conflicts > 0) ?
              real'(units.misses) / real'(units.hits + units.misses + units.bank_conflicts) : 0.0);
+    if (cfg.mode > 1) begin
+      for (int t = 0; t < cfg.mode; t++)
+        $display("MEASURE %s %s thread%0d_accepted %0d retired %0d kills %0d", cfg.test_name,
+                 build, t, state.accepted[t], state.retired[t], state.kills[t]);
+      measure_window(build);
+    end
+
+    // Coincident kills
+    $display("MEASURE %s %s mispredict_exception_cycles %0d", cfg.test_name, build,
+             units.mix_cycles);
+    $display("MEASURE %s %s all_thread_kill_cycles %0d", cfg.test_name, build,
+             units.all_kill_cycles);
+    $display("MEASURE %s %s miss_flush_cycles %0d", cfg.test_name, build,
+             units.miss_flush_cycles);
+    for (int t = 0; t < NUM_THREADS; t++) moves += sfm_moves_across_mispredict(t);
+    $display("MEASURE %s %s moves_across_mispredict %0d", cfg.test_name, build, moves);
+    if (units.miss_flush_cycles < cfg.expect_miss_flush)
+      tb_error($sformatf("a load miss met its own flush %0d times, %0d needed",
+                         units.miss_flush_cycles, cfg.expect_miss_flush));
+    if (moves < cfg.expect_move_ckpt)
+      tb_error($sformatf("%0d eliminated moves outlived a checkpoint restore, %0d needed", moves,
+                         cfg.expect_move_ckpt));
+    if (cfg.steer)
+      $display("[tb] steering: %0d loads held, %0d released, %0d mispredicts forced, delay %0d",
+               units.steered_holds, units.steered_releases, units.forced_mispredicts,
+               units.steer_delay);
+    if (units.mix_cycles < cfg.expect_mix)
+      tb_error($sformatf("a mispredict kill and an exception kill of another thread met in %0d cycles, %0d needed",
+                         units.mix_cycles, cfg.expect_mix));
+    if (units.all_kill_cycles < cfg.expect_all)
+      tb_error($sformatf("every thread was killed in one cycle %0d times, %0d needed",
+                         units.all_kill_cycles, cfg.expect_all));
 
     // Replay target of the requirements
     if (cfg.replay_max >= 0 && units.replays * 1000 >= longint'(cfg.replay_max) * units.issues)
@@ -235,10 +504,45 @@ class sf_tb_env;
       tb_error("no issues to measure the replay fraction on");
   endfunction
 
+  function void measure_window(string build);
+    longint cycles;
+    real    rate;
+
+    if (window_start < 0) begin
+      $display("MEASURE %s %s window_cycles 0", cfg.test_name, build);
+      if (cfg.rate_min >= 0) tb_error("the set-up never completed, so no rate was measured");
+      return;
+    end
+    if (window_end < 0) begin
+      window_end          = tb_cycle;
+      window_accepted_end = state.total_accepted();
+      foreach (window_thread_end[t]) window_thread_end[t] = state.accepted[t];
+    end
+    cycles = window_end - window_start;
+    if (cycles < 1) cycles = 1;
+    rate = real'(window_accepted_end - window_accepted_start) / real'(cycles);
+    $display("MEASURE %s %s window_cycles %0d", cfg.test_name, build, cycles);
+    $display("MEASURE %s %s window_renamed_per_cycle %.3f", cfg.test_name, build, rate);
+    for (int t = 0; t < cfg.mode; t++)
+      $display("MEASURE %s %s window_thread%0d_share %.3f", cfg.test_name, build, t,
+               real'(window_thread_end[t] - window_thread_start[t]) /
+               real'(window_accepted_end - window_accepted_start + 1));
+
+    // Rename rate target of the requirements
+    if (cfg.rate_min >= 0 && cycles < cfg.window_min)
+      tb_error($sformatf("rate window of %0d cycles, at least %0d needed", cycles,
+                         cfg.window_min));
+    if (cfg.rate_min >= 0 && rate * 1000.0 < real'(cfg.rate_min))
+      tb_error($sformatf("%.3f ops renamed per cycle, the target is at least %.3f", rate,
+                         real'(cfg.rate_min) / 1000.0));
+  endfunction
+
   function void finish(string why);
     int errors;
 
     measure();
+    reconfig.report();
+    regs.report();
     errors = sfm_errors() + tb_errors;
     sfm_report();
     $display("[tb] %0d cycles, %0d issues, %0d shadow drops, %0d kill drops, %0d hits, %0d misses, %0d bank conflicts, %0d divider accepts, %0d rejects, %0d exceptions delivered, %0d kills, %0d traps",

@@ -21,6 +21,8 @@ class sf_tb_op;
   int        exc;
   bit        missed;
   bit        div_wait;
+  bit        held;
+  longint    miss_cycle;
 
 endclass
 
@@ -48,6 +50,21 @@ class sf_tb_exec;
   longint          div_rejects;
   longint          excs_planted;
 
+  // Kill steering
+  sf_tb_op         new_branches [$];
+  longint          mispredict_kill_at [NUM_THREADS];
+  seq_t            mispredict_kill_seq [NUM_THREADS];
+  longint          miss_flush_cycles;
+  longint          steer_delay;
+  longint          probe_cycle;
+  int              probe_tid;
+  seq_t            probe_seq;
+  longint          steered_holds;
+  longint          steered_releases;
+  longint          forced_mispredicts;
+  longint          mix_cycles;
+  longint          all_kill_cycles;
+
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_lsq lsq);
     this.vif = vif;
     this.cfg = cfg;
@@ -70,6 +87,15 @@ class sf_tb_exec;
     div_accepts    = 0;
     div_rejects    = 0;
     excs_planted   = 0;
+    steer_delay        = -1;
+    probe_tid          = -1;
+    steered_holds      = 0;
+    steered_releases   = 0;
+    forced_mispredicts = 0;
+    mix_cycles         = 0;
+    all_kill_cycles    = 0;
+    miss_flush_cycles  = 0;
+    foreach (mispredict_kill_at[t]) mispredict_kill_at[t] = -1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -159,6 +185,9 @@ class sf_tb_exec;
       if (killed(op)) begin
         drops_kill++;
         free_divider(op);
+
+        // The load's shadow kill and its own kill meet in this cycle
+        if (op.missed && op.miss_cycle == tb_cycle - 1) miss_flush_cycles++;
       end else begin
         if (shadow_killed(op)) stale_shadow++;
         keep.push_back(op);
@@ -166,13 +195,30 @@ class sf_tb_exec;
     end
     ops = keep;
 
+    count_kills();
+
     // New packets
+    new_branches.delete();
     for (int p = 0; p < NUM_PORTS; p++)
       if (vif.is_valid[p]) accept_packet(p);
+    if (cfg.steer) steer();
+
+    // Steered refills go first, so that no other refill takes their lane
+    keep.delete();
+    refills = 0;
+    foreach (ops[i]) begin
+      sf_tb_op op = ops[i];
+      if (op.held && op.refill_at <= tb_cycle && refills < NUM_LD_PORTS) begin
+        refill(op, refills);
+        refills++;
+      end else begin
+        keep.push_back(op);
+      end
+    end
+    ops = keep;
 
     // Due events in issue order
     keep.delete();
-    refills = 0;
     foreach (ops[i]) begin
       sf_tb_op op = ops[i];
       bit      done = 1'b0;
@@ -180,7 +226,8 @@ class sf_tb_exec;
       if (op.div_wait && tb_cycle == op.issued + 1) divider_report(op, done);
       if (!done && op.cls inside {OC_LOAD, OC_AMO} && !op.missed && tb_cycle == op.issued + 3)
         load_response(op, done);
-      if (!done && op.missed && op.refill_at <= tb_cycle && refills < NUM_LD_PORTS) begin
+      if (!done && op.missed && !op.held && op.refill_at <= tb_cycle &&
+          refills < NUM_LD_PORTS) begin
         refill(op, refills);
         refills++;
         done = 1'b1;
@@ -216,6 +263,7 @@ class sf_tb_exec;
     op.done_at    = -1;
     op.missed     = 1'b0;
     op.div_wait   = 1'b0;
+    op.held       = 1'b0;
 
     if (op.tid >= NUM_THREADS) begin
       tb_error($sformatf("port %0d: packet of thread %0d", p, op.tid));
@@ -260,6 +308,7 @@ class sf_tb_exec;
       OC_BRANCH: begin
         op.write_at = op.issued;
         op.done_at  = op.issued + 1;
+        new_branches.push_back(op);
       end
       OC_STA, OC_STD, OC_STORE: op.done_at = op.issued + 1;
       default: begin
@@ -268,6 +317,112 @@ class sf_tb_exec;
       end
     endcase
     ops.push_back(op);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Kill steering
+  // ---------------------------------------------------------------------------
+  // A load that carries a planted exception is answered with a miss and its
+  // refill is held. Once the load is the oldest op of its thread, the refill
+  // is timed so that its trap lands in the cycle of a mispredict kill of
+  // another thread, whose branch packet is on its port three cycles before
+  // that kill. A correct-path branch may be made to mispredict for this.
+  // The refill-to-trap delay is learnt from the first held load, which is
+  // released at once.
+  localparam int BRANCH_TO_KILL = 3;
+
+  function void steer();
+    sf_tb_op held [NUM_THREADS];
+    sf_tb_op pick [NUM_THREADS];
+    int      held_count = 0;
+    int      pick_count = 0;
+    int      threads    = cfg.state.mode;
+    longint  release_at;
+
+    foreach (held[t]) begin
+      held[t] = null;
+      pick[t] = null;
+    end
+    foreach (ops[i])
+      if (ops[i].held && ops[i].refill_at > tb_cycle) begin
+        if (sfm_is_oldest(ops[i].tid, int'(ops[i].seq)) && held[ops[i].tid] == null) begin
+          held[ops[i].tid] = ops[i];
+          held_count++;
+        end
+      end
+
+    // Learn the delay from one release
+    if (steer_delay < 0) begin
+      if (probe_tid >= 0 || held_count == 0) return;
+      foreach (held[t])
+        if (held[t] != null) begin
+          release_refill(held[t], tb_cycle);
+          probe_tid   = t;
+          probe_seq   = held[t].seq;
+          probe_cycle = tb_cycle;
+          return;
+        end
+    end
+    if (steer_delay > BRANCH_TO_KILL || held_count == 0) return;
+    release_at = tb_cycle + BRANCH_TO_KILL - steer_delay;
+
+    // One branch per thread without a held load
+    foreach (new_branches[i]) begin
+      sf_tb_op b = new_branches[i];
+      if (held[b.tid] == null && pick[b.tid] == null && b.id >= 0) begin
+        pick[b.tid] = b;
+        pick_count++;
+      end
+    end
+    if (pick_count == 0) return;
+
+    // Kills on every thread need the two refill lanes and the two branch
+    // lanes in the four-thread build. Short of that, a pair is taken now
+    // and then.
+    if (held_count + pick_count < threads && mix_cycles > 0 && !chance(100)) return;
+    foreach (pick[t])
+      if (pick[t] != null && !sfm_rec_mispredict(pick[t].id) &&
+          sfm_force_mispredict(pick[t].id))
+        forced_mispredicts++;
+    foreach (held[t])
+      if (held[t] != null && steered_count_at(release_at) < NUM_LD_PORTS)
+        release_refill(held[t], release_at);
+  endfunction
+
+  function int steered_count_at(longint cycle);
+    int count = 0;
+    foreach (ops[i]) if (ops[i].held && ops[i].refill_at == cycle) count++;
+    return count;
+  endfunction
+
+  function void release_refill(sf_tb_op op, longint cycle);
+    op.refill_at = cycle;
+    steered_releases++;
+  endfunction
+
+  // Coincident kills, counted at the kill bus. A mispredict kill comes two
+  // cycles after its resolution, and an exception kill with its trap report.
+  function void count_kills();
+    bit mispredict_kill [NUM_THREADS];
+    bit exception_kill  [NUM_THREADS];
+    int killed = 0;
+    bit mix    = 1'b0;
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      mispredict_kill[t] = vif.kill_valid[t] && mispredict_kill_at[t] == tb_cycle;
+      exception_kill[t]  = vif.kill_valid[t] && vif.trap_valid[t] && vif.trap_kind[t] == TRAP_EXC;
+      if (vif.kill_valid[t]) killed++;
+      if (probe_tid == t && vif.trap_valid[t] && vif.trap_seq[t] == probe_seq) begin
+        steer_delay = tb_cycle - probe_cycle;
+        probe_tid   = -1;
+        $display("[tb] cycle %0d: a trap follows its refill by %0d cycles", tb_cycle, steer_delay);
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++)
+      for (int u = 0; u < NUM_THREADS; u++)
+        if (t != u && mispredict_kill[t] && exception_kill[u]) mix = 1'b1;
+    if (mix) mix_cycles++;
+    if (cfg.state.mode > 1 && killed == cfg.state.mode) all_kill_cycles++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -333,12 +488,20 @@ class sf_tb_exec;
     vif.ld_resp_tid[lane]   = tid_t'(op.tid);
     vif.ld_resp_rob[lane]   = op.rob;
 
-    if (roll < cfg.bank_rate) begin
+    if (cfg.steer && op.exc >= 0 && op.exc != CAUSE_REFETCH) begin
+      steered_holds++;
+      vif.ld_resp_kind[lane] = LR_MISS;
+      op.missed    = 1'b1;
+      op.held      = 1'b1;
+      op.refill_at = tb_cycle + cfg.steer_max;
+      done = 1'b0;
+    end else if (roll < cfg.bank_rate) begin
       bank_conflicts++;
       vif.ld_resp_kind[lane] = LR_BANK;
       sfm_cancel(op.id);
-    end else if (roll < cfg.bank_rate + cfg.miss_rate) begin
+    end else if (roll < cfg.bank_rate + cfg.miss_rate || flush_next(op)) begin
       misses++;
+      op.miss_cycle = tb_cycle;
       vif.ld_resp_kind[lane] = LR_MISS;
       op.missed    = 1'b1;
       op.refill_at = tb_cycle + $urandom_range(cfg.refill_max, cfg.refill_min);
@@ -357,6 +520,12 @@ class sf_tb_exec;
     if (cfg.verbose)
       $display("[tb] cycle %0d: load seq %0d responds %s on lane %0d", tb_cycle, op.seq,
                vif.ld_resp_kind[lane].name(), lane);
+  endfunction
+
+  // A load that a mispredict kill removes in the next cycle is made to miss
+  function bit flush_next(sf_tb_op op);
+    return cfg.steer_miss && mispredict_kill_at[op.tid] == tb_cycle + 1 &&
+           seq_at_or_after(op.seq, mispredict_kill_seq[op.tid]);
   endfunction
 
   function void refill(sf_tb_op op, int lane);
@@ -391,7 +560,11 @@ class sf_tb_exec;
       vif.br_ckpt_valid[lane] = op.ckpt_valid;
       vif.br_ckpt[lane]       = op.ckpt;
       vif.br_mispredict[lane] = mispredict;
-      if (mispredict) sfm_resolved_mispredict(op.id, op.ckpt_valid);
+      if (mispredict) begin
+        sfm_resolved_mispredict(op.id, op.ckpt_valid);
+        mispredict_kill_at[op.tid]  = tb_cycle + 2;
+        mispredict_kill_seq[op.tid] = op.seq + 1'b1;
+      end
       if (cfg.verbose)
         $display("[tb] cycle %0d: branch seq %0d resolves%s", tb_cycle, op.seq,
                  mispredict ? " mispredicted" : "");

@@ -33,10 +33,10 @@ class sf_tb_frontend;
 
       if (vif.in_ready[t] && vif.kill_valid[t])
         tb_error($sformatf("in_ready[%0d] high in a kill cycle of the thread", t));
-      if (vif.in_ready[t] && t != 0)
-        tb_error($sformatf("in_ready[%0d] high, the thread is offline in SMT mode 1", t));
+      if (vif.in_ready[t] && !cfg.state.may_accept[t])
+        tb_error($sformatf("in_ready[%0d] high while the thread is not active", t));
 
-      count = sfm_fe_avail(t);
+      count = cfg.state.hold[t] ? 0 : sfm_fe_avail(t);
       if (count > 0 && chance(cfg.lane_hold))
         count = $urandom_range(count, 0);
 
@@ -60,6 +60,7 @@ class sf_tb_frontend;
       if (vif.in_ready[t] && count > 0) begin
         sfm_fe_accept(t, count);
         accepted += count;
+        cfg.state.accepted[t] += count;
         if (cfg.verbose)
           $display("[tb] cycle %0d: thread %0d accepts %0d ops", tb_cycle, t, count);
       end

@@ -18,6 +18,7 @@ package sf_tb_pkg;
   import "DPI-C" function void sfm_set_port_classes(int port, int classes);
   import "DPI-C" function int  sfm_load_trace(int tid, string path);
   import "DPI-C" function void sfm_reset();
+  import "DPI-C" function void sfm_restart_thread(int tid);
   import "DPI-C" function void sfm_set_cycle(longint cycle);
   import "DPI-C" function int  sfm_fe_avail(int tid);
   import "DPI-C" function void sfm_fe_uop(int tid, int lane, output int cls, output int func,
@@ -25,6 +26,7 @@ package sf_tb_pkg;
                                           output int dst, output int use_imm, output int imm,
                                           output int br_tag);
   import "DPI-C" function void sfm_fe_accept(int tid, int count);
+  import "DPI-C" function int  sfm_fe_remaining(int tid);
   import "DPI-C" function void sfm_kill(int tid, int kseq, int trap);
   import "DPI-C" function void sfm_trap(int tid, int kind, int cause, int tseq, int brtag,
                                         int kill_same_cycle, int kseq);
@@ -33,6 +35,9 @@ package sf_tb_pkg;
                                          int s1v, int s1fp, int s1p, int s2v, int s2fp, int s2p,
                                          int s3v, int s3fp, int s3p, int dv, int dfp, int dp);
   import "DPI-C" function int  sfm_rec_latency(int id);
+  import "DPI-C" function int  sfm_rec_mispredict(int id);
+  import "DPI-C" function int  sfm_force_mispredict(int id);
+  import "DPI-C" function int  sfm_is_oldest(int tid, int seq);
   import "DPI-C" function int  sfm_rec_exc(int id);
   import "DPI-C" function int  sfm_rec_fflags(int id);
   import "DPI-C" function int  sfm_rec_replay(int id);
@@ -49,6 +54,7 @@ package sf_tb_pkg;
   import "DPI-C" function int  sfm_done(int tid);
   import "DPI-C" function int  sfm_retired(int tid);
   import "DPI-C" function int  sfm_errors();
+  import "DPI-C" function int  sfm_moves_across_mispredict(int tid);
   import "DPI-C" function void sfm_report();
   import "DPI-C" function void sfm_describe_oldest(int tid);
 
@@ -67,12 +73,15 @@ package sf_tb_pkg;
     return $urandom_range(999, 0) < permille;
   endfunction
 
+  `include "sf_tb_state.svh"
   `include "sf_tb_cfg.svh"
   `include "sf_tb_frontend.svh"
   `include "sf_tb_lsq.svh"
   `include "sf_tb_apb.svh"
   `include "sf_tb_exec.svh"
   `include "sf_tb_retire.svh"
+  `include "sf_tb_reconfig.svh"
+  `include "sf_tb_regs.svh"
   `include "sf_tb_env.svh"
 
 endpackage

@@ -6,15 +6,17 @@ class sf_tb_retire;
 
   virtual sf_tb_if vif;
   sf_tb_lsq        lsq;
+  sf_tb_state      state;
   longint          last_retire;
   longint          retired;
   longint          kills;
   longint          traps;
   bit              verbose;
 
-  function new(virtual sf_tb_if vif, sf_tb_lsq lsq);
-    this.vif = vif;
-    this.lsq = lsq;
+  function new(virtual sf_tb_if vif, sf_tb_lsq lsq, sf_tb_state state);
+    this.vif   = vif;
+    this.lsq   = lsq;
+    this.state = state;
   endfunction
 
   // Counts restart with the engine, as its event counters do
@@ -39,6 +41,10 @@ class sf_tb_retire;
       lsq.retire(int'(r.tid), int'(r.seq), r.load, r.store);
       retired++;
       last_retire = tb_cycle;
+      if (int'(r.tid) < NUM_THREADS) begin
+        state.retired[r.tid]++;
+        state.last_retire[r.tid] = tb_cycle;
+      end
     end
 
     // Traps and kills after the retires of the cycle
@@ -53,6 +59,7 @@ class sf_tb_retire;
       end
       if (vif.kill_valid[t]) begin
         kills++;
+        state.kills[t]++;
         if (verbose)
           $display("[tb] cycle %0d: kill thread %0d at seq %0d", tb_cycle, t, vif.kill_seq[t]);
         sfm_kill(t, int'(vif.kill_seq[t]), int'(vif.trap_valid[t]));

@@ -11,6 +11,7 @@ TB_SVH       := $(wildcard dv/tb/*.svh)
 TB_C         := dv/model/sf_model.c dv/model/sf_rv.c
 TB_H         := $(wildcard dv/model/*.h)
 TB_KNOWN     := dv/tb/known_failures.list
+TB_LISTS      = $(sort $(wildcard dv/tb/tests*.list))
 
 # Bound checkers are picked up as they land
 TB_CHECKERS   = $(wildcard rtl/chk/*.sv) $(wildcard dv/bind/*.sv)
@@ -21,7 +22,7 @@ TB_VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                 --top-module tb_top +incdir+dv/tb --build-jobs $(TB_JOBS) -O2 \
                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
-.PHONY: test-top-main test-top-edge
+.PHONY: test-top-main test-top-edge top-sim-main top-sim-edge
 TOP_TESTS += test-top-main test-top-edge
 
 # -----------------------------------------------------------------------------
@@ -44,15 +45,18 @@ $(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL)
 	  $(abspath $(TB_DIR)/libsfm.a) -LDFLAGS -lm > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
 
+top-sim-main: $(TB_DIR)/top_main/Vtb_top
+top-sim-edge: $(TB_DIR)/top_edge/Vtb_top
+
 # -----------------------------------------------------------------------------
-# Tests
+# Tests, TOP_FILTER=regex runs a subset
 # -----------------------------------------------------------------------------
 test-top-main: programs $(TB_DIR)/top_main/Vtb_top
 	@mkdir -p $(TB_DIR)/top_main/logs
-	dv/scripts/sf_run_top.sh main $(TB_DIR)/top_main/Vtb_top dv/tb/tests.list $(PROG_DIR) \
-	  $(TB_DIR)/top_main/logs $(TB_KNOWN)
+	dv/scripts/sf_run_top.sh main $(TB_DIR)/top_main/Vtb_top $(PROG_DIR) \
+	  $(TB_DIR)/top_main/logs $(TB_KNOWN) $(TB_LISTS)
 
 test-top-edge: programs $(TB_DIR)/top_edge/Vtb_top
 	@mkdir -p $(TB_DIR)/top_edge/logs
-	dv/scripts/sf_run_top.sh edge $(TB_DIR)/top_edge/Vtb_top dv/tb/tests.list $(PROG_DIR) \
-	  $(TB_DIR)/top_edge/logs $(TB_KNOWN)
+	dv/scripts/sf_run_top.sh edge $(TB_DIR)/top_edge/Vtb_top $(PROG_DIR) \
+	  $(TB_DIR)/top_edge/logs $(TB_KNOWN) $(TB_LISTS)
