@@ -466,6 +466,22 @@ void sfm_fe_uop(int tid, int lane, int *cls, int *func, int *src1, int *src2, in
   *br_tag = t->ahead[lane].br_tag;
 }
 
+// Ops the engine took from the thread and has neither retired nor killed
+int sfm_in_flight(int tid)
+{
+  thread_t *t = &m.thread[tid];
+  return (int)((t->fe_seq - t->rt_seq) & m.seq_mask);
+}
+
+// A serializing op (system or atomic) is in flight and holds the thread
+int sfm_serial_in_flight(int tid)
+{
+  thread_t *t = &m.thread[tid];
+  for (uint32_t s = t->rt_seq; s != t->fe_seq; s = seq_add(s, 1))
+    if (t->sent[s].inst.cls == OC_SYS || t->sent[s].inst.cls == OC_AMO) return 1;
+  return 0;
+}
+
 // Committed-path ops of the thread that the front end has not yet fetched
 int sfm_fe_remaining(int tid)
 {

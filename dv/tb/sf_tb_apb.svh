@@ -12,6 +12,7 @@ class sf_tb_apb_xfer;
   logic [3:0]  strb          = 4'hf;
   bit          check;
   logic [31:0] expect_data;
+  logic [31:0] check_mask    = '1;
   bit          expect_slverr = 1'b0;
 
   bit          done;
@@ -94,9 +95,10 @@ class sf_tb_apb;
         if (vif.pslverr != active.expect_slverr)
           tb_error($sformatf("APB %s of 0x%03h: pslverr %0b, expected %0b", kind, active.addr,
                              vif.pslverr, active.expect_slverr));
-        else if (!active.write && active.check && vif.prdata !== active.expect_data)
-          tb_error($sformatf("APB read of 0x%03h: 0x%08h, expected 0x%08h", active.addr,
-                             vif.prdata, active.expect_data));
+        else if (!active.write && active.check &&
+                 (vif.prdata & active.check_mask) !== (active.expect_data & active.check_mask))
+          tb_error($sformatf("APB read of 0x%03h: 0x%08h, expected 0x%08h under mask 0x%08h",
+                             active.addr, vif.prdata, active.expect_data, active.check_mask));
       end
       completed++;
       active = null;

@@ -29,6 +29,7 @@ class sf_tb_env;
   localparam logic [31:0] VERSION_EDGE       = 32'h01071042;
   localparam int          STATUS_MODE_CHANGE = 1;
   localparam int          CHANGE_BOUND       = 1500;
+  localparam int          STARVE_LIMIT       = 32;
 
   // Pools and floors of the partition, by resource index
   localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
@@ -50,6 +51,7 @@ class sf_tb_env;
   sf_tb_lsq        lsq;
   sf_tb_exec       units;
   sf_tb_retire     monitor;
+  sf_tb_starve     starve;
   sf_tb_apb        apb;
   sf_tb_reconfig   reconfig;
   sf_tb_regs       regs;
@@ -87,6 +89,7 @@ class sf_tb_env;
     lsq       = new(vif, cfg);
     units     = new(vif, cfg, lsq);
     monitor   = new(vif, lsq, state);
+    starve    = new(vif, cfg, front_end);
     apb       = new(vif);
     reconfig  = new(vif, cfg, apb);
     regs      = new(vif, cfg, apb);
@@ -157,6 +160,11 @@ class sf_tb_env;
       end
     end
     if (cfg.no_checkpoints) limit[0][CKPT_RES] = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      starve.limit_min[t] = pool(0);
+      for (int r = 0; r < NUM_RES; r++)
+        if (r != CKPT_RES && limit[t][r] < starve.limit_min[t]) starve.limit_min[t] = limit[t][r];
+    end
   endfunction
 
   function bit partition_written();
@@ -180,6 +188,7 @@ class sf_tb_env;
     lsq.reset();
     units.reset();
     monitor.reset();
+    starve.reset();
     reconfig.reset();
     regs.reset();
   endfunction
@@ -211,6 +220,7 @@ class sf_tb_env;
     vif.psel    = 1'($urandom_range(1, 0));
     vif.penable = 1'($urandom_range(1, 0));
     vif.pwrite  = 1'b0;
+    regs.in_reset(first);
   endfunction
 
   // Register reads and writes issued from the first cycle after reset
@@ -367,6 +377,7 @@ class sf_tb_env;
       units.step();
       lsq.step(1'b1);
       front_end.step();
+      starve.step();
       reconfig.step();
       regs.step();
       apb.step();
@@ -470,6 +481,19 @@ class sf_tb_env;
       measure_window(build);
     end
 
+    // Starvation bound of the requirements. Load-store grants held back by
+    // the testbench can stall a thread on an empty credit pool, which no
+    // bound covers, so such tests only measure.
+    if (cfg.mode > 1) begin
+      for (int t = 0; t < cfg.mode; t++)
+        $display("MEASURE %s %s thread%0d_rename_wait_max %0d cycle %0d", cfg.test_name, build,
+                 t, starve.wait_max[t], starve.wait_end[t]);
+      $display("MEASURE %s %s rename_wait_max %0d", cfg.test_name, build, starve.worst());
+      if (starve.worst() > STARVE_LIMIT && cfg.grant_hold == 0)
+        tb_error($sformatf("a ready thread waited %0d cycles for a rename slot, the bound is %0d",
+                           starve.worst(), STARVE_LIMIT));
+    end
+
     // Coincident kills
     $display("MEASURE %s %s mispredict_exception_cycles %0d", cfg.test_name, build,
              units.mix_cycles);
@@ -486,9 +510,9 @@ class sf_tb_env;
       tb_error($sformatf("%0d eliminated moves outlived a checkpoint restore, %0d needed", moves,
                          cfg.expect_move_ckpt));
     if (cfg.steer)
-      $display("[tb] steering: %0d loads held, %0d released, %0d mispredicts forced, delay %0d",
+      $display("[tb] steering: %0d loads held, %0d released, %0d mispredicts forced, delay %0d, %0d cycles with two threads held",
                units.steered_holds, units.steered_releases, units.forced_mispredicts,
-               units.steer_delay);
+               units.steer_delay, units.held_pair_cycles);
     if (units.mix_cycles < cfg.expect_mix)
       tb_error($sformatf("a mispredict kill and an exception kill of another thread met in %0d cycles, %0d needed",
                          units.mix_cycles, cfg.expect_mix));

@@ -55,6 +55,7 @@ class sf_tb_exec;
   longint          mispredict_kill_at [NUM_THREADS];
   seq_t            mispredict_kill_seq [NUM_THREADS];
   longint          miss_flush_cycles;
+  longint          held_pair_cycles;
   longint          steer_delay;
   longint          probe_cycle;
   int              probe_tid;
@@ -95,6 +96,7 @@ class sf_tb_exec;
     mix_cycles         = 0;
     all_kill_cycles    = 0;
     miss_flush_cycles  = 0;
+    held_pair_cycles   = 0;
     foreach (mispredict_kill_at[t]) mispredict_kill_at[t] = -1;
   endfunction
 
@@ -379,6 +381,7 @@ class sf_tb_exec;
     // Kills on every thread need the two refill lanes and the two branch
     // lanes in the four-thread build. Short of that, a pair is taken now
     // and then.
+    if (held_count >= 2) held_pair_cycles++;
     if (held_count + pick_count < threads && mix_cycles > 0 && !chance(100)) return;
     foreach (pick[t])
       if (pick[t] != null && !sfm_rec_mispredict(pick[t].id) &&

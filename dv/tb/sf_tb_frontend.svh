@@ -7,6 +7,7 @@ class sf_tb_frontend;
   virtual sf_tb_if vif;
   sf_tb_cfg        cfg;
   longint          accepted;
+  int              offered [NUM_THREADS];
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg);
     this.vif = vif;
@@ -37,6 +38,7 @@ class sf_tb_frontend;
         tb_error($sformatf("in_ready[%0d] high while the thread is not active", t));
 
       count = cfg.state.hold[t] ? 0 : sfm_fe_avail(t);
+      offered[t] = count;
       if (count > 0 && chance(cfg.lane_hold))
         count = $urandom_range(count, 0);
 

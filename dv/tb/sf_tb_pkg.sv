@@ -27,6 +27,8 @@ package sf_tb_pkg;
                                           output int br_tag);
   import "DPI-C" function void sfm_fe_accept(int tid, int count);
   import "DPI-C" function int  sfm_fe_remaining(int tid);
+  import "DPI-C" function int  sfm_in_flight(int tid);
+  import "DPI-C" function int  sfm_serial_in_flight(int tid);
   import "DPI-C" function void sfm_kill(int tid, int kseq, int trap);
   import "DPI-C" function void sfm_trap(int tid, int kind, int cause, int tseq, int brtag,
                                         int kill_same_cycle, int kseq);
@@ -80,6 +82,7 @@ package sf_tb_pkg;
   `include "sf_tb_apb.svh"
   `include "sf_tb_exec.svh"
   `include "sf_tb_retire.svh"
+  `include "sf_tb_starve.svh"
   `include "sf_tb_reconfig.svh"
   `include "sf_tb_regs.svh"
   `include "sf_tb_env.svh"

@@ -1,0 +1,70 @@
+// =============================================================================
+// sf_tb_starve.svh : worst wait of a ready thread for a rename slot
+// =============================================================================
+
+// Rename slots are not visible at the ports, so a wait is read from the
+// input lanes. A thread counts as ready and waiting in a cycle when it is
+// active and not held, its front end offers ops, in_ready is low (so its
+// staging buffer holds more than a rename group), it had no kill in the last
+// cycles, no serializing op of it is in flight, and its ops in flight beyond
+// that staging are fewer than its smallest limit. The last three rules keep
+// out stalls on the thread's own recovery, serialization and limits, which
+// the starvation bound does not cover. The wait ends in the first
+// cycle in which in_ready is high again.
+class sf_tb_starve;
+
+  localparam int RECOVERY_CYCLES = 16;
+
+  virtual sf_tb_if vif;
+  sf_tb_cfg        cfg;
+  sf_tb_frontend   front_end;
+  int              limit_min [NUM_THREADS];
+  int              wait_now  [NUM_THREADS];
+  int              wait_max  [NUM_THREADS];
+  longint          last_kill [NUM_THREADS];
+  longint          wait_end  [NUM_THREADS];
+
+  function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_frontend front_end);
+    this.vif       = vif;
+    this.cfg       = cfg;
+    this.front_end = front_end;
+    foreach (limit_min[t]) limit_min[t] = 0;
+  endfunction
+
+  function void reset();
+    foreach (wait_now[t]) begin
+      wait_now[t]  = 0;
+      wait_max[t]  = 0;
+      last_kill[t] = -RECOVERY_CYCLES;
+      wait_end[t]  = -1;
+    end
+  endfunction
+
+  function void step();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      bit waiting;
+
+      if (vif.kill_valid[t]) last_kill[t] = tb_cycle;
+      waiting = cfg.state.config_done && cfg.state.may_accept[t] && !cfg.state.hold[t] &&
+                front_end.offered[t] > 0 && !vif.in_ready[t] &&
+                tb_cycle - last_kill[t] > RECOVERY_CYCLES &&
+                sfm_in_flight(t) - (WIDTH + 1) < limit_min[t] && !sfm_serial_in_flight(t);
+      if (waiting) begin
+        wait_now[t]++;
+        if (wait_now[t] > wait_max[t]) begin
+          wait_max[t] = wait_now[t];
+          wait_end[t] = tb_cycle;
+        end
+      end else begin
+        wait_now[t] = 0;
+      end
+    end
+  endfunction
+
+  function int worst();
+    int value = 0;
+    foreach (wait_max[t]) if (wait_max[t] > value) value = wait_max[t];
+    return value;
+  endfunction
+
+endclass
