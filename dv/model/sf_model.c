@@ -575,9 +575,33 @@ void sfm_end_cycle(void)
 // =============================================================================
 // Issue and execution
 // =============================================================================
+// Atomics issue as class OC_AMO on load port 0. In the main build an atomic
+// with a second source also sends that source in a data half on the STD
+// port. A load-reserved has no second source and so no data half.
+static int atomic_has_data_half(const rv_inst_t *i)
+{
+  return rv_is_atomic(i) && !m.edge && i->rs[1].valid;
+}
+
+static int atomic_class_ok(const rv_inst_t *i, int cls, int *part)
+{
+  if (cls == OC_STD && atomic_has_data_half(i)) {
+    *part = PART_DATA;
+    return 1;
+  }
+  return cls == OC_AMO;
+}
+
+static int op_parts(const rv_inst_t *i)
+{
+  if (rv_is_atomic(i)) return atomic_has_data_half(i) ? 2 : 1;
+  return (rv_is_store(i) && !m.edge) ? 2 : 1;
+}
+
 static int expected_class_ok(const rv_inst_t *i, int cls, int *part)
 {
   *part = PART_MAIN;
+  if (rv_is_atomic(i)) return atomic_class_ok(i, cls, part);
   if (i->cls != OC_STORE) return cls == i->cls;
   if (m.edge) return cls == OC_STORE;
   if (cls == OC_STD) *part = PART_DATA;
@@ -662,8 +686,9 @@ int sfm_issue(int port, int tid, int seq, int cls, int func,
     error("port %d: thread %d seq %u is a zero idiom, which completes at dispatch", port, tid, s);
 
   // Operands from the register file model at the packet tags
-  int need1 = op->inst.rs[0].valid && !(op->inst.cls == OC_STORE && part == PART_DATA);
-  int need2 = op->inst.rs[1].valid && !(op->inst.cls == OC_STORE && !m.edge && part == PART_MAIN);
+  int split = op_parts(&op->inst) == 2;
+  int need1 = op->inst.rs[0].valid && part != PART_DATA;
+  int need2 = op->inst.rs[1].valid && !(split && part == PART_MAIN);
   int need3 = op->inst.rs[2].valid;
   uint64_t src[3];
   src[0] = read_src(0, s1v, s1fp, s1p, op, tid, s, need1);
@@ -712,7 +737,7 @@ int sfm_issue(int port, int tid, int seq, int cls, int func,
   }
   rv_execute(&op->inst, op->pc, src, load_data, &res);
 
-  if (rv_is_load(&op->inst) || (rv_is_store(&op->inst) && part == PART_MAIN)) {
+  if ((rv_is_load(&op->inst) || rv_is_store(&op->inst)) && part == PART_MAIN) {
     op->addr_seen = 1;
     op->addr = res.addr;
   }
@@ -926,7 +951,7 @@ int sfm_retire(int tid, int seq, int br_tag, int dst, int pdst, int store, int l
 
   // Completion and reissue counts
   int eliminated = uop_is_zero_idiom(&op->inst) || uop_is_move(&op->inst);
-  int parts = (rv_is_store(&op->inst) && !m.edge) ? 2 : 1;
+  int parts = op_parts(&op->inst);
   for (int p = 0; p < parts; p++) {
     if (!op->issues[p] && !eliminated)
       error("thread %d seq %u: %s retired without being issued", tid, s, rv_name(op->inst.op));

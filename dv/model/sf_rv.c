@@ -121,6 +121,30 @@ static const op_info_t op_table[RV_NUM_OPS] = {
   [RV_FENCE]    = {"fence",   OC_SYS,    1,  0,   0,   0,   0,   0, 0},
   [RV_ECALL]    = {"ecall",   OC_SYS,    0,  0,   0,   0,   0,   0, 0},
   [RV_EBREAK]   = {"ebreak",  OC_SYS,    2,  0,   0,   0,   0,   0, 0},
+
+  // Atomics take function codes 42 to 63, clear of the codes the engine reads
+  [RV_LR_W]      = {"lr.w",      OC_AMO, 42, 'x', 'x', 0,   0, 0, 4},
+  [RV_LR_D]      = {"lr.d",      OC_AMO, 43, 'x', 'x', 0,   0, 0, 8},
+  [RV_SC_W]      = {"sc.w",      OC_AMO, 44, 'x', 'x', 'x', 0, 0, 4},
+  [RV_SC_D]      = {"sc.d",      OC_AMO, 45, 'x', 'x', 'x', 0, 0, 8},
+  [RV_AMOSWAP_W] = {"amoswap.w", OC_AMO, 46, 'x', 'x', 'x', 0, 0, 4},
+  [RV_AMOSWAP_D] = {"amoswap.d", OC_AMO, 47, 'x', 'x', 'x', 0, 0, 8},
+  [RV_AMOADD_W]  = {"amoadd.w",  OC_AMO, 48, 'x', 'x', 'x', 0, 0, 4},
+  [RV_AMOADD_D]  = {"amoadd.d",  OC_AMO, 49, 'x', 'x', 'x', 0, 0, 8},
+  [RV_AMOXOR_W]  = {"amoxor.w",  OC_AMO, 50, 'x', 'x', 'x', 0, 0, 4},
+  [RV_AMOXOR_D]  = {"amoxor.d",  OC_AMO, 51, 'x', 'x', 'x', 0, 0, 8},
+  [RV_AMOAND_W]  = {"amoand.w",  OC_AMO, 52, 'x', 'x', 'x', 0, 0, 4},
+  [RV_AMOAND_D]  = {"amoand.d",  OC_AMO, 53, 'x', 'x', 'x', 0, 0, 8},
+  [RV_AMOOR_W]   = {"amoor.w",   OC_AMO, 54, 'x', 'x', 'x', 0, 0, 4},
+  [RV_AMOOR_D]   = {"amoor.d",   OC_AMO, 55, 'x', 'x', 'x', 0, 0, 8},
+  [RV_AMOMIN_W]  = {"amomin.w",  OC_AMO, 56, 'x', 'x', 'x', 0, 0, 4},
+  [RV_AMOMIN_D]  = {"amomin.d",  OC_AMO, 57, 'x', 'x', 'x', 0, 0, 8},
+  [RV_AMOMAX_W]  = {"amomax.w",  OC_AMO, 58, 'x', 'x', 'x', 0, 0, 4},
+  [RV_AMOMAX_D]  = {"amomax.d",  OC_AMO, 59, 'x', 'x', 'x', 0, 0, 8},
+  [RV_AMOMINU_W] = {"amominu.w", OC_AMO, 60, 'x', 'x', 'x', 0, 0, 4},
+  [RV_AMOMINU_D] = {"amominu.d", OC_AMO, 61, 'x', 'x', 'x', 0, 0, 8},
+  [RV_AMOMAXU_W] = {"amomaxu.w", OC_AMO, 62, 'x', 'x', 'x', 0, 0, 4},
+  [RV_AMOMAXU_D] = {"amomaxu.d", OC_AMO, 63, 'x', 'x', 'x', 0, 0, 8},
 };
 
 const char *rv_name(enum rv_op op)
@@ -321,6 +345,24 @@ static int decode32(uint32_t w, rv_inst_t *inst)
     break;
 
   case 0x0f: if (f3 == 0) op = RV_FENCE; inst->imm = 0; break;
+
+  case 0x2f: {
+    static const enum rv_op amo_w[32] = {
+      [0x00] = RV_AMOADD_W, [0x01] = RV_AMOSWAP_W, [0x02] = RV_LR_W, [0x03] = RV_SC_W,
+      [0x04] = RV_AMOXOR_W, [0x08] = RV_AMOOR_W, [0x0c] = RV_AMOAND_W, [0x10] = RV_AMOMIN_W,
+      [0x14] = RV_AMOMAX_W, [0x18] = RV_AMOMINU_W, [0x1c] = RV_AMOMAXU_W};
+    static const enum rv_op amo_d[32] = {
+      [0x00] = RV_AMOADD_D, [0x01] = RV_AMOSWAP_D, [0x02] = RV_LR_D, [0x03] = RV_SC_D,
+      [0x04] = RV_AMOXOR_D, [0x08] = RV_AMOOR_D, [0x0c] = RV_AMOAND_D, [0x10] = RV_AMOMIN_D,
+      [0x14] = RV_AMOMAX_D, [0x18] = RV_AMOMINU_D, [0x1c] = RV_AMOMAXU_D};
+    uint32_t f5 = bits(w, 31, 27);
+    inst->imm = 0;
+    if (f3 == 2) op = amo_w[f5];
+    else if (f3 == 3) op = amo_d[f5];
+    if ((op == RV_LR_W || op == RV_LR_D) && rs2 != 0) op = RV_ILLEGAL;
+    // RV_ILLEGAL is zero, so the holes of the tables decode as illegal
+    break;
+  }
   case 0x73:
     inst->imm = 0;
     if (w == 0x00000073u) op = RV_ECALL;
@@ -567,6 +609,9 @@ uint64_t rv_load_extend(const rv_inst_t *inst, uint64_t d)
   case RV_LBU: return d & 0xffu;
   case RV_LHU: return d & 0xffffu;
   case RV_LWU: return d & 0xffffffffu;
+  case RV_LR_W: case RV_AMOSWAP_W: case RV_AMOADD_W: case RV_AMOXOR_W: case RV_AMOAND_W:
+  case RV_AMOOR_W: case RV_AMOMIN_W: case RV_AMOMAX_W: case RV_AMOMINU_W: case RV_AMOMAXU_W:
+    return (uint64_t)sext(d, 32);
   default:     return d;
   }
 }
@@ -719,6 +764,21 @@ void rv_execute(const rv_inst_t *inst, uint64_t pc, const uint64_t src[3],
 
   case RV_FMV_X_D: v = a; break;
   case RV_FMV_D_X: v = a; break;
+
+  // The memory system computes an atomic, so the engine sees only the old
+  // value, or for a store-conditional its success code, as the load data.
+  // The data half carries the second source as it was read.
+  case RV_LR_W: case RV_LR_D:
+  case RV_SC_W: case RV_SC_D:
+  case RV_AMOSWAP_W: case RV_AMOADD_W: case RV_AMOXOR_W: case RV_AMOAND_W: case RV_AMOOR_W:
+  case RV_AMOMIN_W: case RV_AMOMAX_W: case RV_AMOMINU_W: case RV_AMOMAXU_W:
+  case RV_AMOSWAP_D: case RV_AMOADD_D: case RV_AMOXOR_D: case RV_AMOAND_D: case RV_AMOOR_D:
+  case RV_AMOMIN_D: case RV_AMOMAX_D: case RV_AMOMINU_D: case RV_AMOMAXU_D:
+    res->addr = a;
+    v = rv_load_extend(inst, load_data);
+    if (inst->rs[1].valid)
+      res->store_data = (inst->mem_bytes == 8) ? src[1] : (src[1] & 0xffffffffull);
+    break;
 
   default: break;
   }

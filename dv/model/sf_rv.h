@@ -28,6 +28,10 @@ enum rv_op {
   RV_FCVT_D_W, RV_FCVT_D_WU, RV_FCVT_D_L, RV_FCVT_D_LU,
   RV_FMV_X_D, RV_FMV_D_X,
   RV_FENCE, RV_ECALL, RV_EBREAK,
+  RV_LR_W, RV_SC_W, RV_AMOSWAP_W, RV_AMOADD_W, RV_AMOXOR_W, RV_AMOAND_W, RV_AMOOR_W,
+  RV_AMOMIN_W, RV_AMOMAX_W, RV_AMOMINU_W, RV_AMOMAXU_W,
+  RV_LR_D, RV_SC_D, RV_AMOSWAP_D, RV_AMOADD_D, RV_AMOXOR_D, RV_AMOAND_D, RV_AMOOR_D,
+  RV_AMOMIN_D, RV_AMOMAX_D, RV_AMOMINU_D, RV_AMOMAXU_D,
   RV_NUM_OPS
 };
 
@@ -80,8 +84,10 @@ void rv_execute(const rv_inst_t *inst, uint64_t pc, const uint64_t src[3],
                 uint64_t load_data, rv_result_t *result);
 uint64_t rv_load_extend(const rv_inst_t *inst, uint64_t raw_data);
 
-static inline int rv_is_load(const rv_inst_t *i)  { return i->cls == OC_LOAD; }
-static inline int rv_is_store(const rv_inst_t *i) { return i->cls == OC_STORE; }
+// An atomic reads and writes memory, so it counts as both
+static inline int rv_is_atomic(const rv_inst_t *i) { return i->cls == OC_AMO; }
+static inline int rv_is_load(const rv_inst_t *i)  { return i->cls == OC_LOAD || i->cls == OC_AMO; }
+static inline int rv_is_store(const rv_inst_t *i) { return i->cls == OC_STORE || i->cls == OC_AMO; }
 static inline int rv_is_divide(const rv_inst_t *i) { return i->cls == OC_DIV || i->cls == OC_FDIV; }
 
 #endif
