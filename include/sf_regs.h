@@ -41,6 +41,8 @@
 #endif
 
 #define SF_NUM_RES            (6u + SF_NUM_QUEUES)
+#define SF_THREAD_BITS        ((1u << SF_NUM_THREADS) - 1u)
+#define SF_PORT_BITS          ((1u << SF_NUM_PORTS) - 1u)
 
 /* -----------------------------------------------------------------------------
  * Global registers
@@ -165,6 +167,70 @@
 #define SF_THREAD_REQ_OFFLINE_ACK(t) (1u << (24u + (t)))
 
 #define SF_LIMIT_MASK               0x3FFu
+#define SF_LIMIT_BITS               SF_LIMIT_MASK
+#define SF_RESERVE_BITS             SF_LIMIT_MASK
+#define SF_LIMIT_LIVE_BITS          SF_LIMIT_MASK
+#define SF_RESERVE_LIVE_BITS        SF_LIMIT_MASK
+#define SF_OCC_BITS                 SF_LIMIT_MASK
+
+/* -----------------------------------------------------------------------------
+ * Access types and implemented bits
+ * ----------------------------------------------------------------------------- */
+#define SF_ACCESS_RW                0u
+#define SF_ACCESS_RO                1u
+#define SF_ACCESS_W1C               2u
+#define SF_ACCESS_WO                3u
+
+#define SF_ID_ACCESS                SF_ACCESS_RO
+#define SF_VERSION_ACCESS           SF_ACCESS_RO
+#define SF_MODE_ACCESS              SF_ACCESS_RW
+#define SF_CTRL_ACCESS              SF_ACCESS_RW
+#define SF_DRAIN_BOUND_ACCESS       SF_ACCESS_RW
+#define SF_STATUS_ACCESS            SF_ACCESS_RO
+#define SF_ERROR_ACCESS             SF_ACCESS_W1C
+#define SF_IRQ_STATUS_ACCESS        SF_ACCESS_W1C
+#define SF_IRQ_ENABLE_ACCESS        SF_ACCESS_RW
+#define SF_THREAD_STATE_ACCESS      SF_ACCESS_RO
+#define SF_APPLY_ACCESS             SF_ACCESS_WO
+#define SF_FENCE_ACCESS             SF_ACCESS_RW
+#define SF_FENCE_STATE_ACCESS       SF_ACCESS_RO
+#define SF_REPLAY_THRESH_ACCESS     SF_ACCESS_RW
+#define SF_WEIGHT_ACCESS            SF_ACCESS_RW
+#define SF_STARVE_BOUND_ACCESS      SF_ACCESS_RW
+#define SF_WEIGHT_LIVE_ACCESS       SF_ACCESS_RO
+#define SF_STARVE_LIVE_ACCESS       SF_ACCESS_RO
+#define SF_THREAD_REQ_ACCESS        SF_ACCESS_RO
+#define SF_LIMIT_ACCESS             SF_ACCESS_RW
+#define SF_RESERVE_ACCESS           SF_ACCESS_RW
+#define SF_LIMIT_LIVE_ACCESS        SF_ACCESS_RO
+#define SF_RESERVE_LIVE_ACCESS      SF_ACCESS_RO
+#define SF_OCC_ACCESS               SF_ACCESS_RO
+#define SF_COUNTER_ACCESS           SF_ACCESS_RO
+
+/* bits cleared by writing one, bit 1 of IRQ_STATUS is read only */
+#define SF_ERROR_W1C                SF_ERROR_BITS
+#define SF_IRQ_STATUS_W1C           SF_IRQ_DONE
+
+#define SF_ID_BITS                  0xFFFFFFFFu
+#define SF_VERSION_BITS             0x01FFFFFFu
+#define SF_MODE_BITS                SF_MODE_MASK
+#define SF_CTRL_BITS                SF_CTRL_FLUSH
+#define SF_DRAIN_BOUND_BITS         SF_DRAIN_BOUND_MASK
+#define SF_STATUS_BITS              0x7u
+#define SF_ERROR_BITS               0x3FFu
+#define SF_IRQ_STATUS_BITS          (SF_IRQ_DONE | SF_IRQ_ERROR)
+#define SF_IRQ_ENABLE_BITS          (SF_IRQ_DONE | SF_IRQ_ERROR)
+#define SF_THREAD_STATE_BITS        (0x77777777u & ((1u << (4u * SF_NUM_THREADS)) - 1u))
+#define SF_APPLY_BITS               SF_APPLY_GO
+#define SF_FENCE_BITS               SF_PORT_BITS
+#define SF_FENCE_STATE_BITS         (SF_PORT_BITS | (SF_PORT_BITS << 16))
+#define SF_REPLAY_THRESH_BITS       SF_REPLAY_THRESH_MASK
+#define SF_WEIGHT_BITS              ((1u << (4u * SF_NUM_THREADS)) - 1u)
+#define SF_STARVE_BOUND_BITS        SF_STARVE_BOUND_MASK
+#define SF_THREAD_REQ_BITS          (SF_THREAD_BITS * 0x01010101u)
+#define SF_WEIGHT_LIVE_BITS         SF_WEIGHT_BITS
+#define SF_STARVE_LIVE_BITS         SF_STARVE_BOUND_BITS
+#define SF_COUNTER_BITS             0xFFFFFFFFu
 
 /* -----------------------------------------------------------------------------
  * Reset values
@@ -176,10 +242,41 @@
 #define SF_REPLAY_THRESH_RESET      64u
 #define SF_STARVE_BOUND_RESET       16u
 
+#define SF_ID_RESET                 SF_ID_VALUE
+#define SF_STATUS_RESET             0u
+#define SF_ERROR_RESET              0u
+#define SF_IRQ_STATUS_RESET         0u
+#define SF_IRQ_ENABLE_RESET         0u
+#define SF_APPLY_RESET              0u
+#define SF_FENCE_RESET              0u
+#define SF_FENCE_STATE_RESET        0u
+#define SF_THREAD_REQ_RESET         0u
+#define SF_WEIGHT_LIVE_RESET        SF_WEIGHT_RESET
+#define SF_STARVE_LIVE_RESET        SF_STARVE_BOUND_RESET
+
 /* reserves reset to their floors, limits to the pools */
 #define SF_FLOOR_ROB                2u
 #define SF_FLOOR_REG                6u
 #define SF_FLOOR_CKPT               0u
 #define SF_FLOOR_OTHER              1u
+
+#define SF_FLOOR(r)                 ((r) == SF_RES_ROB ? SF_FLOOR_ROB :                       \
+                                     (r) == SF_RES_IREG || (r) == SF_RES_FREG ? SF_FLOOR_REG : \
+                                     (r) == SF_RES_CKPT ? SF_FLOOR_CKPT : SF_FLOOR_OTHER)
+#define SF_POOL(r)                  ((r) == SF_RES_ROB ? SF_ROB_SEGS :         \
+                                     (r) == SF_RES_IREG ? SF_INT_SPEC_POOL :   \
+                                     (r) == SF_RES_FREG ? SF_FP_SPEC_POOL :    \
+                                     (r) == SF_RES_CKPT ? SF_CKPTS :           \
+                                     (r) == SF_RES_LDC ? SF_LD_CREDITS :       \
+                                     (r) == SF_RES_STC ? SF_ST_CREDITS :       \
+                                     SF_Q_ENTRIES((r) - SF_RES_Q(0u)))
+#define SF_LIMIT_RESET(r)           SF_POOL(r)
+#define SF_RESERVE_RESET(r)         SF_FLOOR(r)
+
+/* mapped words of the counter block */
+#define SF_CNT_FIRST_STALL          SF_CNT_STALL(SF_STALL_EMPTY)
+#define SF_CNT_LAST_STALL           SF_CNT_STALL(SF_STALL_STATE)
+#define SF_CNT_MAPPED(i)            ((i) <= SF_CNT_FALLBACK ||                                \
+                                     ((i) >= SF_CNT_FIRST_STALL && (i) <= SF_CNT_LAST_STALL))
 
 #endif

@@ -53,6 +53,26 @@ package sf_tb_pkg;
   import "DPI-C" function void sfm_describe_oldest(int tid);
 
   // ---------------------------------------------------------------------------
+  // Register map from the register header
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function int    sfr_select(int edge_build);
+  import "DPI-C" function int    sfr_const(string name);
+  import "DPI-C" function int    sfr_addr(string name, int thread, int index);
+  import "DPI-C" function int    sfr_thread_addr(string block, int thread, int index);
+  import "DPI-C" function int    sfr_misses_count();
+  import "DPI-C" function int    sfr_mapped(int addr);
+  import "DPI-C" function int    sfr_access(int addr);
+  import "DPI-C" function int    sfr_bits(int addr);
+  import "DPI-C" function int    sfr_w1c(int addr);
+  import "DPI-C" function int    sfr_reset(int addr);
+  import "DPI-C" function int    sfr_dynamic(int addr);
+  import "DPI-C" function int    sfr_thread(int addr);
+  import "DPI-C" function int    sfr_index(int addr);
+  import "DPI-C" function string sfr_name(int addr);
+  import "DPI-C" function int    sfr_pool(int res);
+  import "DPI-C" function int    sfr_floor(int res);
+
+  // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
   int     tb_errors = 0;

@@ -8,8 +8,8 @@ TB_DIR       := $(BUILD_DIR)/dv
 TB_JOBS      := 2
 TB_SV        := dv/tb/sf_tb_if.sv dv/tb/sf_tb_pkg.sv dv/tb/tb_top.sv
 TB_SVH       := $(wildcard dv/tb/*.svh)
-TB_C         := dv/model/sf_model.c dv/model/sf_rv.c
-TB_H         := $(wildcard dv/model/*.h)
+TB_C         := dv/model/sf_model.c dv/model/sf_rv.c dv/model/sf_regs_dpi.c
+TB_H         := $(wildcard dv/model/*.h) include/sf_regs.h
 TB_KNOWN     := dv/tb/known_failures.list
 
 # Bound checkers are picked up as they land
@@ -31,7 +31,10 @@ $(TB_DIR)/libsfm.a: $(TB_C) $(TB_H)
 	@mkdir -p $(TB_DIR)/obj
 	$(HOST_CC) -std=gnu11 -O2 -Wall -fPIC -Idv/model -c dv/model/sf_model.c -o $(TB_DIR)/obj/sf_model.o
 	$(HOST_CC) -std=gnu11 -O2 -Wall -fPIC -Idv/model -c dv/model/sf_rv.c -o $(TB_DIR)/obj/sf_rv.o
-	ar rcs $@ $(TB_DIR)/obj/sf_model.o $(TB_DIR)/obj/sf_rv.o
+	$(HOST_CC) -std=gnu11 -O2 -Wall -fPIC -Iinclude -c dv/model/sf_regs_dpi.c -o $(TB_DIR)/obj/sf_regs_main.o
+	$(HOST_CC) -std=gnu11 -O2 -Wall -fPIC -Iinclude -DSF_EDGE_BUILD -c dv/model/sf_regs_dpi.c -o $(TB_DIR)/obj/sf_regs_edge.o
+	ar rcs $@ $(TB_DIR)/obj/sf_model.o $(TB_DIR)/obj/sf_rv.o $(TB_DIR)/obj/sf_regs_main.o \
+	  $(TB_DIR)/obj/sf_regs_edge.o
 
 # -----------------------------------------------------------------------------
 # Simulators, one per build
