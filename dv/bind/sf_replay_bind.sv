@@ -17,5 +17,12 @@ bind sf_replay sf_replay_chk u_sf_replay_chk (
     .ld_resp_kind (ld_resp_kind),
     .rec_valid    (rec_valid),
     .rec_drop     (rec_drop),
-    .rec_killed   (rec_killed)
+    .rec_killed   (rec_killed),
+    .rec_tid      (rec_tid),
+    .rec_seq      (rec_seq),
+    .iss_valid    (sched.iss_valid),
+    .iss_pkt      (sched.iss_pkt),
+    .kill_valid   (kill.valid),
+    .kill_seq     (kill.seq),
+    .clear_prev   (clear_prev_q)
 );

@@ -45,7 +45,7 @@ module sf_busy_chk
       OC_ALU, OC_BRANCH, OC_SYS: return LAT_ALU;
       OC_MUL:                    return LAT_MUL;
       OC_FPU:                    return LAT_FMA;
-      OC_LOAD:                   return LAT_LOAD;
+      OC_LOAD, OC_AMO:           return LAT_LOAD;
       default:                   return 0;
     endcase
   endfunction

@@ -23,7 +23,16 @@ module sf_replay_chk
     // shadow records and whether the kill bus hits their load this cycle
     input logic [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_valid,
     input logic [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_drop,
-    input logic [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_killed
+    input logic [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_killed,
+    input tid_t [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_tid,
+    input seq_t [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_seq,
+
+    // packets on the ports, the kill bus and last cycle's hit clears
+    input logic    [  NUM_PORTS-1:0] iss_valid,
+    input pkt_t    [  NUM_PORTS-1:0] iss_pkt,
+    input logic    [NUM_THREADS-1:0] kill_valid,
+    input seq_t    [NUM_THREADS-1:0] kill_seq,
+    input shadow_t                   clear_prev
 );
 
   // ---------------------------------------------------------------------------
@@ -95,5 +104,185 @@ module sf_replay_chk
         rec_valid[p][s] && rec_killed[p][s] |-> !ld_done[BIT] && !ld_replay[BIT] && !clear_mask[BIT]);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // One issue per cancel
+  // ---------------------------------------------------------------------------
+  // Issued ops are followed from their packet to their confirmation, keyed by
+  // thread, sequence number and store half. A cancel of a bit an op carries,
+  // or a bank conflict of a load, owes exactly one more packet of that op. A
+  // kill in the same cycle or later drops the op and clears what it owes.
+  // These rules hold only behind a real issue queue, so a testbench that
+  // drives free-form packets turns them off with +replay_free_packets.
+  localparam int OWED_BOUND = 2048;
+  localparam int KILL_WINDOW = 3;
+
+  typedef logic [TID_W+SEQ_W:0] op_key_t;
+
+  function automatic op_key_t key_of(tid_t tid, seq_t seq, op_class_e cls);
+    return {tid, seq, cls == OC_STD};
+  endfunction
+
+  function automatic logic key_killed(op_key_t key);
+    tid_t tid;
+    seq_t seq;
+    {tid, seq} = key[TID_W+SEQ_W:1];
+    return kill_valid[tid] && seq_at_or_after(seq, kill_seq[tid]);
+  endfunction
+
+  function automatic logic is_mem_read(op_class_e cls);
+    return cls == OC_LOAD || cls == OC_AMO;
+  endfunction
+
+  function automatic logic is_ld_port(int p);
+    for (int k = 0; k < NUM_LD_PORTS; k++) if (LD_PORT[k] == p) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  bit      queue_rules;
+  shadow_t wait_mask    [op_key_t];
+  bit      wait_own     [op_key_t];
+  longint  owed_since   [op_key_t];
+  longint  cycle_count;
+
+  logic    [NUM_THREADS-1:0] kill_hist_valid[KILL_WINDOW];
+  seq_t    [NUM_THREADS-1:0] kill_hist_seq  [KILL_WINDOW];
+
+  logic    issued_twice;
+  logic    killed_issued;
+  logic    rearm_lost;
+  logic    rearm_seen;
+  logic    kill_drop_seen;
+
+  initial queue_rules = !$test$plusargs("replay_free_packets");
+
+  always_ff @(posedge clk) begin
+    issued_twice   <= 1'b0;
+    killed_issued  <= 1'b0;
+    rearm_lost     <= 1'b0;
+    rearm_seen     <= 1'b0;
+    kill_drop_seen <= 1'b0;
+    if (!rst_n || !queue_rules) begin
+      wait_mask.delete();
+      wait_own.delete();
+      owed_since.delete();
+      cycle_count <= 0;
+      for (int k = 0; k < KILL_WINDOW; k++) kill_hist_valid[k] <= '0;
+    end else begin
+      op_key_t keys[$];
+
+      // ops already issued: kill first, then cancel, then hit clears
+      foreach (wait_mask[key]) keys.push_back(key);
+      foreach (keys[i]) begin
+        op_key_t key = keys[i];
+        if (key_killed(key)) begin
+          if ((wait_mask[key] & cancel_mask) != '0) kill_drop_seen <= 1'b1;
+          wait_mask.delete(key);
+          wait_own.delete(key);
+        end else if ((wait_mask[key] & cancel_mask) != '0) begin
+          wait_mask.delete(key);
+          wait_own.delete(key);
+          owed_since[key] = cycle_count;
+          rearm_seen <= 1'b1;
+        end else begin
+          wait_mask[key] = wait_mask[key] & ~clear_mask;
+          if (wait_mask[key] == '0 && !wait_own[key]) begin
+            wait_mask.delete(key);
+            wait_own.delete(key);
+          end
+        end
+      end
+
+      // own outcome of a load or atomic
+      for (int p = 0; p < NUM_LD_PORTS; p++) begin
+        for (int s = 0; s < SHADOW_SLOTS; s++) begin
+          op_key_t key;
+          int      bit_idx;
+          bit_idx = p * SHADOW_SLOTS + s;
+          key = key_of(rec_tid[p][s], rec_seq[p][s], OC_LOAD);
+          if (!rec_valid[p][s] || !wait_own.exists(key)) continue;
+          if (ld_replay[bit_idx]) begin
+            wait_mask.delete(key);
+            wait_own.delete(key);
+            owed_since[key] = cycle_count;
+            rearm_seen <= 1'b1;
+          end else if (ld_done[bit_idx]) begin
+            wait_own[key] = 1'b0;
+            if (wait_mask[key] == '0) begin
+              wait_mask.delete(key);
+              wait_own.delete(key);
+            end
+          end
+        end
+      end
+
+      // ops owed a packet
+      keys.delete();
+      foreach (owed_since[key]) keys.push_back(key);
+      foreach (keys[i]) begin
+        if (key_killed(keys[i])) owed_since.delete(keys[i]);
+        else if (cycle_count - owed_since[keys[i]] > OWED_BOUND) rearm_lost <= 1'b1;
+      end
+
+      // packets of this cycle
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        op_key_t key;
+        shadow_t mask;
+        if (!iss_valid[p]) continue;
+        key = key_of(iss_pkt[p].tid, iss_pkt[p].seq, iss_pkt[p].cls);
+        for (int k = 0; k < KILL_WINDOW; k++) begin
+          if (kill_hist_valid[k][iss_pkt[p].tid] &&
+              seq_at_or_after(iss_pkt[p].seq, kill_hist_seq[k][iss_pkt[p].tid]))
+            killed_issued <= 1'b1;
+        end
+        if (owed_since.exists(key)) owed_since.delete(key);
+        else if (wait_mask.exists(key) && !(iss_pkt[p].cls inside {OC_DIV, OC_FDIV}))
+          issued_twice <= 1'b1;
+        wait_mask.delete(key);
+        wait_own.delete(key);
+        if (key_killed(key)) continue;
+        if ((iss_pkt[p].shadow & cancel_mask) != '0) begin
+          owed_since[key] = cycle_count;
+          rearm_seen <= 1'b1;
+          continue;
+        end
+        mask = iss_pkt[p].shadow & ~clear_mask & ~clear_prev;
+        if (mask != '0 || is_mem_read(iss_pkt[p].cls)) begin
+          wait_mask[key] = mask;
+          wait_own[key]  = is_mem_read(iss_pkt[p].cls) && is_ld_port(p);
+          if (!wait_own[key] && mask == '0) begin
+            wait_mask.delete(key);
+            wait_own.delete(key);
+          end
+        end
+      end
+
+      kill_hist_valid[0] <= kill_valid;
+      kill_hist_seq[0]   <= kill_seq;
+      for (int k = 1; k < KILL_WINDOW; k++) begin
+        kill_hist_valid[k] <= kill_hist_valid[k-1];
+        kill_hist_seq[k]   <= kill_hist_seq[k-1];
+      end
+      cycle_count <= cycle_count + 1;
+    end
+  end
+
+  a_reissue_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !issued_twice)
+  else $error("an op left on a port twice without a cancel or bank conflict in between");
+
+  a_reissue_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) !killed_issued)
+  else $error("an op killed in the last %0d cycles left on a port", KILL_WINDOW);
+
+  a_reissue_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !rearm_lost)
+  else $error("a cancelled op was not issued again within %0d cycles", OWED_BOUND);
+
+  c_rearm :
+  cover property (@(posedge clk) disable iff (!rst_n) rearm_seen);
+
+  c_kill_beats_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) kill_drop_seen);
 
 endmodule

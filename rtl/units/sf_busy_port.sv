@@ -43,12 +43,13 @@ module sf_busy_port
   localparam bit HAS_ONE = CLASSES[OC_ALU] || CLASSES[OC_BRANCH] || CLASSES[OC_SYS];
   localparam bit HAS_MUL = CLASSES[OC_MUL];
   localparam bit HAS_FMA = CLASSES[OC_FPU];
-  localparam bit HAS_LOAD = CLASSES[OC_LOAD];
+  localparam bit HAS_LOAD = CLASSES[OC_LOAD] || CLASSES[OC_AMO];
   localparam int STAGES = 4;
 
   typedef struct packed {
     logic                        valid;
     op_class_e                   cls;
+    logic                        load;
     tid_t                        tid;
     seq_t                        seq;
     ptag_t                       tag;
@@ -68,14 +69,16 @@ module sf_busy_port
   shadow_t pkt_mask;
   logic    pkt_one;
   logic    pkt_tracked;
+  logic    pkt_load;
 
   assign pkt_mask = iss_shadow & ~clear_mask & ~clear_prev;
   assign pkt_live = iss_valid && iss_dst.valid && !killed(
       iss_tid, iss_seq
   ) && !(|(iss_shadow & cancel_mask));
   assign pkt_one = HAS_ONE && (iss_cls == OC_ALU || iss_cls == OC_BRANCH || iss_cls == OC_SYS);
-  assign pkt_tracked = (HAS_MUL && iss_cls == OC_MUL) || (HAS_FMA && iss_cls == OC_FPU) ||
-                       (HAS_LOAD && iss_cls == OC_LOAD);
+  // an atomic's address half wakes like a load
+  assign pkt_load = HAS_LOAD && (iss_cls == OC_LOAD || iss_cls == OC_AMO);
+  assign pkt_tracked = (HAS_MUL && iss_cls == OC_MUL) || (HAS_FMA && iss_cls == OC_FPU) || pkt_load;
 
   assign one_valid = pkt_live && pkt_one;
   assign one_tag = iss_dst.tag;
@@ -100,6 +103,7 @@ module sf_busy_port
     end else begin
       stage_q[0].valid <= pkt_live && pkt_tracked;
       stage_q[0].cls   <= iss_cls;
+      stage_q[0].load  <= pkt_load;
       stage_q[0].tid   <= iss_tid;
       stage_q[0].seq   <= iss_seq;
       stage_q[0].tag   <= iss_dst.tag;
@@ -112,7 +116,7 @@ module sf_busy_port
         stage_q[k] <= stage_q[k-1];
         stage_q[k].mask <= stage_q[k-1].mask & ~clear_mask;
         stage_q[k].valid <= live[k-1] && (k == 1 ? stage_q[0].cls != OC_MUL :
-                                          (stage_q[k-1].cls == OC_LOAD && stage_q[k-1].thr));
+                                          (stage_q[k-1].load && stage_q[k-1].thr));
       end
     end
   end
@@ -124,14 +128,13 @@ module sf_busy_port
   logic late_now;
 
   assign mul_now = live[0] && stage_q[0].cls == OC_MUL;
-  assign late_now = live[1] && (stage_q[1].cls == OC_FPU ||
-                                (stage_q[1].cls == OC_LOAD && !stage_q[1].thr));
+  assign late_now = live[1] && (stage_q[1].cls == OC_FPU || (stage_q[1].load && !stage_q[1].thr));
 
   always_comb begin
     sched_valid  = mul_now || late_now;
     sched_tag    = mul_now ? stage_q[0].tag : stage_q[1].tag;
     sched_shadow = mul_now ? (stage_q[0].mask & ~clear_mask) : (stage_q[1].mask & ~clear_mask);
-    if (!mul_now && stage_q[1].cls == OC_LOAD) sched_shadow[stage_q[1].own] = 1'b1;
+    if (!mul_now && stage_q[1].load) sched_shadow[stage_q[1].own] = 1'b1;
   end
 
   // clear_mask carries the load's own bit only when its hit is confirmed

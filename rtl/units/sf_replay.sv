@@ -81,6 +81,8 @@ module sf_replay
   logic        [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_valid;
   logic        [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_drop;
   logic        [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_killed;
+  tid_t        [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_tid;
+  seq_t        [NUM_LD_PORTS-1:0][SHADOW_SLOTS-1:0] rec_seq;
 
   always_comb begin
     cancel  = '0;
@@ -94,8 +96,10 @@ module sf_replay
 
         rec_valid[p][s] = rec_q[p][s].valid;
         rec_drop[p][s] = rec_q[p][s].drop;
-        rec_killed[p][s] = kill.valid[rec_q[p][s].tid] &&
-            seq_at_or_after(rec_q[p][s].seq, kill.seq[rec_q[p][s].tid]);
+        rec_tid[p][s] = rec_q[p][s].tid;
+        rec_seq[p][s] = rec_q[p][s].seq;
+        rec_killed[p][s] = kill.valid[rec_tid[p][s]] &&
+            seq_at_or_after(rec_seq[p][s], kill.seq[rec_tid[p][s]]);
         acting = rec_valid[p][s] && !rec_drop[p][s] && (slot_idx_t'(s) == slot_prev);
 
         // A dropped load gets no response, so its own bit goes the cycle after the drop
@@ -162,7 +166,8 @@ module sf_replay
         end
 
         // new load packets, after the slot's previous owner has acted
-        if (sched.iss_valid[LD_PORT[p]] && sched.iss_pkt[LD_PORT[p]].cls == OC_LOAD) begin
+        if (sched.iss_valid[LD_PORT[p]] && (sched.iss_pkt[LD_PORT[p]].cls == OC_LOAD ||
+                                            sched.iss_pkt[LD_PORT[p]].cls == OC_AMO)) begin
           rec_q[p][slot_prev].valid <= 1'b1;
           rec_q[p][slot_prev].drop  <= pkt_killed[LD_PORT[p]] || |(sched.iss_pkt[LD_PORT[p]].shadow & cancel);
           rec_q[p][slot_prev].tid <= sched.iss_pkt[LD_PORT[p]].tid;

@@ -159,9 +159,14 @@ package sched_ref_pkg;
         OC_ALU, OC_BRANCH, OC_SYS: return LAT_ALU;
         OC_MUL:                    return LAT_MUL;
         OC_FPU:                    return LAT_FMA;
-        OC_LOAD:                   return LAT_LOAD;
+        OC_LOAD, OC_AMO:           return LAT_LOAD;
         default:                   return 0;
       endcase
+    endfunction
+
+    // an atomic's address half is answered and woken like a load
+    static function bit mem_read(op_class_e cls);
+      return cls == OC_LOAD || cls == OC_AMO;
     endfunction
 
     static function bit one_cycle(op_class_e cls);
@@ -207,7 +212,7 @@ package sched_ref_pkg;
 
       // load outcomes, the cycle after the registered response
       foreach (ops[i]) begin
-        if (ops[i].cls != OC_LOAD) continue;
+        if (!mem_read(ops[i].cls)) continue;
         if (ops[i].dropped_at >= 0) begin
           if (ops[i].dropped_at == now - 1) cancel[ops[i].own] = 1'b1;
         end else if (now == ops[i].t1 + 4) begin
@@ -251,7 +256,7 @@ package sched_ref_pkg;
         flight_t o;
         o = ops[i];
         if (!o.dst.valid) continue;
-        if (o.cls == OC_LOAD) begin
+        if (mem_read(o.cls)) begin
           if (o.dropped_at >= 0) continue;
           if (!o.thr && now == o.t1 + 2 && !killed(
                   in, o.tid, o.seq
@@ -387,7 +392,7 @@ package sched_ref_pkg;
 
       // ops in flight
       foreach (ops[i]) begin
-        if (ops[i].cls == OC_LOAD) begin
+        if (mem_read(ops[i].cls)) begin
           if (ops[i].dropped_at < 0 && now <= ops[i].t1 + 3 && (killed(
                   in, ops[i].tid, ops[i].seq
               ) || (ops[i].mask & cancel) != '0))
@@ -404,7 +409,7 @@ package sched_ref_pkg;
         ops[i].mask = ops[i].mask & ~clear;
       end
       for (int i = ops.size() - 1; i >= 0; i--) begin
-        if (ops[i].cls == OC_LOAD) begin
+        if (mem_read(ops[i].cls)) begin
           if (ops[i].dropped_at < 0 ? now >= ops[i].t1 + 4 : now >= ops[i].dropped_at + 1)
             ops.delete(i);
         end else if (now >= ops[i].t1 + class_lat(ops[i].cls) - 2) begin
@@ -460,7 +465,7 @@ package sched_ref_pkg;
         o.dropped_at = live ? -1 : now;
         o.resp_valid = 1'b0;
         o.resp_kind  = LR_HIT;
-        if (pkt.cls == OC_LOAD && ld_rank(p) >= 0) ops.push_back(o);
+        if (mem_read(pkt.cls) && ld_rank(p) >= 0) ops.push_back(o);
         if ((pkt.cls == OC_MUL || pkt.cls == OC_FPU) && pkt.dst.valid && live) ops.push_back(o);
         for (int d = 0; d < 2; d++) begin
           if (p == div_port(d) && pkt.cls == div_class(d)) begin
@@ -530,7 +535,7 @@ package sched_ref_pkg;
       for (int k = 0; k < NUM_LD_PORTS; k++) load_due[k] = 1'b0;
       div_due = '{0, 0};
       foreach (ops[i]) begin
-        if (ops[i].cls == OC_LOAD && ops[i].dropped_at < 0 && now == ops[i].t1 + 3)
+        if (mem_read(ops[i].cls) && ops[i].dropped_at < 0 && now == ops[i].t1 + 3)
           load_due[ld_rank(ops[i].port)] = 1'b1;
       end
       for (int d = 0; d < 2; d++)

@@ -434,6 +434,9 @@ module tb_sched;
     test_cex_rebroadcast();
     test_cex_throttle_wake();
     test_cex_ds_wake_bypass();
+    test_atomic(LR_HIT);
+    test_atomic(LR_MISS);
+    test_atomic(LR_BANK);
     test_random(32'd1, 4000);
     test_random(32'd7, 4000);
 

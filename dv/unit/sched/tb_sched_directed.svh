@@ -702,3 +702,35 @@ task automatic test_cex_ds_wake_bypass();
   expect_that(hist[c0+2].src_ready[WIDTH-1][2] && hist[c0+2].src_shadow[WIDTH-1][2] == bit_mask(b),
               "load result ready with its bit in its wakeup cycle");
 endtask
+
+// ---------------------------------------------------------------------------
+// Atomic address half on load port 0, answered like a load
+// ---------------------------------------------------------------------------
+task automatic test_atomic(ld_resp_e kind);
+  int      ld;
+  int      b;
+  int      tid;
+  longint  c0;
+  shadow_t s;
+
+  ld  = LD_PORT[0];
+  tid = NUM_THREADS - 1;
+  start($sformatf("atomic outcome %s", kind.name()));
+  run(3);
+
+  c0 = cyc;
+  b  = own_bit(ld, c0);
+  issue(ld, op(OC_AMO, tid, 30, itag(40), '0));
+  run(3);
+  respond(0, kind);
+  tick();
+  run(4);
+
+  expect_wake_once(itag(40), c0 + 2, c0 - 1, cyc - 1, "atomic in S+3");
+  void'(wakes(itag(40), c0 + 2, c0 + 2, s));
+  expect_that(s == bit_mask(b), "speculative atomic wakeup carries its own bit");
+  expect_that(hist[c0+4].clear[b] == (kind == LR_HIT), "atomic hit clears its bit");
+  expect_that(hist[c0+4].cancel[b] == (kind != LR_HIT), "atomic miss or conflict cancels its bit");
+  expect_that(hist[c0+4].done[b] == (kind != LR_BANK), "atomic freed on hit or miss");
+  expect_that(hist[c0+4].replay[b] == (kind == LR_BANK), "atomic re-armed on bank conflict");
+endtask

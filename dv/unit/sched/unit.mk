@@ -15,10 +15,13 @@ SCHED_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -j 2 \
 .PHONY: test-sched test-sched-main test-sched-edge
 test-sched: test-sched-main test-sched-edge
 
+# The testbench drives packets of its own making, not those of an issue
+# queue, so the replay checker's re-issue rules are turned off here. They are
+# checked wherever sf_replay runs behind sf_iq.
 test-sched-main test-sched-edge: test-sched-%:
 	@mkdir -p $(BUILD_DIR)/unit/sched/$*
 	$(VERILATOR) $(SCHED_FLAGS) -Mdir $(BUILD_DIR)/unit/sched/$* \
 	  rtl/lint/verilator.vlt rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/if/*.sv \
 	  $(SCHED_RTL) $(SCHED_DV) > $(BUILD_DIR)/unit/sched/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD_DIR)/unit/sched/$*/build.log; exit 1; }
-	$(BUILD_DIR)/unit/sched/$*/Vtb_sched
+	$(BUILD_DIR)/unit/sched/$*/Vtb_sched +replay_free_packets
