@@ -12,6 +12,7 @@ class sf_tb_cfg;
   string  reserves [int];                   // resource index to a list of shadow reserves
   string  weights        = "";              // list of thread weights
   int     starve_bound   = 0;               // 0 keeps the reset value
+  bit     keep_limits    = 1'b0;            // raise the mode with the reset partition in force
   int     seed           = 1;
   int     lane_hold      = 0;               // permille of cycles with fewer lanes offered
   int     grant_hold     = 0;               // permille of grant bits held back
@@ -30,6 +31,7 @@ class sf_tb_cfg;
   int     replay_max     = -1;              // permille of issues, -1 for no check
   int     rate_min       = -1;              // renamed ops per thousand cycles, -1 for no check
   int     window_min     = 0;               // shortest rate window in cycles
+  bit     read_stalls    = 1'b0;            // read the stall-reason counters at the window end
   bit     oracle         = 1'b0;            // front end never mispredicts
   bit     no_checkpoints = 1'b0;
   bit     verbose        = 1'b0;
@@ -65,6 +67,7 @@ class sf_tb_cfg;
     end
     void'($value$plusargs("weights=%s", weights));
     void'($value$plusargs("starve_bound=%d", starve_bound));
+    keep_limits    = $test$plusargs("keep_limits");
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("lane_hold=%d", lane_hold));
     void'($value$plusargs("grant_hold=%d", grant_hold));
@@ -83,6 +86,7 @@ class sf_tb_cfg;
     void'($value$plusargs("replay_max=%d", replay_max));
     void'($value$plusargs("rate_min=%d", rate_min));
     void'($value$plusargs("window_min=%d", window_min));
+    read_stalls    = $test$plusargs("read_stalls");
     oracle         = $test$plusargs("oracle");
     no_checkpoints = $test$plusargs("no_ckpt");
     verbose        = $test$plusargs("verbose");

@@ -24,6 +24,8 @@ class sf_tb_env;
   localparam int          CKPT_RES           = 3;
   localparam int          COUNT_RENAMED      = 0;
   localparam int          COUNT_RETIRED      = 1;
+  localparam int          COUNT_STALL        = 16;
+  localparam int          STALL_REASONS      = 12;
   localparam logic [31:0] ID_VALUE           = 32'h5346534D;
   localparam logic [31:0] VERSION_MAIN       = 32'h000A2064;
   localparam logic [31:0] VERSION_EDGE       = 32'h01071042;
@@ -52,6 +54,7 @@ class sf_tb_env;
   sf_tb_exec       units;
   sf_tb_retire     monitor;
   sf_tb_starve     starve;
+  sf_tb_replay_mon replay_mon;
   sf_tb_apb        apb;
   sf_tb_reconfig   reconfig;
   sf_tb_regs       regs;
@@ -80,6 +83,7 @@ class sf_tb_env;
   longint          window_accepted_end;
   longint          window_thread_start [NUM_THREADS];
   longint          window_thread_end   [NUM_THREADS];
+  sf_tb_apb_xfer   stall_reads [NUM_THREADS][STALL_REASONS+1];
 
   function new(virtual sf_tb_if vif);
     this.vif = vif;
@@ -90,6 +94,7 @@ class sf_tb_env;
     units     = new(vif, cfg, lsq);
     monitor   = new(vif, lsq, state);
     starve    = new(vif, cfg, front_end);
+    replay_mon = new(vif);
     apb       = new(vif);
     reconfig  = new(vif, cfg, apb);
     regs      = new(vif, cfg, apb);
@@ -147,7 +152,7 @@ class sf_tb_env;
 
     for (int r = 0; r < NUM_RES; r++) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        limit[t][r]   = (cfg.mode == 1) ? pool(r) : pool(r) / cfg.mode;
+        limit[t][r]   = (cfg.mode == 1 || cfg.keep_limits) ? pool(r) : pool(r) / cfg.mode;
         reserve[t][r] = FLOOR[r];
       end
       if (cfg.limits.exists(r)) begin
@@ -168,6 +173,7 @@ class sf_tb_env;
   endfunction
 
   function bit partition_written();
+    if (cfg.keep_limits) return 1'b0;
     return cfg.mode != 1 || cfg.limits.size() > 0 || cfg.reserves.size() > 0 ||
            cfg.weights != "" || cfg.starve_bound != 0 || cfg.no_checkpoints;
   endfunction
@@ -189,6 +195,7 @@ class sf_tb_env;
     units.reset();
     monitor.reset();
     starve.reset();
+    replay_mon.reset();
     reconfig.reset();
     regs.reset();
   endfunction
@@ -220,7 +227,6 @@ class sf_tb_env;
     vif.psel    = 1'($urandom_range(1, 0));
     vif.penable = 1'($urandom_range(1, 0));
     vif.pwrite  = 1'b0;
-    regs.in_reset(first);
   endfunction
 
   // Register reads and writes issued from the first cycle after reset
@@ -239,8 +245,9 @@ class sf_tb_env;
   // ---------------------------------------------------------------------------
   // The shadow partition is applied in mode 1 first, where only thread 0
   // counts against the pools, and the mode is raised after it. Raising the
-  // mode with the reset limits in force would leave limits that no later
-  // apply could keep.
+  // mode with the reset limits in force (+keep_limits) leaves every thread
+  // free to take a whole pool beyond the reserves of the others, which no
+  // later apply could keep.
   function void setup_step();
     logic [31:0] expect_threads = '0;
 
@@ -375,6 +382,7 @@ class sf_tb_env;
       if (setup_state != SETUP_DONE) setup_step();
       monitor.step();
       units.step();
+      replay_mon.step();
       lsq.step(1'b1);
       front_end.step();
       starve.step();
@@ -443,6 +451,11 @@ class sf_tb_env;
         window_end            = tb_cycle;
         window_accepted_end   = state.total_accepted();
         foreach (window_thread_end[u]) window_thread_end[u] = state.accepted[u];
+        if (cfg.read_stalls)
+          for (int u = 0; u < cfg.mode; u++)
+            for (int reason = 1; reason <= STALL_REASONS; reason++)
+              stall_reads[u][reason] = apb.read(COUNTER_BASE + THREAD_STRIDE * u +
+                                                4 * (COUNT_STALL + reason));
         return;
       end
   endfunction
@@ -474,6 +487,14 @@ class sf_tb_env;
     $display("MEASURE %s %s load_miss_fraction %.4f", cfg.test_name, build,
              (units.hits + units.misses + units.bank_conflicts > 0) ?
              real'(units.misses) / real'(units.hits + units.misses + units.bank_conflicts) : 0.0);
+    $display("MEASURE %s %s port_cancels %0d reissues %0d of %0d packets", cfg.test_name,
+             build, replay_mon.cancels, replay_mon.reissues, replay_mon.packets);
+    begin
+      string line = "";
+      foreach (replay_mon.port_packets[p])
+        line = {line, $sformatf(" %.3f", real'(replay_mon.port_packets[p]) / real'(cycles))};
+      $display("MEASURE %s %s packets_per_cycle_by_port%s", cfg.test_name, build, line);
+    end
     if (cfg.mode > 1) begin
       for (int t = 0; t < cfg.mode; t++)
         $display("MEASURE %s %s thread%0d_accepted %0d retired %0d kills %0d", cfg.test_name,
@@ -551,6 +572,32 @@ class sf_tb_env;
       $display("MEASURE %s %s window_thread%0d_share %.3f", cfg.test_name, build, t,
                real'(window_thread_end[t] - window_thread_start[t]) /
                real'(window_accepted_end - window_accepted_start + 1));
+
+    // Stall reasons from the engine's own counters, since reset
+    if (cfg.read_stalls)
+      for (int t = 0; t < cfg.mode; t++) begin
+        string line = "";
+        for (int reason = 1; reason <= STALL_REASONS; reason++)
+          line = {line, $sformatf(" %0d", (stall_reads[t][reason] != null &&
+                                           stall_reads[t][reason].done) ?
+                                          stall_reads[t][reason].rdata : -1)};
+        $display("MEASURE %s %s thread%0d_stall_cycles_by_reason%s", cfg.test_name, build, t,
+                 line);
+      end
+
+    // A heavier thread gets the larger share when the programs are alike
+    if (cfg.weights != "") begin
+      int values [NUM_THREADS];
+      sf_tb_parse_list(cfg.weights, values);
+      for (int i = 0; i < cfg.mode; i++)
+        for (int j = 0; j < cfg.mode; j++)
+          if (values[i] > values[j] && cfg.programs[i] == cfg.programs[j] &&
+              window_thread_end[i] - window_thread_start[i] <=
+              window_thread_end[j] - window_thread_start[j])
+            tb_error($sformatf("thread %0d of weight %0d renamed %0d ops, thread %0d of weight %0d renamed %0d",
+                               i, values[i], window_thread_end[i] - window_thread_start[i], j,
+                               values[j], window_thread_end[j] - window_thread_start[j]));
+    end
 
     // Rename rate target of the requirements
     if (cfg.rate_min >= 0 && cycles < cfg.window_min)

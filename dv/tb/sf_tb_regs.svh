@@ -17,10 +17,6 @@ class sf_tb_regs;
   function void reset();
   endfunction
 
-  // Called in every reset cycle after the other inputs are set
-  function void in_reset(bit first);
-  endfunction
-
   function void step();
   endfunction
 
