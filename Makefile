@@ -59,6 +59,6 @@ CI_JOBS := $(shell n=$$(( $(NPROC) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
 
 ci:
 	$(MAKE) lint
-	$(MAKE) -j$(CI_JOBS) --output-sync=target test
+	TOP_JOBS=$(CI_JOBS) $(MAKE) -j$(CI_JOBS) --output-sync=target test
 	$(MAKE) -j2 --output-sync=target elab
 	$(MAKE) mutants-ci

@@ -14,6 +14,7 @@ lists=("$@")
 jobs=${TOP_JOBS:-$(nproc)}
 time_limit=${TOP_TIME_LIMIT:-600}
 filter=${TOP_FILTER:-}
+read -r -a extra <<< "${TOP_ARGS:-}"
 
 [[ $jobs -lt 1 ]] && jobs=1
 mkdir -p "$logs"
@@ -43,7 +44,7 @@ run_one() {
     echo "no commit trace $missing" > "$log"
   else
     timeout "$time_limit" "$sim" +test="$name" +prog="$programs/$program.trace" "${args[@]}" \
-      < /dev/null > "$log" 2>&1
+      "${extra[@]}" < /dev/null > "$log" 2>&1
     status=$?
     [[ $status -eq 124 ]] && echo "time-out after $time_limit s" >> "$log"
   fi
@@ -60,7 +61,8 @@ run_one() {
 # Read the lists
 # -----------------------------------------------------------------------------
 # A line holds a name, a program, an optional build column (main, edge or
-# all) and plusargs. TOP_FILTER keeps the names that match it.
+# all) and plusargs. TOP_FILTER keeps the names that match it, and TOP_ARGS
+# adds plusargs to every test.
 names=()
 declare -A seen
 declare -A lines

@@ -13,6 +13,8 @@ class sf_tb_cfg;
   string  weights        = "";              // list of thread weights
   int     starve_bound   = 0;               // 0 keeps the reset value
   bit     keep_limits    = 1'b0;            // raise the mode with the reset partition in force
+  int     watch_res      = -1;              // resource whose occupancy is sampled, -1 for none
+  int     expect_full    = -1;              // thread that must reach its limit of watch_res
   int     seed           = 1;
   int     lane_hold      = 0;               // permille of cycles with fewer lanes offered
   int     grant_hold     = 0;               // permille of grant bits held back
@@ -68,6 +70,8 @@ class sf_tb_cfg;
     void'($value$plusargs("weights=%s", weights));
     void'($value$plusargs("starve_bound=%d", starve_bound));
     keep_limits    = $test$plusargs("keep_limits");
+    void'($value$plusargs("watch_res=%d", watch_res));
+    void'($value$plusargs("expect_full=%d", expect_full));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("lane_hold=%d", lane_hold));
     void'($value$plusargs("grant_hold=%d", grant_hold));

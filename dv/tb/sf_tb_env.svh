@@ -19,6 +19,7 @@ class sf_tb_env;
   localparam logic [11:0] RESERVE_BASE       = 12'h240;
   localparam logic [11:0] LIMIT_LIVE_BASE    = 12'h400;
   localparam logic [11:0] RESERVE_LIVE_BASE  = 12'h440;
+  localparam logic [11:0] OCC_BASE           = 12'h600;
   localparam logic [11:0] COUNTER_BASE       = 12'h800;
   localparam logic [11:0] THREAD_STRIDE      = 12'h080;
   localparam int          CKPT_RES           = 3;
@@ -32,6 +33,7 @@ class sf_tb_env;
   localparam int          STATUS_MODE_CHANGE = 1;
   localparam int          CHANGE_BOUND       = 1500;
   localparam int          STARVE_LIMIT       = 32;
+  localparam int          OCC_PERIOD         = 16;
 
   // Pools and floors of the partition, by resource index
   localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
@@ -84,6 +86,9 @@ class sf_tb_env;
   longint          window_thread_start [NUM_THREADS];
   longint          window_thread_end   [NUM_THREADS];
   sf_tb_apb_xfer   stall_reads [NUM_THREADS][STALL_REASONS+1];
+  sf_tb_apb_xfer   occ_reads [$];
+  int              occ_thread [$];
+  int              occ_max [NUM_THREADS];
 
   function new(virtual sf_tb_if vif);
     this.vif = vif;
@@ -238,6 +243,25 @@ class sf_tb_env;
     setup_cycles = 0;
     window_start = -1;
     window_end   = -1;
+    occ_reads.delete();
+    occ_thread.delete();
+    foreach (occ_max[t]) occ_max[t] = 0;
+  endfunction
+
+  // Occupancy of one resource, sampled while the threads run
+  function void sample_occupancy();
+    while (occ_reads.size() > 0 && occ_reads[0].done) begin
+      int t = occ_thread.pop_front();
+      sf_tb_apb_xfer x = occ_reads.pop_front();
+      if (int'(x.rdata) > occ_max[t]) occ_max[t] = int'(x.rdata);
+    end
+    if (cfg.watch_res < 0 || !state.config_done || tb_cycle % OCC_PERIOD != 0 ||
+        occ_reads.size() > 0)
+      return;
+    for (int t = 0; t < cfg.mode; t++) begin
+      occ_reads.push_back(apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * cfg.watch_res));
+      occ_thread.push_back(t);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -386,6 +410,7 @@ class sf_tb_env;
       lsq.step(1'b1);
       front_end.step();
       starve.step();
+      if (done_at < 0) sample_occupancy();
       reconfig.step();
       regs.step();
       apb.step();
@@ -513,6 +538,17 @@ class sf_tb_env;
       if (starve.worst() > STARVE_LIMIT && cfg.grant_hold == 0)
         tb_error($sformatf("a ready thread waited %0d cycles for a rename slot, the bound is %0d",
                            starve.worst(), STARVE_LIMIT));
+    end
+
+    // Occupancy reached by each thread, from the engine's own registers
+    if (cfg.watch_res >= 0) begin
+      for (int t = 0; t < cfg.mode; t++)
+        $display("MEASURE %s %s thread%0d_occupancy_max_res%0d %0d of limit %0d", cfg.test_name,
+                 build, t, cfg.watch_res, occ_max[t], limit[t][cfg.watch_res]);
+      if (cfg.expect_full >= 0 &&
+          occ_max[cfg.expect_full] + WIDTH < limit[cfg.expect_full][cfg.watch_res])
+        tb_error($sformatf("thread %0d never came within a group of its limit of resource %0d",
+                           cfg.expect_full, cfg.watch_res));
     end
 
     // Coincident kills
