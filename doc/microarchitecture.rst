@@ -135,7 +135,10 @@ wakeup in ``S+3`` carries that bit with the load's own mask. The response
 on the pins in ``S+4`` acts in ``S+5`` through ``cancel_mask``,
 ``clear_mask``, ``ld_done`` and ``ld_replay``, and ``skill_mask`` leaves the
 engine in ``S+5``. A load whose own packet was dropped has its bit cancelled
-in the same way, because no response will come.
+in the same way, because no response will come. The address half of an
+atomic on load port 0 is handled as a load throughout: it takes a shadow
+slot, wakes its destination speculatively in ``S+3``, holds the result slot
+of a load and is answered on ``ld_resp``.
 
 A divide is picked only while ``block`` leaves its class free. The divider's
 accept or reject on the pins in ``S+2`` reaches ``sf_iq`` in ``S+3`` as

@@ -140,6 +140,8 @@ module sf_iq_chk
   logic [ENTRIES-1:0] killed_q;
   logic [ENTRIES-1:0] div_wait;
   logic [ENTRIES-1:0] fdiv_wait;
+  logic [ENTRIES-1:0] cancel_rearm_q;
+  logic [ENTRIES-1:0] cancel_kill_q;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -160,19 +162,32 @@ module sf_iq_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      armed_q  <= '0;
-      picked_q <= '0;
-      killed_q <= '0;
+      armed_q        <= '0;
+      picked_q       <= '0;
+      killed_q       <= '0;
+      cancel_rearm_q <= '0;
+      cancel_kill_q  <= '0;
     end else begin
-      armed_q  <= write | rearm | (armed_q & ~picked);
-      picked_q <= picked;
-      killed_q <= kill_now;
+      armed_q        <= write | rearm | (armed_q & ~picked);
+      picked_q       <= picked;
+      killed_q       <= kill_now;
+      cancel_rearm_q <= valid_q & issued_q & cancel_any & ~kill_now;
+      cancel_kill_q  <= valid_q & cancel_any & kill_now;
     end
   end
 
   a_issue_once :
   assert property (@(posedge clk) disable iff (!rst_n) (picked & ~armed_q) == '0)
   else $error("queue %0d: an entry issued twice without a cancel or replay", Q);
+
+  // a cancel sends an issued entry back to waiting, unless a kill drops it
+  a_cancel_rearms :
+  assert property (@(posedge clk) disable iff (!rst_n) (cancel_rearm_q & ~(valid_q & ~issued_q)) == '0)
+  else $error("queue %0d: a cancelled entry was not re-armed", Q);
+
+  a_kill_beats_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) (cancel_kill_q & valid_q) == '0)
+  else $error("queue %0d: an entry cancelled and killed in one cycle was kept", Q);
 
   a_issued_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (issued_q & ~valid_q) == '0)

@@ -142,6 +142,7 @@ module sf_replay_chk
   bit      queue_rules;
   shadow_t wait_mask    [op_key_t];
   bit      wait_own     [op_key_t];
+  longint  wait_since   [op_key_t];
   longint  owed_since   [op_key_t];
   longint  cycle_count;
 
@@ -172,9 +173,11 @@ module sf_replay_chk
       op_key_t keys[$];
 
       // ops already issued: kill first, then cancel, then hit clears
+      keys.delete();
       foreach (wait_mask[key]) keys.push_back(key);
       foreach (keys[i]) begin
-        op_key_t key = keys[i];
+        op_key_t key;
+        key = keys[i];
         if (key_killed(key)) begin
           if ((wait_mask[key] & cancel_mask) != '0) kill_drop_seen <= 1'b1;
           wait_mask.delete(key);
@@ -221,7 +224,12 @@ module sf_replay_chk
       foreach (owed_since[key]) keys.push_back(key);
       foreach (keys[i]) begin
         if (key_killed(keys[i])) owed_since.delete(keys[i]);
-        else if (cycle_count - owed_since[keys[i]] > OWED_BOUND) rearm_lost <= 1'b1;
+        else if (cycle_count - owed_since[keys[i]] > OWED_BOUND) begin
+          rearm_lost <= 1'b1;
+          $display("sf_replay_chk: cycle %0d thread %0d seq %0d owed a packet since %0d", cycle_count,
+                   keys[i][TID_W+SEQ_W:SEQ_W+1], keys[i][SEQ_W:1], owed_since[keys[i]]);
+          owed_since[keys[i]] = cycle_count;
+        end
       end
 
       // packets of this cycle
@@ -236,8 +244,12 @@ module sf_replay_chk
             killed_issued <= 1'b1;
         end
         if (owed_since.exists(key)) owed_since.delete(key);
-        else if (wait_mask.exists(key) && !(iss_pkt[p].cls inside {OC_DIV, OC_FDIV}))
+        else if (wait_mask.exists(key) && !(iss_pkt[p].cls inside {OC_DIV, OC_FDIV})) begin
           issued_twice <= 1'b1;
+          $display("sf_replay_chk: cycle %0d port %0d thread %0d seq %0d class %0d issued at %0d, mask %h own %0b", cycle_count,
+                   p, iss_pkt[p].tid, iss_pkt[p].seq, iss_pkt[p].cls, wait_since[key],
+                   wait_mask[key], wait_own[key]);
+        end
         wait_mask.delete(key);
         wait_own.delete(key);
         if (key_killed(key)) continue;
@@ -248,8 +260,9 @@ module sf_replay_chk
         end
         mask = iss_pkt[p].shadow & ~clear_mask & ~clear_prev;
         if (mask != '0 || is_mem_read(iss_pkt[p].cls)) begin
-          wait_mask[key] = mask;
-          wait_own[key]  = is_mem_read(iss_pkt[p].cls) && is_ld_port(p);
+          wait_mask[key]  = mask;
+          wait_own[key]   = is_mem_read(iss_pkt[p].cls) && is_ld_port(p);
+          wait_since[key] = cycle_count;
           if (!wait_own[key] && mask == '0) begin
             wait_mask.delete(key);
             wait_own.delete(key);

@@ -6,9 +6,14 @@ UNIT_TESTS += test-iq
 
 IQ_RTL   := rtl/units/sf_iq_age.sv rtl/units/sf_iq_pick.sv rtl/units/sf_iq_free.sv rtl/units/sf_iq_lane.sv \
             rtl/units/sf_iq_src.sv rtl/units/sf_iq_queue.sv rtl/units/sf_iq.sv
-IQ_DV    := rtl/chk/sf_iq_chk.sv dv/bind/sf_iq_bind.sv dv/unit/iq/sf_iq_model_pkg.sv dv/unit/iq/tb_iq.sv
+IQ_DV    := rtl/chk/sf_iq_chk.sv dv/bind/sf_iq_bind.sv dv/unit/iq/sf_iq_model_pkg.sv dv/unit/iq/sf_iq_stim_pkg.sv \
+            dv/unit/iq/tb_iq.sv
+# The model and the unit need -O1 to simulate fast, but the constructors and
+# the simulator's own runtime gain nothing from it and take a quarter of the
+# compile, so they are built without optimisation.
 IQ_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
-            --output-split-cfuncs 300 -CFLAGS -O1 --top-module tb_iq
+            --output-split-cfuncs 300 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+            --top-module tb_iq
 
 .PHONY: test-iq test-iq-main test-iq-edge
 test-iq: test-iq-main test-iq-edge
