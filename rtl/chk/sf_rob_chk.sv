@@ -5,7 +5,8 @@
 module sf_rob_chk
   import sf_build_pkg::*, sf_pkg::*;
 #(
-    localparam int ENTRIES = ROB_SEGS * SEG_ENTRIES
+    localparam int ENTRIES   = ROB_SEGS * SEG_ENTRIES,
+    localparam int MAP_POS_W = $clog2(MAP_ENTRIES) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,7 +57,32 @@ module sf_rob_chk
     input logic    [NUM_THREADS-1:0] flush_req,
     input logic    [NUM_THREADS-1:0] flush_ack,
     input logic    [NUM_THREADS-1:0] irq_req,
-    input logic    [NUM_THREADS-1:0] irq_ack
+    input logic    [NUM_THREADS-1:0] irq_ack,
+
+    // thread isolation
+    input logic    [NUM_THREADS-1:0]                  init,
+    input logic    [NUM_THREADS-1:0]                  release_req,
+    input logic    [NUM_THREADS-1:0]                  restored,
+    input logic    [      WIDTH-1:0]                  rt_clr_valid,
+    input rob_id_t [      WIDTH-1:0]                  rt_clr_rob,
+    input logic    [      WIDTH-1:0]                  wk_clr_valid,
+    input rob_id_t [      WIDTH-1:0]                  wk_clr_rob,
+    input logic    [            1:0]                  wk_mode,
+    input tid_t                                       wk_chosen,
+    input logic    [NUM_THREADS-1:0]                  wk_walk,
+    input logic    [NUM_THREADS-1:0]                  wk_back,
+    input seg_t    [NUM_THREADS-1:0]                  wk_walk_seg,
+    input logic    [NUM_THREADS-1:0][        OFF_W:0] wk_walk_off,
+    input seg_t    [NUM_THREADS-1:0]                  wk_end_seg,
+    input logic    [NUM_THREADS-1:0][        OFF_W:0] wk_end_off,
+    input seg_t    [NUM_THREADS-1:0]                  wk_back_seg,
+    input logic    [NUM_THREADS-1:0][        OFF_W:0] wk_back_off,
+    input logic    [NUM_THREADS-1:0][  MAP_POS_W-1:0] wk_offline,
+    input logic    [      WIDTH-1:0]                  cw_valid,
+    input tid_t    [      WIDTH-1:0]                  cw_tid,
+    input logic    [      WIDTH-1:0]                  cm_clr_valid,
+    input tid_t                                       cm_clr_tid,
+    input preg_t   [NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map
 );
 
   // ---------------------------------------------------------------------------
@@ -246,5 +272,236 @@ module sf_rob_chk
   a_rel_not_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !rel_zero)
   else $error("release of register zero");
+
+  // ---------------------------------------------------------------------------
+  // Program order of each thread on the retire report
+  // ---------------------------------------------------------------------------
+  // A kill never reaches below the next unretired op (a_kill_point), so the
+  // numbers a thread retires stay consecutive across kills as well. They
+  // restart at zero after reset and when the thread comes online.
+  seq_t [NUM_THREADS-1:0] rt_expect_q;
+  seq_t [NUM_THREADS-1:0] rt_expect_d;
+  logic                   rt_skip;
+
+  always_comb begin
+    rt_expect_d = rt_expect_q;
+    rt_skip     = 1'b0;
+    for (int s = 0; s < WIDTH; s++) begin
+      if (rt_valid[s]) begin
+        if (rt[s].seq != rt_expect_d[rt[s].tid]) rt_skip = 1'b1;
+        rt_expect_d[rt[s].tid] = rt[s].seq + 1'b1;
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (init[t]) rt_expect_d[t] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rt_expect_q <= '0;
+    else rt_expect_q <= rt_expect_d;
+  end
+
+  a_rt_program_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !rt_skip)
+  else $error("a thread retired out of program order or skipped an op");
+
+  // ---------------------------------------------------------------------------
+  // Entries change only for their own thread
+  // ---------------------------------------------------------------------------
+  // The checks below compare with the cycle before, so they wait one cycle
+  // after reset.
+  logic armed_q;
+
+  always_ff @(posedge clk) armed_q <= rst_n;
+
+  logic    [ENTRIES-1:0] live_q;
+  logic    [ENTRIES-1:0] pend_q;
+  logic    [ENTRIES-1:0] undo_q;
+  logic    [ENTRIES-1:0] hit_kill_q;
+  logic    [ENTRIES-1:0] hit_retire_q;
+  logic    [ENTRIES-1:0] hit_walk_q;
+  logic    [ENTRIES-1:0] hit_restore_q;
+  logic    [ENTRIES-1:0] hit_write_q;
+  logic    [ENTRIES-1:0] hit_kill;
+  logic    [ENTRIES-1:0] hit_retire;
+  logic    [ENTRIES-1:0] hit_walk;
+  logic    [ENTRIES-1:0] hit_restore;
+  logic    [ENTRIES-1:0] hit_write;
+  logic    [  WIDTH-1:0] ds_valid_q;
+  tid_t    [  WIDTH-1:0] ds_tid_q;
+  rob_id_t [  WIDTH-1:0] ds_rob_q;
+  logic                  walk_foreign;
+  logic                  walk_live;
+  logic                  live_lost;
+  logic                  pend_stray;
+  logic                  undo_stray;
+  logic                  ds_foreign;
+
+  always_comb begin
+    hit_kill     = '0;
+    hit_retire   = '0;
+    hit_walk     = '0;
+    hit_restore  = '0;
+    hit_write    = '0;
+    walk_foreign = 1'b0;
+    walk_live    = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      hit_kill[e]    = kill_valid[seg_owner[e>>OFF_W]];
+      hit_restore[e] = restored[seg_owner[e>>OFF_W]];
+    end
+    for (int i = 0; i < WIDTH; i++) begin
+      if (rt_clr_valid[i]) hit_retire[rt_clr_rob[i]] = 1'b1;
+      if (ds_valid[i]) hit_write[ds_rob[i]] = 1'b1;
+      if (wk_clr_valid[i]) begin
+        hit_walk[wk_clr_rob[i]] = 1'b1;
+        if (seg_owner[wk_clr_rob[i]>>OFF_W] != wk_chosen) walk_foreign = 1'b1;
+        if (ent_live[wk_clr_rob[i]]) walk_live = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    live_q        <= ent_live;
+    pend_q        <= ent_pend;
+    undo_q        <= ent_undo;
+    hit_kill_q    <= hit_kill;
+    hit_retire_q  <= hit_retire;
+    hit_walk_q    <= hit_walk;
+    hit_restore_q <= hit_restore;
+    hit_write_q   <= hit_write;
+    ds_valid_q    <= rst_n ? ds_valid : '0;
+    ds_tid_q      <= ds_tid;
+    ds_rob_q      <= ds_rob;
+  end
+
+  always_comb begin
+    live_lost  = 1'b0;
+    pend_stray = 1'b0;
+    undo_stray = 1'b0;
+    ds_foreign = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (live_q[e] && !ent_live[e] && !hit_kill_q[e] && !hit_retire_q[e]) live_lost = 1'b1;
+      if (!pend_q[e] && ent_pend[e] && !hit_kill_q[e] && !hit_write_q[e]) pend_stray = 1'b1;
+      if (pend_q[e] && !ent_pend[e] && !hit_walk_q[e]) pend_stray = 1'b1;
+      if (!undo_q[e] && ent_undo[e] && !hit_kill_q[e] && !hit_write_q[e]) undo_stray = 1'b1;
+      if (undo_q[e] && !ent_undo[e] && !hit_walk_q[e] && !hit_restore_q[e]) undo_stray = 1'b1;
+    end
+    for (int i = 0; i < WIDTH; i++) begin
+      if (ds_valid_q[i] && seg_owner[ds_rob_q[i]>>OFF_W] != ds_tid_q[i]) ds_foreign = 1'b1;
+    end
+  end
+
+  a_walk_own_thread :
+  assert property (@(posedge clk) disable iff (!rst_n) !walk_foreign)
+  else $error("the walker cleared an entry of a thread it was not walking");
+
+  a_walk_not_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !walk_live)
+  else $error("the walker cleared a live entry");
+
+  a_live_own_events :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) !live_lost)
+  else $error("a live entry was lost without a kill or retire of its own thread");
+
+  a_pend_own_events :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) !pend_stray)
+  else $error("a killed mark changed without a kill or walk of its own thread");
+
+  a_undo_own_events :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) !undo_stray)
+  else $error("an owed undo changed without a kill, walk or restore of its own thread");
+
+  a_ds_own_segment :
+  assert property (@(posedge clk) disable iff (!rst_n) !ds_foreign)
+  else $error("dispatch wrote into a segment of another thread");
+
+  // ---------------------------------------------------------------------------
+  // Walker state changes only for its own thread
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] WK_NONE = 2'd0;
+  localparam logic [1:0] WK_OFFLINE = 2'd3;
+
+  localparam int WALK_W = 3 * SEG_W + 3 * (OFF_W + 1) + 2;
+
+  logic [NUM_THREADS-1:0][   WALK_W-1:0] wk_state;
+  logic [NUM_THREADS-1:0][   WALK_W-1:0] wk_state_q;
+  logic [NUM_THREADS-1:0][MAP_POS_W-1:0] wk_offline_q;
+  logic [NUM_THREADS-1:0]                wk_moved_q;
+  logic [NUM_THREADS-1:0]                wk_offline_moved_q;
+  logic [NUM_THREADS-1:0]                wk_moved;
+  logic [NUM_THREADS-1:0]                wk_offline_moved;
+  logic                                  wk_stray;
+
+  always_comb begin
+    wk_stray = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      wk_state[t] = {
+        wk_walk[t],
+        wk_back[t],
+        wk_walk_seg[t],
+        wk_walk_off[t],
+        wk_end_seg[t],
+        wk_end_off[t],
+        wk_back_seg[t],
+        wk_back_off[t]
+      };
+      wk_moved[t] = (wk_mode != WK_NONE && wk_mode != WK_OFFLINE && wk_chosen == tid_t'(t)) ||
+                    kill_valid[t] || restored[t];
+      wk_offline_moved[t] = (wk_mode == WK_OFFLINE && wk_chosen == tid_t'(t)) || !release_req[t];
+      if (wk_state[t] != wk_state_q[t] && !wk_moved_q[t]) wk_stray = 1'b1;
+      if (wk_offline[t] != wk_offline_q[t] && !wk_offline_moved_q[t]) wk_stray = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wk_state_q         <= wk_state;
+    wk_offline_q       <= wk_offline;
+    wk_moved_q         <= wk_moved;
+    wk_offline_moved_q <= wk_offline_moved;
+  end
+
+  a_walk_state_own :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) !wk_stray)
+  else $error("walk state of a thread changed without a kill, restore or walk of that thread");
+
+  a_offline_only_releasing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (wk_mode == WK_OFFLINE) |-> release_req[wk_chosen])
+  else $error("offline release of a thread that is not releasing");
+
+  // ---------------------------------------------------------------------------
+  // Committed tables change only for their own thread
+  // ---------------------------------------------------------------------------
+  preg_t [NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map_q;
+  logic  [NUM_THREADS-1:0]                  cm_touch_q;
+  logic  [NUM_THREADS-1:0]                  cm_touch;
+  logic                                     cm_stray;
+
+  always_comb begin
+    cm_touch = init;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (cw_valid[i]) cm_touch[cw_tid[i]] = 1'b1;
+      if (cm_clr_valid[i]) cm_touch[cm_clr_tid] = 1'b1;
+    end
+    cm_stray = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (cm_map[t] != cm_map_q[t] && !cm_touch_q[t]) cm_stray = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cm_map_q   <= cm_map;
+    cm_touch_q <= cm_touch;
+  end
+
+  a_cmt_own_thread :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_q) !cm_stray)
+  else $error("a committed table changed without a retire, release or init of its thread");
+
+  a_cmt_clear_releasing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (cm_clr_valid != '0) |-> release_req[cm_clr_tid])
+  else $error("committed table cleared for a thread that is not releasing");
 
 endmodule

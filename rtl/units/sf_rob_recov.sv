@@ -162,6 +162,7 @@ module sf_rob_recov
   // Events per thread, oldest flush point wins
   // ---------------------------------------------------------------------------
   logic       [NUM_THREADS-1:0] flush_take;
+  logic       [NUM_THREADS-1:0] irq_due;
   logic       [NUM_THREADS-1:0] irq_take;
   logic       [NUM_THREADS-1:0] exc_take;
   seq_t       [NUM_THREADS-1:0] event_seq;
@@ -175,10 +176,14 @@ module sf_rob_recov
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      // An exception at the head goes before an interrupt at the same boundary.
+      // Retire is blocked on irq_due alone, which keeps the entry read off the
+      // retire path and changes nothing, because an excepting head retires nothing.
       flush_take[t] = flush_req[t] && !kill_q[t] && !flush_late_q[t];
-      irq_take[t]   = irq_q[t] && !irq_ack_q[t] && (state[t] == TS_ACTIVE) && !kill_q[t] &&
+      irq_due[t]    = irq_q[t] && !irq_ack_q[t] && (state[t] == TS_ACTIVE) && !kill_q[t] &&
                       !flush_take[t];
-      exc_take[t] = head_exc[t] && !kill_q[t] && !flush_take[t] && !irq_take[t];
+      exc_take[t] = head_exc[t] && !kill_q[t] && !flush_take[t];
+      irq_take[t] = irq_due[t] && !exc_take[t];
 
       event_valid[t] = 1'b0;
       event_seq[t] = next_seq[t];
@@ -195,12 +200,12 @@ module sf_rob_recov
         if (flush_take[t]) begin
           event_trap[t]      = flush_report[t];
           event_trap_kind[t] = TRAP_PARK;
-        end else if (irq_take[t]) begin
-          event_trap[t]      = 1'b1;
-          event_trap_kind[t] = TRAP_INTR;
-        end else begin
+        end else if (exc_take[t]) begin
           event_trap[t]  = head_cause[t] != CAUSE_REFETCH;
           event_cause[t] = head_cause[t];
+        end else begin
+          event_trap[t]      = 1'b1;
+          event_trap_kind[t] = TRAP_INTR;
         end
       end else begin
         for (int p = 0; p < NUM_BR_PORTS; p++) begin
@@ -218,7 +223,7 @@ module sf_rob_recov
         end
       end
     end
-    block = flush_take | irq_take;
+    block = flush_take | irq_due;
   end
 
   // Resolutions killed by a same-cycle event are dropped

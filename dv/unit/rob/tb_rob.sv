@@ -880,6 +880,7 @@ module tb_rob;
     cause_t trap_c [T_N];
     brtag_t trap_b [T_N];
     bit     flush_t[T_N];
+    bit     irq_due[T_N];
     bit     irq_t  [T_N];
     bit     live_br[ NB];
 
@@ -903,9 +904,11 @@ module tb_rob;
         end
       end
       flush_t[t] = h_flush[hi(m)][t] && !killed_now && !m_flush_late[t];
-      irq_t[t] = h_irq[hi(m-1)][t] && !m_irq_ack[t] && h_state[hi(m)][t] == TS_ACTIVE &&
+      // an exception at the boundary is reported before the interrupt
+      irq_due[t] = h_irq[hi(m-1)][t] && !m_irq_ack[t] && h_state[hi(m)][t] == TS_ACTIVE &&
           !killed_now && !flush_t[t];
-      exc_t = head != null && head.exc_vis <= m && !killed_now && !flush_t[t] && !irq_t[t];
+      exc_t = head != null && head.exc_vis <= m && !killed_now && !flush_t[t];
+      irq_t[t] = irq_due[t] && !exc_t;
       ev_v[t] = flush_t[t] || irq_t[t] || exc_t;
       ev_s[t] = head != null ? head.seq : seq_t'(0);
       trap_v[t] = 1'b0;
@@ -919,13 +922,13 @@ module tb_rob;
       if (flush_t[t]) begin
         trap_v[t] = h_report[hi(m)][t];
         trap_k[t] = TRAP_PARK;
-      end else if (irq_t[t]) begin
-        trap_v[t] = 1'b1;
-        trap_k[t] = TRAP_INTR;
       end else if (exc_t) begin
         trap_v[t] = head.cause != CAUSE_REFETCH;
         trap_k[t] = TRAP_EXC;
         trap_c[t] = head.cause;
+      end else if (irq_t[t]) begin
+        trap_v[t] = 1'b1;
+        trap_k[t] = TRAP_INTR;
       end
       if (!ev_v[t]) begin
         for (int p = 0; p < NB; p++) begin
@@ -939,7 +942,7 @@ module tb_rob;
           end
         end
       end
-      h_block[hi(m)][t] = flush_t[t] || irq_t[t];
+      h_block[hi(m)][t] = flush_t[t] || irq_due[t];
     end
 
     // resolutions repeated at m
@@ -1537,6 +1540,37 @@ module tb_rob;
     run(400);
   endtask
 
+  // An exception reaches the head in the cycle its interrupt is due. The
+  // exception is reported first and the interrupt follows at the next boundary.
+  task automatic test_exc_irq();
+    RobOp e;
+    int   kinds[$];
+    scripted[0] = 1'b1;
+    e = alu(0, 1);
+    e.exc = 1'b1;
+    e.cause = cause_t'(5);
+    e.withhold = 1'b1;
+    script[0].push_back(e);
+    for (int i = 0; i < 6; i++) script[0].push_back(alu(0, 1));
+    for (int i = 0; i < 6; i++) restart_ops[0].push_back(alu(0, 1));
+    run(20);
+    if (live[0].size() == 0 || live[0][0] != e) fail("exception setup: op is not the oldest");
+    let_go(e);
+    for (int n = 0; n < 40 && e.exc_vis == NEVER; n++) step();
+    if (e.exc_vis == NEVER || e.exc_vis <= cyc) fail("exception setup: no writeback placed");
+    while (cyc < e.exc_vis - 1) step();
+    irq_req[0] = 1'b1;
+    for (int n = 0; n < 40 && kinds.size() < 2; n++) begin
+      step();
+      if (trap_valid[0]) kinds.push_back(int'(trap_kind[0]));
+    end
+    if (kinds.size() != 2)
+      fail($sformatf("exception and interrupt: %0d trap reports", kinds.size()));
+    else if (kinds[0] != TRAP_EXC || kinds[1] != TRAP_INTR)
+      fail($sformatf("exception and interrupt: trap kinds %0d then %0d", kinds[0], kinds[1]));
+    run(100);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Drain, park, offline release and bring-up
   // ---------------------------------------------------------------------------
@@ -1764,11 +1798,12 @@ module tb_rob;
     #1;
 
     case (test_name)
-      "random": run(run_cycles);
-      "r3":     test_r3();
-      "r4":     test_r4();
-      "r10":    test_r10();
-      default:  fail($sformatf("unknown test %s", test_name));
+      "random":  run(run_cycles);
+      "r3":      test_r3();
+      "r4":      test_r4();
+      "r10":     test_r10();
+      "exc_irq": test_exc_irq();
+      default:   fail($sformatf("unknown test %s", test_name));
     endcase
 
     drain_and_release();

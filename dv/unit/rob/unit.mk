@@ -18,7 +18,7 @@ ROB_UNIT_SRC := rtl/if/*.sv \
                 dv/unit/rob/tb_rob.sv
 
 # test:seed:cycles
-ROB_UNIT_RUNS := random:1:15000 random:2:15000 r3:1:0 r4:1:0 r10:1:0
+ROB_UNIT_RUNS := random:1:15000 random:2:15000 r3:1:0 r4:1:0 r10:1:0 exc_irq:1:0
 
 .PHONY: test-rob test-rob-main test-rob-edge
 test-rob: test-rob-main test-rob-edge
