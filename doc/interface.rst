@@ -233,8 +233,9 @@ Port           Dir  Width             Description
 ``in_ready``   out  T                 thread accepts its lanes this cycle
 =============  ===  ================  ===========================================
 
-``in_ready`` is low while ``rst_n`` is low, which is the only combinational
-input-to-output path of the engine.
+The outputs that section 7 holds low in reset, ``in_ready`` among them, are
+gated by ``rst_n``, so they are low from the first cycle of a reset. These
+gates are the only combinational input-to-output paths of the engine.
 
 4.2 Issue, Kill and Shadow Kill
 -------------------------------

@@ -140,6 +140,11 @@ module sf_engine
   sf_stat_if    stat ();
   sf_thr_if     thr ();
 
+  logic    [      WIDTH-1:0] rob_rt_valid;
+  logic    [NUM_THREADS-1:0] rob_trap_valid;
+  logic    [NUM_THREADS-1:0] rob_irq_ack;
+  shadow_t                   replay_skill_mask;
+
   // ---------------------------------------------------------------------------
   // Thread select and rename
   // ---------------------------------------------------------------------------
@@ -242,18 +247,17 @@ module sf_engine
     .br_ckpt_valid (br_ckpt_valid),
     .br_ckpt       (br_ckpt),
     .br_mispredict (br_mispredict),
-    .rt_valid      (rt_valid),
+    .rt_valid      (rob_rt_valid),
     .rt            (rt),
-    .trap_valid    (trap_valid),
+    .trap_valid    (rob_trap_valid),
     .trap_kind     (trap_kind),
     .trap_cause    (trap_cause),
     .trap_seq      (trap_seq),
     .trap_brtag    (trap_brtag),
     .irq_req       (irq_req),
-    .irq_ack       (irq_ack)
+    .irq_ack       (rob_irq_ack)
   );
 
-  assign kill_valid = kill_bus.valid;
   assign kill_seq   = kill_bus.seq;
 
   // ---------------------------------------------------------------------------
@@ -269,7 +273,6 @@ module sf_engine
     .stat  (stat.iq)
   );
 
-  assign is_valid = sched.iss_valid;
   assign is_pkt   = sched.iss_pkt;
 
   sf_busy u_busy (
@@ -298,8 +301,21 @@ module sf_engine
     .stat          (stat.replay),
     .ld_resp_valid (ld_resp_valid),
     .ld_resp_kind  (ld_resp_kind),
-    .skill_mask    (skill_mask)
+    .skill_mask    (replay_skill_mask)
   );
+
+  // ---------------------------------------------------------------------------
+  // Valid outputs held low in reset
+  // ---------------------------------------------------------------------------
+  // Reset is synchronous, so the output flops keep their old values during
+  // the first reset cycle. Every valid and acknowledge is gated by rst_n to
+  // keep it low from that cycle on.
+  assign is_valid   = sched.iss_valid & {NUM_PORTS{rst_n}};
+  assign kill_valid = kill_bus.valid & {NUM_THREADS{rst_n}};
+  assign skill_mask = replay_skill_mask & {SHADOW_W{rst_n}};
+  assign rt_valid   = rob_rt_valid & {WIDTH{rst_n}};
+  assign trap_valid = rob_trap_valid & {NUM_THREADS{rst_n}};
+  assign irq_ack    = rob_irq_ack & {NUM_THREADS{rst_n}};
 
   // ---------------------------------------------------------------------------
   // Configuration

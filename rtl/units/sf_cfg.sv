@@ -503,8 +503,10 @@ module sf_cfg
   assign ctl.fence         = fence_q;
   assign ctl.replay_thresh = replay_thresh_q;
 
-  assign park_ack          = park_ack_q;
-  assign offline_ack       = offline_ack_q;
-  assign cfg_irq           = irq_q;
+  // Gated by rst_n, because the flops still hold their old values in the
+  // first reset cycle
+  assign park_ack          = park_ack_q & {NUM_THREADS{rst_n}};
+  assign offline_ack       = offline_ack_q & {NUM_THREADS{rst_n}};
+  assign cfg_irq           = irq_q && rst_n;
 
 endmodule

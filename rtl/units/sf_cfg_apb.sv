@@ -93,15 +93,17 @@ module sf_cfg_apb
   // ---------------------------------------------------------------------------
   // Completion
   // ---------------------------------------------------------------------------
-  assign done        = psel && penable && captured_q;
+  assign done        = rst_n && psel && penable && captured_q;
   assign write_fire  = done && write_q && (refuse_q == '0);
   assign write_addr  = addr_q;
   assign write_data  = data_q;
   assign write_ones  = ones_q;
   assign done_errors = done ? refuse_q : '0;
 
-  assign pready      = captured_q;
+  // The response flops clear at the end of the first reset cycle, so the
+  // response is gated by rst_n to keep pready low in that cycle too.
+  assign pready      = rst_n && captured_q;
   assign prdata      = rdata_q;
-  assign pslverr     = captured_q && (refuse_q != '0);
+  assign pslverr     = rst_n && captured_q && (refuse_q != '0);
 
 endmodule

@@ -447,6 +447,21 @@ module tb_cfg;
       fail("a transfer set up in reset did not complete after one wait state");
     apb_idle();
 
+    // setup phase in the last cycle before reset, access in the first reset cycle
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 12'(A_ID);
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    #1;
+    if (pready || pslverr) fail("APB response in the first reset cycle");
+    @(negedge clk);
+    apb_idle();
+    rst_n = 1'b1;
+
     // back-to-back transfers
     apb(1'b0, A_ID, '0, 4'h0, data, err);
     apb(1'b0, A_MODE, '0, 4'h0, data, err);
@@ -838,6 +853,7 @@ module tb_cfg;
 
   // reset in the middle of a change and of a transfer
   task automatic test_reset_mid_traffic();
+    wr(A_IRQ_ENABLE, 32'd3);
     wr(A_MODE, 32'(NUM_THREADS));
     wait_not_busy();
     events_on   = 1'b1;
@@ -850,8 +866,11 @@ module tb_cfg;
     paddr   = 12'(A_DRAIN_BOUND);
     pwdata  = 32'd7;
     pstrb   = 4'hF;
+    if (!cfg_irq) fail("reset test setup: cfg_irq low before the reset");
     rst_n   = 1'b0;
     park_req[0] = 1'b0;
+    #1;
+    if (cfg_irq || park_ack != '0) fail("cfg_irq or park_ack high in the first reset cycle");
     @(negedge clk);
     psel = 1'b0;
     @(negedge clk);

@@ -688,6 +688,11 @@ module tb_cfg_model
       if (int'(starve_bound) != m_starve) fail("starve_bound differs from the model");
       if (fence !== m_fence) fail($sformatf("fence %b, model %b", fence, m_fence));
       if (int'(replay_thresh) != m_replay) fail("replay_thresh differs from the model");
+    end else begin
+      // no port responds while reset is low, from its first cycle on
+      if (pready !== 1'b0 || pslverr !== 1'b0) fail("APB response in reset");
+      if (cfg_irq !== 1'b0) fail("cfg_irq high in reset");
+      if (park_ack !== '0 || offline_ack !== '0) fail("acknowledge high in reset");
     end
   end
 
