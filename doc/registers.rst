@@ -28,9 +28,11 @@ can set several bits.
 * A write to ``MODE``, ``FENCE`` or ``APPLY`` is refused by the rules of
   sections 5 to 7.
 
-Byte strobes are honoured. The bytes of a write whose strobe is low keep the
-value that a read would return. ``pprot`` is not checked. Reserved bits read
-as zero and ignore writes.
+Byte strobes are honoured. A byte whose strobe is low is not written, so it
+keeps its value, and in a W1C register none of its bits is cleared. Where a
+write is checked as a whole value (``MODE``, ``FENCE`` and ``APPLY``), such a
+byte is taken as the value that a read would return. ``pprot`` is not
+checked. Reserved bits read as zero and ignore writes.
 
 2 Register Map
 ==============
