@@ -203,7 +203,13 @@ Bits ``4*t+3:4*t`` of ``WEIGHT`` hold the weight of thread ``t``, and every
 weight resets to 1 (0x00001111 in the main build, 0x00000011 in the edge
 build). ``STARVE_BOUND`` bits 5:0 hold the starvation bound in cycles.
 Both are shadow registers, and ``WEIGHT_LIVE`` and ``STARVE_LIVE`` show the
-values in force. ``REPLAY_THRESH`` bits 7:0 hold the replay count per window
+values in force.
+
+A larger weight gives a thread a larger share of the rename slots. Thread
+select puts thread ``i`` ahead of thread ``j`` when the in-flight count of
+``i`` times the weight of ``j`` is below the in-flight count of ``j`` times
+the weight of ``i``. Ties go round robin, and a thread that has waited past
+the starvation bound goes ahead of every other. ``REPLAY_THRESH`` bits 7:0 hold the replay count per window
 above which the replay throttle acts on a thread. It takes effect at once.
 
 3.10 THREAD_REQ
@@ -267,7 +273,10 @@ threads are those below the current ``MODE``, whatever their state.
 
 The limit rule means that in modes 2 and 4 the limits must be lowered from
 their reset values before an apply can pass. The occupancy registers show
-the per-thread counts that the allocating units report, without delay.
+the per-thread counts that the allocating units report, without delay. A
+thread with no op in flight holds none of any resource, except that it can
+keep the ROB segment in which its last retired op lay, because a segment
+returns to the pool only when retire leaves it.
 
 5 Thread Control
 ================

@@ -429,6 +429,12 @@ class sf_tb_regs;
           c.upper   = sfr_pool(i);
           c.mask    = ~sfr_bits(addr);
           c.expect_value = '0;
+        end else if (t < cfg.state.mode && i == hdr("RES_ROB")) begin
+          // The segment that retire last stopped in stays with the thread
+          c.bounded = 1'b1;
+          c.upper   = 1;
+          c.mask    = ~sfr_bits(addr);
+          c.expect_value = '0;
         end else begin
           c.expect_value = '0;
         end
