@@ -22,6 +22,7 @@
 #define SF_VERSION_RESET      0x01071042u
 #define SF_WEIGHT_RESET       0x00000011u
 #define SF_FENCEABLE_PORTS    0x00000016u
+#define SF_FENCE_PAIR         0x00000006u
 #define SF_Q_ENTRIES(q)       (((q) == 0u || (q) == 3u) ? 16u : 24u)
 #else
 #define SF_NUM_THREADS        4u
@@ -37,6 +38,7 @@
 #define SF_VERSION_RESET      0x000A2064u
 #define SF_WEIGHT_RESET       0x00001111u
 #define SF_FENCEABLE_PORTS    0x0000012Cu
+#define SF_FENCE_PAIR         0x0000000Cu
 #define SF_Q_ENTRIES(q)       (((q) == 3u) ? 16u : 32u)
 #endif
 
@@ -142,7 +144,9 @@
 #define SF_IRQ_DONE                 (1u << 0)
 #define SF_IRQ_ERROR                (1u << 1)
 
-#define SF_THREAD_STATE_OF(v, t)    (((v) >> (4u * (t))) & 0x7u)
+#define SF_THREAD_STATE_SHIFT(t)    (4u * (t))
+#define SF_THREAD_STATE_MASK        0x7u
+#define SF_THREAD_STATE_OF(v, t)    (((v) >> SF_THREAD_STATE_SHIFT(t)) & SF_THREAD_STATE_MASK)
 #define SF_TS_OFFLINE               0u
 #define SF_TS_ACTIVE                1u
 #define SF_TS_STOPPING              2u
@@ -157,7 +161,9 @@
 
 #define SF_REPLAY_THRESH_MASK       0xFFu
 
-#define SF_WEIGHT_OF(v, t)          (((v) >> (4u * (t))) & 0xFu)
+#define SF_WEIGHT_SHIFT(t)          (4u * (t))
+#define SF_WEIGHT_MASK              0xFu
+#define SF_WEIGHT_OF(v, t)          (((v) >> SF_WEIGHT_SHIFT(t)) & SF_WEIGHT_MASK)
 #define SF_STARVE_BOUND_MASK        0x3Fu
 #define SF_STARVE_BOUND_MAX         32u
 

@@ -601,12 +601,12 @@ void sfm_end_cycle(void)
 // =============================================================================
 // Issue and execution
 // =============================================================================
-// Atomics issue as class OC_AMO on load port 0. In the main build an atomic
-// with a second source also sends that source in a data half on the STD
-// port. A load-reserved has no second source and so no data half.
+// Atomics issue as class OC_AMO on load port 0. The main build splits every
+// atomic, so even a load-reserved, which has no second source, sends an
+// empty data half on the STD port.
 static int atomic_has_data_half(const rv_inst_t *i)
 {
-  return rv_is_atomic(i) && !m.edge && i->rs[1].valid;
+  return rv_is_atomic(i) && !m.edge;
 }
 
 static int atomic_class_ok(const rv_inst_t *i, int cls, int *part)

@@ -145,6 +145,9 @@ void BUILD(fill)(sfr_map_t *map)
   DEF(LD_CREDITS);
   DEF(ST_CREDITS);
   DEF(FENCEABLE_PORTS);
+  DEF(FENCE_PAIR);
+  DEF(THREAD_STATE_MASK);
+  DEF(WEIGHT_MASK);
   DEF(VERSION_EDGE);
   DEF(MODE_MASK);
   DEF(CTRL_FLUSH);
@@ -264,6 +267,10 @@ int sfr_thread_addr(const char *block, int thread, int index)
 }
 
 int sfr_misses_count(void) { return sfr_misses; }
+
+// Field positions of the per-thread fields of global registers
+int sfr_thread_state_shift(int thread) { return (int)SF_THREAD_STATE_SHIFT((unsigned)thread); }
+int sfr_weight_shift(int thread)       { return (int)SF_WEIGHT_SHIFT((unsigned)thread); }
 
 int sfr_mapped(int addr)   { return word_at(addr) != NULL; }
 

@@ -77,6 +77,8 @@ package sf_tb_pkg;
   import "DPI-C" function string sfr_name(int addr);
   import "DPI-C" function int    sfr_pool(int res);
   import "DPI-C" function int    sfr_floor(int res);
+  import "DPI-C" function int    sfr_thread_state_shift(int thread);
+  import "DPI-C" function int    sfr_weight_shift(int thread);
 
   // ---------------------------------------------------------------------------
   // Errors

@@ -74,6 +74,8 @@ class sf_tb_regs;
   longint          accepted_at [HISTORY][NUM_THREADS];
   logic [31:0]     counter_seen [int];
   bit              threads_idle;
+  int              occ_bound [NUM_THREADS][16];
+  bit              partition_changed;
   longint          reset_cycle;
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_apb apb);
@@ -246,7 +248,7 @@ class sf_tb_regs;
       if (limit_sum > sfr_pool(r)) bits |= hdr("ERR_LIMIT_POOL");
     end
     for (int t = 0; t < threads; t++)
-      if (weights[4*t +: 4] == 0) bits |= hdr("ERR_RANGE");
+      if (((weights >> sfr_weight_shift(t)) & hdr("WEIGHT_MASK")) == 0) bits |= hdr("ERR_RANGE");
     if (starve == 0 || starve > hdr("STARVE_BOUND_MAX")) bits |= hdr("ERR_RANGE");
     return bits;
   endfunction
@@ -266,10 +268,7 @@ class sf_tb_regs;
     logic [31:0] fenceable = hdr("FENCEABLE_PORTS");
     if ((v & ~fenceable) != 0) return 1'b0;
 
-    // The fenceable ALU pair of each build are siblings
-    if (!edge_build && v[2] && v[3]) return 1'b0;
-    if (edge_build && v[1] && v[2]) return 1'b0;
-    return 1'b1;
+    return (v & hdr("FENCE_PAIR")) != hdr("FENCE_PAIR");
   endfunction
 
   // Write effect on the model; returns the error bits of a refused write
@@ -409,13 +408,14 @@ class sf_tb_regs;
       "THREAD_STATE": begin
         c.expect_value = '0;
         for (int u = 0; u < threads; u++)
-          if (u < cfg.state.mode) c.expect_value[4*u +: 4] = hdr("TS_ACTIVE");
+          if (u < cfg.state.mode) c.expect_value |= hdr("TS_ACTIVE") << sfr_thread_state_shift(u);
         if (change_pending || requests_present()) c.mask = ~sfr_bits(addr);
       end
       "FENCE_STATE": begin
         // Busy flags follow the queues, the fenced bits only a settled fence
         c.expect_value = change_pending ? '0 : fence;
-        c.mask         = change_pending ? ~sfr_bits(addr) : ~(sfr_bits(addr) & 32'hffff0000);
+        c.mask         = change_pending ? ~sfr_bits(addr) :
+                                          ~(sfr_bits(addr) & ~sfr_bits(reg_addr("FENCE")));
       end
       "THREAD_REQ": begin
         c.expect_value = '0;
@@ -426,7 +426,7 @@ class sf_tb_regs;
         // flight, or that never ran, holds nothing
         if (t < cfg.state.mode && !threads_idle) begin
           c.bounded = 1'b1;
-          c.upper   = sfr_pool(i);
+          c.upper   = occ_bound[t][i];
           c.mask    = ~sfr_bits(addr);
           c.expect_value = '0;
         end else if (t < cfg.state.mode && i == hdr("RES_ROB")) begin
@@ -464,6 +464,13 @@ class sf_tb_regs;
         continue;
       end
       compared++;
+      if (c.counter_kind == LIMIT_CAPTURE && !c.xfer.slverr) begin
+        int r = sfr_index(int'(c.xfer.addr));
+        occ_bound[c.thread][r] = int'(c.xfer.rdata & sfr_bits(int'(c.xfer.addr)));
+        live[int'(c.xfer.addr)] = c.xfer.rdata;
+        value[thread_addr("LIMIT", c.thread, r)] = c.xfer.rdata;
+        continue;
+      end
       if (c.counter_kind != 0 && !c.xfer.slverr) begin
         check_counter(c);
         continue;
@@ -518,6 +525,7 @@ class sf_tb_regs;
     reset_cycle = tb_cycle;
     checks.delete();
     counter_seen.delete();
+    foreach (occ_bound[t, r]) occ_bound[t][r] = (r < NUM_RES) ? sfr_pool(r) : 0;
     model_reset();
     if (scenario != "") check_header();
   endfunction
@@ -677,6 +685,18 @@ class sf_tb_regs;
     return 1'b0;
   endfunction
 
+  // Highest fenceable port outside the sibling pair, FP0 in the main build
+  function int lone_fence();
+    logic [31:0] ports = hdr("FENCEABLE_PORTS") & ~hdr("FENCE_PAIR");
+    for (int p = 31; p >= 0; p--) if (ports[p]) return 1 << p;
+    return 0;
+  endfunction
+
+  function int unmapped_addr();
+    for (int addr = 4092; addr > 0; addr -= 4) if (!sfr_mapped(addr)) return addr;
+    return 1;
+  endfunction
+
   function void apply();
     void'(write(reg_addr("APPLY"), hdr("APPLY_GO")));
   endfunction
@@ -705,11 +725,11 @@ class sf_tb_regs;
   function void errors_step();
     int rob  = hdr("RES_ROB");
     int ireg = hdr("RES_IREG");
-    int one_fence = edge_build ? 32'h10 : 32'h100;
+    int one_fence = lone_fence();
 
     case (phase)
       0: begin
-        void'(read(4092));
+        void'(read(unmapped_addr()));
         void'(read(reg_addr("ERROR")));
         void'(read(reg_addr("IRQ_STATUS")));
         next(3);
@@ -735,7 +755,7 @@ class sf_tb_regs;
         check_errors();
         void'(write(reg_addr("FENCE"), 32'h1));
         check_errors();
-        void'(write(reg_addr("FENCE"), edge_build ? 32'h6 : 32'hc));
+        void'(write(reg_addr("FENCE"), hdr("FENCE_PAIR")));
         void'(read(reg_addr("FENCE")));
         check_errors();
         next(3);
@@ -763,7 +783,8 @@ class sf_tb_regs;
         check_errors();
         void'(write(thread_addr("LIMIT", 0, rob), sfr_pool(rob)));
 
-        void'(write(reg_addr("WEIGHT"), hdr("WEIGHT_RESET") & ~32'hf));
+        void'(write(reg_addr("WEIGHT"), hdr("WEIGHT_RESET") &
+                    ~(hdr("WEIGHT_MASK") << sfr_weight_shift(0))));
         apply();
         check_errors();
         void'(write(reg_addr("WEIGHT"), hdr("WEIGHT_RESET")));
@@ -860,7 +881,7 @@ class sf_tb_regs;
       8: begin
         // Masking, each cause alone
         void'(write(reg_addr("IRQ_ENABLE"), hdr("IRQ_DONE")));
-        void'(read(4092));
+        void'(read(unmapped_addr()));
         apply();
         void'(read(reg_addr("IRQ_STATUS")));
         clear_done();
@@ -874,21 +895,25 @@ class sf_tb_regs;
         next(3);
       end
       9: begin
-        if (edge_build) begin
-          phase = 11;
-          return;
-        end
+        // Thread 0 is held until it has nothing in flight, so no port is busy
+        cfg.state.hold[0] = 1'b1;
+        next(300);
+      end
+      10: begin
+        threads_idle = 1'b1;
+        for (int r = 0; r < num_res; r++) void'(read(thread_addr("OCC", 0, r)));
+        threads_idle = 1'b0;
 
         // The fence of an idle port completes in the fourth cycle after its
         // write, so DONE and the address error of the third transfer after
         // it rise in the same cycle.
         void'(write(reg_addr("IRQ_ENABLE"), hdr("IRQ_DONE") | hdr("IRQ_ERROR")));
         void'(write(reg_addr("FENCE"), one_fence));
+        done_unknown = 1'b0;
         void'(read(reg_addr("IRQ_STATUS")));
         change_pending = 1'b0;
-        done_unknown   = 1'b0;
         irq_done       = 1'b1;
-        void'(read(4092));
+        void'(read(unmapped_addr()));
         void'(read(reg_addr("IRQ_STATUS")));
         void'(read(reg_addr("STATUS")));
         clear_errors();
@@ -898,13 +923,14 @@ class sf_tb_regs;
         start_change();
         next();
       end
-      10: begin
+      11: begin
         if (!change_settled()) return;
+        cfg.state.hold[0] = 1'b0;
         clear_done();
         void'(write(reg_addr("IRQ_ENABLE"), 0));
         next();
       end
-      11: begin
+      12: begin
         void'(read(reg_addr("ERROR")));
         void'(read(reg_addr("IRQ_STATUS")));
         read_live();
@@ -921,7 +947,7 @@ class sf_tb_regs;
     logic [31:0] weights = '0;
 
     for (int t = 0; t < threads; t++) begin
-      weights[4*t +: 4] = 4'($urandom_range(15, 1));
+      weights |= $urandom_range(hdr("WEIGHT_MASK"), 1) << sfr_weight_shift(t);
       for (int r = 0; r < num_res; r++) begin
         int pool  = sfr_pool(r);
         int floor = sfr_floor(r);
@@ -987,7 +1013,7 @@ class sf_tb_regs;
         void'(write(reg_addr("DRAIN_BOUND"), 7));
         void'(read(reg_addr("DRAIN_BOUND")));
         void'(write(reg_addr("IRQ_ENABLE"), hdr("IRQ_ERROR")));
-        void'(read(4092));
+        void'(read(unmapped_addr()));
         next(4);
       end
       1: begin
@@ -1027,6 +1053,7 @@ class sf_tb_regs;
   localparam int COUNT_EXACT_RETIRED = 1;
   localparam int COUNT_RENAMED       = 2;
   localparam int COUNT_GROWS         = 3;
+  localparam int LIMIT_CAPTURE       = 4;
 
   function void counter_read(int t, int i, int kind);
     sf_tb_apb_xfer   x = read(thread_addr("COUNTER", t, i));
@@ -1053,14 +1080,57 @@ class sf_tb_regs;
     return 1'b1;
   endfunction
 
+  // The set-up of the cycle loop wrote the partition, so the limits in force
+  // are read back first. Occupancy never exceeds a limit that has been in
+  // force, and halfway through, thread 0 gets half of every pool.
+  function void capture_limits();
+    for (int t = 0; t < cfg.state.mode && t < threads; t++)
+      for (int r = 0; r < num_res; r++) begin
+        sf_tb_apb_xfer   x = apb.read(12'(thread_addr("LIMIT_LIVE", t, r)));
+        sf_tb_regs_check c = new();
+        c.xfer         = x;
+        c.what         = describe(thread_addr("LIMIT_LIVE", t, r));
+        c.counter_kind = LIMIT_CAPTURE;
+        c.thread       = t;
+        checks.push_back(c);
+        last = x;
+        transfers++;
+      end
+  endfunction
+
+  function void change_partition();
+    mode = cfg.state.mode;
+    for (int r = 0; r < num_res; r++) begin
+      int pool = sfr_pool(r);
+      int rest = pool - pool / 2;
+      for (int t = 0; t < mode && t < threads; t++) begin
+        int limit = (t == 0) ? pool / 2 : rest / (mode - 1);
+        void'(write(thread_addr("LIMIT", t, r), limit));
+        if (limit > occ_bound[t][r]) occ_bound[t][r] = limit;
+      end
+    end
+    apply();
+    void'(read(reg_addr("ERROR")));
+    read_live();
+    clear_done();
+  endfunction
+
   function void counters_step();
     case (phase)
       0: begin
+        capture_limits();
+        next();
+      end
+      1: begin
         sample_counters();
+        if (!partition_changed && mode_limits_known() && tb_cycle - reset_cycle > 4000) begin
+          change_partition();
+          partition_changed = 1'b1;
+        end
         if (programs_done()) next(30);
         else wait_until = tb_cycle + $urandom_range(400, 100);
       end
-      1: begin
+      2: begin
         threads_idle = 1'b1;
         sample_counters();
         threads_idle = 1'b0;
@@ -1068,6 +1138,12 @@ class sf_tb_regs;
       end
       default: finished = 1'b1;
     endcase
+  endfunction
+
+  // The partition change needs more than one thread and is left out of a
+  // mid-traffic reset
+  function bit mode_limits_known();
+    return cfg.state.mode > 1;
   endfunction
 
   // Counter words against the retire monitor and the front end. The retired
