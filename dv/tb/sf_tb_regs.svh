@@ -147,6 +147,11 @@ class sf_tb_regs;
     end
   endtask
 
+  // The reset scenario drives the pins from its own process, after the cycle
+  // loop, so nothing is needed in the reset cycles themselves
+  function void in_reset(bit first);
+  endfunction
+
   // ===========================================================================
   // Header access
   // ===========================================================================
