@@ -546,7 +546,10 @@ the thread would use, and ``trap_brtag`` is zero.
 thread ``t``, which kills the thread from its oldest unretired op with an
 interrupt trap report, and then holds ``irq_ack[t]`` high until
 ``irq_req[t]`` falls. If the oldest op carries an exception in the same
-cycle, the exception is reported and the interrupt is taken after it.
+cycle, the exception is reported and the interrupt is taken after it. An
+interrupt is taken only while the thread is ACTIVE. A request on a thread
+that is stopping, parked, releasing or offline waits, with ``irq_ack[t]``
+low, until the thread is active again.
 
 ``park_req[t]`` and ``offline_req[t]`` are levels. The state of each thread
 and the stop mode are described in the Safi-SMT Engine Configuration Registers. A thread that
@@ -566,6 +569,32 @@ falls and the SMT mode allows the thread, it comes online with every
 register zero, its numbering restarts at zero, and ``offline_ack[t]`` falls.
 A stop or restart of one thread never stalls, kills or changes another
 thread.
+
+The request levels can change at any time, also before the acknowledge.
+Whether a stop gives a park trap report is decided as its flush begins, and
+where the thread goes is decided after the flush, so the two can differ:
+
+* a park flush gives its trap report even if ``park_req[t]`` falls during
+  the stop, and the thread then returns to ACTIVE and resumes from the
+  named op;
+* a flush that began for offline gives no park trap report. If
+  ``offline_req[t]`` falls during it while ``park_req[t]`` is high, the
+  thread parks with its registers, and its resume point is ``kill_seq[t]``
+  of the flush.
+
+The front end therefore resumes a stopped thread from the ``kill_seq[t]`` of
+its last kill, which the park trap report repeats when there is one.
+
+Rename also waits for a free register when a thread's allowance grants one.
+After a mode change adds threads, a thread that ran alone can hold more
+registers in flight than its share of the pool now allows, and the threads
+that came online can commit the rest of the free list. Their reserves are
+then met only as the first thread retires, and their rename stalls on
+integer or FP registers until it does. No register is ever allocated twice.
+
+A killed divide keeps its divider, and its port's busy flag, until its
+reported latency runs out, so a fence of that port can complete up to 36
+cycles after the kill.
 
 5.13 APB4
 ---------
@@ -596,6 +625,12 @@ Exception and interrupt at one boundary     the exception first, the interrupt a
 Retire and kill of one thread               retire holds only ops older than the kill point
 Grants and any other event                  every grant bit is counted
 Two refills, or a refill and a response     independent
+Interrupt and a stop of one thread          the interrupt waits until the thread is active
+Park flush and ``park_req`` falling         report given, the thread returns to ACTIVE
+Offline flush and ``offline_req`` falling   no report, the thread settles by its requests
+Mode change and a request of one thread     the change completes once the thread settles
+Second change while one is in progress      refused with the BUSY error, nothing changes
+Allowance and an empty free list            rename waits for a free register
 ==========================================  =================================================
 
 7 Reset
