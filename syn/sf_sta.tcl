@@ -2,17 +2,21 @@
 # sf_sta.tcl : OpenSTA setup and hold check of one netlist
 # =============================================================================
 
-set top       $::env(STA_TOP)
-set unit      $::env(STA_UNIT)
-set out       $::env(STA_OUT)
-set corner    $::env(STA_CORNER)
-set loop_to   [expr {[info exists ::env(STA_LOOP_TO)]   ? $::env(STA_LOOP_TO)   : ""}]
-set loop_from [expr {[info exists ::env(STA_LOOP_FROM)] ? $::env(STA_LOOP_FROM) : ""}]
+set top           $::env(STA_TOP)
+set unit          $::env(STA_UNIT)
+set out           $::env(STA_OUT)
+set corner        $::env(STA_CORNER)
+set netlist       $::env(STA_NETLIST)
+set synth_seconds $::env(STA_SYNTH_SECONDS)
+set start_seconds [clock seconds]
+set loop_to       [expr {[info exists ::env(STA_LOOP_TO)]   ? $::env(STA_LOOP_TO)   : ""}]
+set loop_from     [expr {[info exists ::env(STA_LOOP_FROM)] ? $::env(STA_LOOP_FROM) : ""}]
+set loop_side     [expr {[info exists ::env(STA_LOOP_SIDE)] ? $::env(STA_LOOP_SIDE) : ""}]
 
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
-read_verilog $out/netlist.v
+read_verilog $netlist
 link_design $top
 read_sdc $::env(STA_SDC)
 
@@ -27,6 +31,17 @@ proc pins_matching {pins pattern} {
     }
   }
   return $kept
+}
+
+# The netlist keeps the larger modules, so cells are counted at the leaves.
+proc leaf_cells {pattern} {
+  set leaves {}
+  foreach cell [get_cells -hierarchical -quiet $pattern] {
+    if {![get_property $cell is_hierarchical]} {
+      lappend leaves $cell
+    }
+  }
+  return $leaves
 }
 
 # Path ends do not survive the next search, so the worst one is returned as
@@ -125,15 +140,43 @@ foreach {name from_var to_var} $groups {
 # -----------------------------------------------------------------------------
 # Wakeup-select loop
 # -----------------------------------------------------------------------------
+# Loop ends are grouped by the queue that holds them, named by the instance
+# path ahead of the pattern.
 set loop {}
+set loop_queues {}
 if {$loop_to ne ""} {
   set loop_starts $reg_clk
   if {$loop_from ne ""} {
     set loop_starts [pins_matching $reg_clk $loop_from]
   }
-  set loop [worst_path max $loop_starts [pins_matching $reg_data $loop_to]]
+  set queue_ends [dict create]
+  foreach pin [pins_matching $reg_data $loop_to] {
+    set name [get_full_name $pin]
+    regexp -indices -- $loop_to $name where
+    set queue [string trimright [string range $name 0 [expr {[lindex $where 0] - 1}]] ./]
+    dict lappend queue_ends $queue $pin
+  }
+  foreach queue [lsort [dict keys $queue_ends]] {
+    set path [worst_path max $loop_starts [dict get $queue_ends $queue]]
+    if {[llength $path] == 0} {
+      puts "Error: no loop path ends in queue '$queue'"
+      exit 1
+    }
+    lappend loop_queues $queue $path
+    set loop [worse $loop $path]
+  }
   if {[llength $loop] == 0} {
     puts "Error: no flop-to-flop path matches the loop patterns '$loop_from' to '$loop_to'"
+    exit 1
+  }
+}
+
+# The same grant also ends at the queue's own entry state
+set loop_side_path {}
+if {$loop_side ne ""} {
+  set loop_side_path [worst_path max $loop_starts [pins_matching $reg_data $loop_side]]
+  if {[llength $loop_side_path] == 0} {
+    puts "Error: no loop path ends at '$loop_side'"
     exit 1
   }
 }
@@ -147,7 +190,8 @@ puts $report "unit                     $unit"
 puts $report "top                      $top"
 puts $report [format "clock                    %.0f ps" [get_property [get_clocks core_clk] period]]
 puts $report "corner                   $corner"
-puts $report "cells                    [llength [get_cells *]]"
+set leaves [leaf_cells *]
+puts $report "cells                    [llength $leaves]"
 puts $report "flops                    [llength [all_registers -cells]]"
 puts $report "worst setup slack        [slack_text $all_setup]"
 puts $report "worst hold slack         [slack_text $all_hold]"
@@ -156,7 +200,27 @@ foreach line $lines {
 }
 if {$loop_to ne ""} {
   puts $report [format "%-24s %-14s %s" "wakeup-select loop" [slack_text $loop] [ends_text $loop]]
+  foreach {queue path} $loop_queues {
+    puts $report [format "%-24s %-14s %s" "loop into $queue" [slack_text $path] [ends_text $path]]
+  }
 }
+if {$loop_side ne ""} {
+  puts $report [format "%-24s %-14s %s" "loop to entry state" [slack_text $loop_side_path] [ends_text $loop_side_path]]
+}
+# Cells under each top-level instance
+set instance_cells [dict create]
+foreach cell $leaves {
+  set name [get_full_name $cell]
+  set slash [string first / $name]
+  if {$slash > 0} {
+    dict incr instance_cells [string range $name 0 [expr {$slash - 1}]]
+  }
+}
+foreach instance [lsort [dict keys $instance_cells]] {
+  puts $report [format "%-24s %d" "cells in $instance" [dict get $instance_cells $instance]]
+}
+puts $report "synthesis time           $synth_seconds s"
+puts $report "timing time              [expr {[clock seconds] - $start_seconds}] s"
 puts $report ""
 close $report
 
@@ -165,6 +229,9 @@ if {[llength $all_setup] != 0} {
 }
 if {[llength $loop] != 0} {
   report_path $file "worst wakeup-select loop path" $loop
+}
+if {[llength $loop_side_path] != 0} {
+  report_path $file "worst loop path to entry state" $loop_side_path
 }
 report_checks -path_delay max -group_path_count 20 -digits 1 > $out/setup_paths.txt
 report_checks -path_delay min -group_path_count 5 -digits 1 > $out/hold_paths.txt

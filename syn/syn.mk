@@ -1,5 +1,5 @@
 # =============================================================================
-# syn.mk : unit and full-design synthesis, timing and layout
+# syn.mk : unit and whole-engine synthesis, timing and layout
 # =============================================================================
 
 SYN_DIR        ?= $(BUILD_DIR)/syn
@@ -7,12 +7,13 @@ PNR_DIR        ?= $(BUILD_DIR)/pnr
 SYN_CLOCK_PS   := 2500
 SYN_CORNER     := slow (RVT SS, 0.63 V, 100 C, NLDM)
 SYN_UNITS      := thread_sel rat freelist ckpt dispatch rob iq iq_loop busy replay cfg
+SYN_CORES      ?= 2
 STA            ?= sta
 
 # Packages, interfaces and units of the main build, without the top
 SYN_RTL        := $(filter-out rtl/top/sf_engine.sv,$(shell grep -v '^//' rtl/sf_main.f))
 
-# Slow-corner RVT libraries, unpacked once
+# Slow-corner RVT libraries of the platform's WC corner, unpacked for OpenSTA
 SYN_LIB_DIR    := $(SYN_DIR)/lib
 SYN_LIB_NAMES  := asap7sc7p5t_AO_RVT_SS_nldm_211120 \
                   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
@@ -20,20 +21,25 @@ SYN_LIB_NAMES  := asap7sc7p5t_AO_RVT_SS_nldm_211120 \
                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120 \
                   asap7sc7p5t_SEQ_RVT_SS_nldm_220123
 SYN_LIBS       := $(addprefix $(SYN_LIB_DIR)/,$(addsuffix .lib,$(SYN_LIB_NAMES)))
-SYN_DFF_LIB    := $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-# End flops of the wakeup-select loop, a regular expression on flop names
-SYN_LOOP_TO_sf_iq   := u_src\.ready_q\[
-SYN_LOOP_FROM_sf_iq :=
-SYN_LOOP_TO_sf_iq_loop   := u_src\.ready_q\[
-SYN_LOOP_FROM_sf_iq_loop :=
+# Ready flops of queued sources, start and end of the wakeup-select loop
+SYN_LOOP_TO_sf_iq        := u_src[./]ready_q\[
+SYN_LOOP_FROM_sf_iq      := u_src[./]ready_q\[
+SYN_LOOP_TO_sf_iq_loop   := u_src[./]ready_q\[
+SYN_LOOP_FROM_sf_iq_loop := u_src[./]ready_q\[
+SYN_LOOP_SIDE_sf_iq      := u_queue[./](issued_q|valid_q)\[
+SYN_LOOP_SIDE_sf_iq_loop := u_queue[./](issued_q|valid_q)\[
 
-.PHONY: synth synth-unit pnr $(addprefix synth-,$(SYN_UNITS)) syn-check-flow
+# Hierarchical mapping everywhere, because flat mapping of the larger units
+# does not finish in reasonable time
+SYN_HIERARCHICAL ?= 1
+
+.PHONY: synth synth-unit syn-time pnr $(addprefix synth-,$(SYN_UNITS)) syn-check-flow
 
 syn-check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: no flow Makefile under FLOW_HOME" >&2; exit 1; }
 	@test -d "$(FLOW_HOME)/platforms/asap7/lib" || { echo "synth: no asap7 platform under FLOW_HOME" >&2; exit 1; }
-	@command -v yosys >/dev/null || { echo "synth: yosys not found" >&2; exit 1; }
 	@command -v $(STA) >/dev/null || { echo "synth: $(STA) not found" >&2; exit 1; }
 
 $(SYN_LIB_DIR)/%.lib: | syn-check-flow
@@ -46,41 +52,71 @@ $(SYN_LIB_DIR)/%.lib: | syn-check-flow
 # One unit alone, or the whole engine
 # -----------------------------------------------------------------------------
 # A unit whose ports are interface modports is read through its wrapper.
-SYN_TOP = $(if $(wildcard syn/$(UNIT)_syn_top.sv),$(UNIT)_syn_top,$(UNIT))
-SYN_SRC = $(if $(filter sf_engine,$(UNIT)),$(SYN_RTL) rtl/top/sf_engine.sv,\
-            $(SYN_RTL) $(wildcard syn/$(UNIT)_syn_top.sv))
+SYN_TOP  = $(if $(wildcard syn/$(UNIT)_syn_top.sv),$(UNIT)_syn_top,$(UNIT))
+SYN_SRC  = $(if $(filter sf_engine,$(UNIT)),$(SYN_RTL) rtl/top/sf_engine.sv,\
+             $(SYN_RTL) $(wildcard syn/$(UNIT)_syn_top.sv))
+SYN_SDC  = $(if $(filter sf_engine,$(UNIT)),syn/sf_engine.sdc,syn/sf_unit.sdc)
+PNR_SDC  = $(if $(filter sf_engine,$(UNIT)),syn/sf_engine.sdc,syn/orfs/constraint.sdc)
+SYN_WORK = $(abspath $(SYN_DIR)/$(UNIT))
+SYN_BASE = asap7/$(UNIT)/base
+SYN_NET  = $(SYN_WORK)/results/$(SYN_BASE)/1_2_yosys.v
+
+SYN_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
+  SF_ROOT=$(CURDIR) SF_UNIT=$(UNIT) SF_TOP=$(SYN_TOP) \
+  SF_SOURCES="$(addprefix $(CURDIR)/,$(SYN_SRC))" \
+  SDC_FILE=$(CURDIR)/$(SYN_SDC) \
+  SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
+  WORK_HOME=$(SYN_WORK)
 
 synth-unit: syn-check-flow $(SYN_LIBS)
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<module>" >&2; exit 1; }
-	@rm -rf $(SYN_DIR)/$(UNIT) && mkdir -p $(SYN_DIR)/$(UNIT)
-	@echo "synth: $(UNIT) (top $(SYN_TOP))"
-	@TMPDIR=/tmp SYN_TOP=$(SYN_TOP) SYN_OUT=$(SYN_DIR)/$(UNIT) \
-	  SYN_SOURCES="$(SYN_SRC)" SYN_LIBS="$(SYN_LIBS)" SYN_DFF_LIB=$(SYN_DFF_LIB) \
-	  SYN_DELAY_PS=$(SYN_CLOCK_PS) \
-	  yosys -q -l $(SYN_DIR)/$(UNIT)/yosys.log -c syn/sf_synth.tcl >/dev/null || \
-	  { echo "synth: yosys failed, see $(SYN_DIR)/$(UNIT)/yosys.log" >&2; \
-	    grep -m5 -iE '^(error|.*error:)' $(SYN_DIR)/$(UNIT)/yosys.log >&2; exit 1; }
-	@if [ -s $(SYN_DIR)/$(UNIT)/latches.txt ]; then \
-	  echo "synth: $(UNIT) infers latches:" >&2; cat $(SYN_DIR)/$(UNIT)/latches.txt >&2; exit 1; fi
-	@if grep -qi 'logic loop' $(SYN_DIR)/$(UNIT)/check.txt; then \
+	@rm -rf $(SYN_WORK) && mkdir -p $(SYN_WORK)
+	@echo "synth: $(UNIT) (top $(SYN_TOP), flow synthesis step)"
+	@start=$$(date +%s); \
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory $(SYN_FLOW_VARS) synth \
+	  > $(SYN_WORK)/flow.log 2>&1 || \
+	  { echo "synth: flow synthesis failed, see $(SYN_WORK)/flow.log" >&2; \
+	    grep -m5 -iE '^(error|.*error:)' $(SYN_WORK)/flow.log >&2; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(SYN_WORK)/synth_seconds
+	@test -s $(SYN_NET) || { echo "synth: no netlist $(SYN_NET)" >&2; exit 1; }
+	@stat=$(SYN_WORK)/reports/$(SYN_BASE)/synth_stat.txt; \
+	test -s $$stat || { echo "synth: no cell statistics $$stat" >&2; exit 1; }; \
+	if grep -qE 'D[HL]Lx[0-9]' $$stat; then \
+	  echo "synth: $(UNIT) infers latches:" >&2; grep -E 'D[HL]Lx[0-9]' $$stat >&2; exit 1; fi
+	@if grep -qi 'logic loop' $(SYN_WORK)/reports/$(SYN_BASE)/synth_check.txt; then \
 	  echo "synth: $(UNIT) has a combinational loop:" >&2; \
-	  grep -i -A3 'logic loop' $(SYN_DIR)/$(UNIT)/check.txt >&2; exit 1; fi
-	@TMPDIR=/tmp STA_TOP=$(SYN_TOP) STA_UNIT=$(UNIT) STA_OUT=$(SYN_DIR)/$(UNIT) \
-	  STA_LIBS="$(SYN_LIBS)" STA_SDC=syn/sf_unit.sdc STA_CORNER="$(SYN_CORNER)" \
-	  STA_LOOP_TO='$(SYN_LOOP_TO_$(UNIT))' STA_LOOP_FROM='$(SYN_LOOP_FROM_$(UNIT))' \
-	  $(STA) -no_init -no_splash -exit syn/sf_sta.tcl > $(SYN_DIR)/$(UNIT)/sta.log 2>&1 || \
-	  { echo "synth: sta failed, see $(SYN_DIR)/$(UNIT)/sta.log" >&2; tail -5 $(SYN_DIR)/$(UNIT)/sta.log >&2; exit 1; }
-	@grep -q '^worst setup slack' $(SYN_DIR)/$(UNIT)/report.txt || \
-	  { echo "synth: no setup result in $(SYN_DIR)/$(UNIT)/report.txt" >&2; exit 1; }
-	@if [ -n '$(SYN_LOOP_TO_$(UNIT))' ]; then grep -q '^wakeup-select loop' $(SYN_DIR)/$(UNIT)/report.txt || \
-	  { echo "synth: no loop result in $(SYN_DIR)/$(UNIT)/report.txt" >&2; exit 1; }; fi
-	@sed -n '/^worst setup path/q;p' $(SYN_DIR)/$(UNIT)/report.txt
+	  grep -i -A3 'logic loop' $(SYN_WORK)/reports/$(SYN_BASE)/synth_check.txt >&2; exit 1; fi
+	@$(MAKE) --no-print-directory syn-time UNIT=$(UNIT)
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	@$(MAKE) --no-print-directory synth-unit UNIT=sf_$*
 
 synth:
 	@$(MAKE) --no-print-directory synth-unit UNIT=sf_engine
+
+# Timing of the synthesized netlist alone. Warning 1212 is the ASAP7 libraries'
+# own timing groups on output pins, which OpenSTA ignores.
+syn-time: syn-check-flow $(SYN_LIBS)
+	@test -n "$(UNIT)" || { echo "syn-time: set UNIT=<module>" >&2; exit 1; }
+	@test -s $(SYN_NET) || { echo "syn-time: no netlist $(SYN_NET)" >&2; exit 1; }
+	@test -s $(SYN_WORK)/synth_seconds || { echo "syn-time: no synthesis time in $(SYN_WORK)" >&2; exit 1; }
+	@TMPDIR=/tmp STA_TOP=$(SYN_TOP) STA_UNIT=$(UNIT) STA_OUT=$(SYN_WORK) STA_NETLIST=$(SYN_NET) \
+	  STA_LIBS="$(SYN_LIBS)" STA_SDC=$(SYN_SDC) STA_CORNER="$(SYN_CORNER)" \
+	  STA_SYNTH_SECONDS=$$(cat $(SYN_WORK)/synth_seconds) \
+	  STA_LOOP_TO='$(SYN_LOOP_TO_$(UNIT))' STA_LOOP_FROM='$(SYN_LOOP_FROM_$(UNIT))' \
+	  STA_LOOP_SIDE='$(SYN_LOOP_SIDE_$(UNIT))' \
+	  $(STA) -no_init -no_splash -exit syn/sf_sta.tcl > $(SYN_WORK)/sta.log 2>&1 || \
+	  { echo "synth: sta failed, see $(SYN_WORK)/sta.log" >&2; tail -5 $(SYN_WORK)/sta.log >&2; exit 1; }
+	@if grep -E '^(Error|Warning)' $(SYN_WORK)/sta.log | grep -qv '^Warning 1212:'; then \
+	  echo "synth: sta reported problems, see $(SYN_WORK)/sta.log" >&2; \
+	  grep -E '^(Error|Warning)' $(SYN_WORK)/sta.log | grep -v '^Warning 1212:' | head -5 >&2; exit 1; fi
+	@for key in 'cells' 'flops' 'worst setup slack' 'setup in-to-reg' 'setup reg-to-out' \
+	            'setup reg-to-reg' 'setup in-to-out' 'synthesis time' 'timing time'; do \
+	  grep -q "^$$key " $(SYN_WORK)/report.txt || \
+	    { echo "synth: no '$$key' line in $(SYN_WORK)/report.txt" >&2; exit 1; }; done
+	@if [ -n '$(SYN_LOOP_TO_$(UNIT))' ]; then grep -q '^wakeup-select loop ' $(SYN_WORK)/report.txt || \
+	  { echo "synth: no loop result in $(SYN_WORK)/report.txt" >&2; exit 1; }; fi
+	@sed -n '/^worst setup path/q;p' $(SYN_WORK)/report.txt
 
 # -----------------------------------------------------------------------------
 # Layout, one unit at a time
@@ -92,4 +128,6 @@ pnr: syn-check-flow
 	  DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
 	  SF_ROOT=$(CURDIR) SF_UNIT=$(UNIT) SF_TOP=$(SYN_TOP) \
 	  SF_SOURCES="$(addprefix $(CURDIR)/,$(SYN_SRC))" \
+	  SDC_FILE=$(CURDIR)/$(PNR_SDC) \
+	  SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$(UNIT))

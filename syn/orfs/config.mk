@@ -2,7 +2,7 @@
 # config.mk : layout flow settings for one engine unit on ASAP7
 # =============================================================================
 
-# The unit, its top and its sources come from the make pnr command line.
+# The unit, its top and its sources come from the make command line.
 export PLATFORM            = asap7
 export DESIGN_NICKNAME     = $(SF_UNIT)
 export DESIGN_NAME         = $(SF_TOP)
@@ -15,6 +15,10 @@ export SDC_FILE            = $(SF_ROOT)/syn/orfs/constraint.sdc
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE     :=
+
+# Every array is built from flops, so an array that Yosys infers as a memory
+# is mapped to flops as well and must not stop the flow at its 4,096-bit limit.
+export SYNTH_MEMORY_MAX_BITS = 1000000
 
 # -----------------------------------------------------------------------------
 # Corners
