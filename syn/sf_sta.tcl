@@ -128,11 +128,13 @@ set groups {
 }
 
 set lines {}
+set group_paths {}
 set all_setup {}
 set all_hold  {}
 foreach {name from_var to_var} $groups {
   set setup [worst_path max [set $from_var] [set $to_var]]
   lappend lines [format "%-24s %-14s %s" "setup $name" [slack_text $setup] [ends_text $setup]]
+  lappend group_paths $name $setup
   set all_setup [worse $all_setup $setup]
   set all_hold  [worse $all_hold [worst_path min [set $from_var] [set $to_var]]]
 }
@@ -182,6 +184,45 @@ if {$loop_side ne ""} {
 }
 
 # -----------------------------------------------------------------------------
+# Paths between units
+# -----------------------------------------------------------------------------
+# Flops are grouped by the top-level instance that holds them. With more than
+# one such instance, the worst flop-to-flop path leaving each one for another
+# is the path that no unit run can see.
+proc top_instance {pin} {
+  set name [get_full_name $pin]
+  set slash [string first / $name]
+  if {$slash < 0} {
+    return ""
+  }
+  return [string range $name 0 [expr {$slash - 1}]]
+}
+
+set unit_clk  [dict create]
+set unit_data [dict create]
+foreach pin $reg_clk {
+  dict lappend unit_clk [top_instance $pin] $pin
+}
+foreach pin $reg_data {
+  dict lappend unit_data [top_instance $pin] $pin
+}
+set cross_paths {}
+set cross_worst {}
+if {[dict size $unit_clk] > 1} {
+  foreach instance [lsort [dict keys $unit_clk]] {
+    set other_data {}
+    dict for {other pins} $unit_data {
+      if {$other ne $instance} {
+        lappend other_data {*}$pins
+      }
+    }
+    set path [worst_path max [dict get $unit_clk $instance] $other_data]
+    lappend cross_paths $instance $path
+    set cross_worst [worse $cross_worst $path]
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 set file $out/report.txt
@@ -219,6 +260,9 @@ foreach cell $leaves {
 foreach instance [lsort [dict keys $instance_cells]] {
   puts $report [format "%-24s %d" "cells in $instance" [dict get $instance_cells $instance]]
 }
+foreach {instance path} $cross_paths {
+  puts $report [format "%-24s %-14s %s" "leaving $instance" [slack_text $path] [ends_text $path]]
+}
 puts $report "synthesis time           $synth_seconds s"
 puts $report "timing time              [expr {[clock seconds] - $start_seconds}] s"
 puts $report ""
@@ -226,6 +270,14 @@ close $report
 
 if {[llength $all_setup] != 0} {
   report_path $file "worst setup path" $all_setup
+}
+foreach {name path} $group_paths {
+  if {[llength $path] != 0 && [lindex $path 0] < 1e20} {
+    report_path $file "worst $name path" $path
+  }
+}
+if {[llength $cross_worst] != 0 && [lindex $cross_worst 0] < 1e20} {
+  report_path $file "worst path between units" $cross_worst
 }
 if {[llength $loop] != 0} {
   report_path $file "worst wakeup-select loop path" $loop
