@@ -26,7 +26,7 @@ run_one() {
   local name=$1 program=$2
   shift 2
   local log="$logs/$name.log"
-  local args=() missing="" arg status
+  local args=() missing="" arg status start
 
   for arg in "$@"; do
     if [[ $arg =~ ^\+prog([0-9])=(.+)$ ]]; then
@@ -38,6 +38,7 @@ run_one() {
   done
   [[ -s "$programs/$program.trace" ]] || missing="$programs/$program.trace"
 
+  start=$SECONDS
   if [[ ! -x "$sim" ]]; then
     echo "no simulator $sim" > "$log"
   elif [[ -n "$missing" ]]; then
@@ -49,6 +50,7 @@ run_one() {
     [[ $status -eq 124 ]] && echo "time-out after $time_limit s" >> "$log"
   fi
 
+  echo $((SECONDS - start)) > "$logs/$name.seconds"
   if grep -q "^PASS $name\$" "$log"; then
     echo "pass" > "$logs/$name.verdict"
   else
@@ -125,20 +127,21 @@ expected=0
 fixed=0
 for name in "${names[@]}"; do
   verdict=$(cat "$logs/$name.verdict" 2>/dev/null || echo "no verdict")
+  seconds=$(cat "$logs/$name.seconds" 2>/dev/null || echo "?")
   if [[ "$verdict" == "pass" ]]; then
     if [[ -n "${known[$name]+set}" ]]; then
       fixed=$((fixed + 1))
       echo "FIXED $build $name: listed as a known failure but passed, remove it from the list"
     else
       passed=$((passed + 1))
-      echo "PASS  $build $name"
+      echo "PASS  $build $name (${seconds} s)"
     fi
   elif [[ -n "${known[$name]+set}" ]]; then
     expected=$((expected + 1))
-    echo "KNOWN $build $name: $verdict"
+    echo "KNOWN $build $name (${seconds} s): $verdict"
   else
     failed=$((failed + 1))
-    echo "FAIL  $build $name: $verdict"
+    echo "FAIL  $build $name (${seconds} s): $verdict"
   fi
   grep -h "^MEASURE " "$logs/$name.log" 2>/dev/null
 done

@@ -34,6 +34,7 @@ class sf_tb_cfg;
   int     rate_min       = -1;              // renamed ops per thousand cycles, -1 for no check
   int     window_min     = 0;               // shortest rate window in cycles
   bit     read_stalls    = 1'b0;            // read the stall-reason counters at the window end
+  bit     window_stop    = 1'b0;            // end the test once the window is window_min long
   bit     oracle         = 1'b0;            // front end never mispredicts
   bit     no_checkpoints = 1'b0;
   bit     verbose        = 1'b0;
@@ -91,6 +92,7 @@ class sf_tb_cfg;
     void'($value$plusargs("rate_min=%d", rate_min));
     void'($value$plusargs("window_min=%d", window_min));
     read_stalls    = $test$plusargs("read_stalls");
+    window_stop    = $test$plusargs("window_stop");
     oracle         = $test$plusargs("oracle");
     no_checkpoints = $test$plusargs("no_ckpt");
     verbose        = $test$plusargs("verbose");

@@ -425,7 +425,13 @@ class sf_tb_env;
         done_at   = tb_cycle;
         end_cycle = tb_cycle;
       end
-      if (done_at >= 0 && tb_cycle == done_at + 20) read_counters();
+      // A rate test may stop at the end of its window, with ops still in
+      // flight, so the event counters are not compared then
+      if (cfg.window_stop && window_end >= 0 && done_at < 0) begin
+        done_at   = tb_cycle;
+        end_cycle = tb_cycle;
+      end
+      if (done_at >= 0 && tb_cycle == done_at + 20 && !cfg.window_stop) read_counters();
       if (done_at >= 0 && tb_cycle >= done_at + 50 && apb.idle()) finish("");
       if (done_at >= 0 && tb_cycle >= done_at + 1000) begin
         tb_error("register accesses still pending at the end");
@@ -472,7 +478,8 @@ class sf_tb_env;
   function void rate_window();
     if (window_start < 0 || window_end >= 0) return;
     for (int t = 0; t < NUM_THREADS; t++)
-      if (state.running[t] && sfm_fe_remaining(t) == 0) begin
+      if (state.running[t] && (sfm_fe_remaining(t) == 0 ||
+          (cfg.window_stop && tb_cycle - window_start >= cfg.window_min))) begin
         window_end            = tb_cycle;
         window_accepted_end   = state.total_accepted();
         foreach (window_thread_end[u]) window_thread_end[u] = state.accepted[u];

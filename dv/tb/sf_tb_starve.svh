@@ -9,11 +9,15 @@
 // cycles, no serializing op of it is in flight, and its ops in flight beyond
 // that staging are fewer than its smallest limit. The last three rules keep
 // out stalls on the thread's own recovery, serialization and limits, which
-// the starvation bound does not cover. The wait ends in the first
+// the starvation bound does not cover. A mispredict resolved without a
+// checkpoint starts a backward walk of up to 32 entries, which shares the
+// walker and the release ports with other threads, so the recovery rule
+// then holds for longer. The wait ends in the first
 // cycle in which in_ready is high again.
 class sf_tb_starve;
 
   localparam int RECOVERY_CYCLES = 16;
+  localparam int WALK_CYCLES     = 64;
 
   virtual sf_tb_if vif;
   sf_tb_cfg        cfg;
@@ -22,6 +26,7 @@ class sf_tb_starve;
   int              wait_now  [NUM_THREADS];
   int              wait_max  [NUM_THREADS];
   longint          last_kill [NUM_THREADS];
+  longint          walk_until [NUM_THREADS];
   longint          wait_end  [NUM_THREADS];
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_frontend front_end);
@@ -36,18 +41,23 @@ class sf_tb_starve;
       wait_now[t]  = 0;
       wait_max[t]  = 0;
       last_kill[t] = -RECOVERY_CYCLES;
+      walk_until[t] = -1;
       wait_end[t]  = -1;
     end
   endfunction
 
   function void step();
+    for (int b = 0; b < NUM_BR_PORTS; b++)
+      if (vif.br_valid[b] && vif.br_mispredict[b] && !vif.br_ckpt_valid[b])
+        walk_until[vif.br_tid[b]] = tb_cycle + WALK_CYCLES;
+
     for (int t = 0; t < NUM_THREADS; t++) begin
       bit waiting;
 
       if (vif.kill_valid[t]) last_kill[t] = tb_cycle;
       waiting = cfg.state.config_done && cfg.state.may_accept[t] && !cfg.state.hold[t] &&
                 front_end.offered[t] > 0 && !vif.in_ready[t] &&
-                tb_cycle - last_kill[t] > RECOVERY_CYCLES &&
+                tb_cycle - last_kill[t] > RECOVERY_CYCLES && tb_cycle > walk_until[t] &&
                 sfm_in_flight(t) - (WIDTH + 1) < limit_min[t] && !sfm_serial_in_flight(t);
       if (waiting) begin
         wait_now[t]++;
