@@ -13,6 +13,8 @@ bind sf_ckpt sf_ckpt_chk u_sf_ckpt_chk (
     .branch_seq    (branch_seq_q),
     .alloc         (alloc),
     .release_mask  (release_mask),
+    .release_q     (release_q),
+    .map           (map_q),
     .rn2_valid     (ckpt.rn2_valid),
     .rn2_id        (ckpt.rn2_id),
     .snap_valid    (ckpt.snap_valid),
@@ -30,6 +32,9 @@ bind sf_ckpt sf_ckpt_chk u_sf_ckpt_chk (
     .res_valid     (recov.res_valid),
     .res_tid       (recov.res_tid),
     .res_seq       (recov.res_seq),
+    .res_mispredict(recov.res_mispredict),
     .res_ckpt_valid(recov.res_ckpt_valid),
-    .res_ckpt      (recov.res_ckpt)
+    .res_ckpt      (recov.res_ckpt),
+    .kill_valid    (kill.valid),
+    .kill_seq      (kill.seq)
 );

@@ -13,8 +13,6 @@ module sf_ckpt
           sf_kill_if.dst   kill
 );
 
-  localparam int COUNT_W = $clog2(CKPTS + 1);
-
   typedef preg_t [MAP_ENTRIES-1:0] map_t;
 
   // ---------------------------------------------------------------------------
@@ -141,31 +139,57 @@ module sf_ckpt
   // ---------------------------------------------------------------------------
   // Occupancy
   // ---------------------------------------------------------------------------
+  // The counts take a free one cycle after the id leaves the used set, which
+  // keeps the kill compare and the release popcount in separate cycles. The
+  // owner of a freed id still reads correctly then, because an id freed in
+  // one cycle cannot be taken before the next.
+  logic [      CKPTS-1:0] release_q;
+  cnt_t [NUM_THREADS-1:0] occ_q;
+  cnt_t                   free_cnt_q;
   cnt_t [NUM_THREADS-1:0] occ_d;
   cnt_t                   free_cnt_d;
 
+  // The grants arrive late from the kill compare, so they pick one of three
+  // sums formed from registers alone rather than entering the adder.
+  function automatic cnt_t after_grants(cnt_t base, logic [1:0] granted, logic up);
+    cnt_t one;
+    cnt_t two;
+    one = up ? base + cnt_t'(1) : base - cnt_t'(1);
+    two = up ? base + cnt_t'(2) : base - cnt_t'(2);
+    case (granted)
+      2'd0:    return base;
+      2'd1:    return one;
+      default: return two;
+    endcase
+  endfunction
+
   always_comb begin
-    logic [COUNT_W-1:0] used_total;
-    used_total = '0;
-    occ_d      = '0;
-    for (int c = 0; c < CKPTS; c++) begin
-      used_total = used_total + COUNT_W'(used_d[c]);
-    end
+    cnt_t       free_base;
+    logic [1:0] granted_total;
+    free_base     = free_cnt_q + cnt_t'($countones(release_q));
+    granted_total = 2'($countones(grant));
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int c = 0; c < CKPTS; c++) begin
-        occ_d[t] = occ_d[t] + cnt_t'(used_d[c] && owner_d[c] == tid_t'(t));
+      logic [CKPTS-1:0] freed;
+      logic [      1:0] granted;
+      cnt_t             occ_base;
+      granted = '0;
+      for (int i = 0; i < WIDTH; i++) begin
+        granted = granted + 2'(grant[i] && ts.tid[i] == tid_t'(t));
       end
+      for (int c = 0; c < CKPTS; c++) begin
+        freed[c] = release_q[c] && owner_q[c] == tid_t'(t);
+      end
+      occ_base = occ_q[t] - cnt_t'($countones(freed));
+      occ_d[t] = after_grants(occ_base, granted, 1'b1);
     end
-    free_cnt_d = cnt_t'(CKPTS) - cnt_t'(used_total);
+    free_cnt_d = after_grants(free_base, granted_total, 1'b0);
   end
 
   // ---------------------------------------------------------------------------
   // State registers
   // ---------------------------------------------------------------------------
-  logic [WIDTH-1:0] rn2_valid_q;
+  logic     [WIDTH-1:0] rn2_valid_q;
   ckpt_id_t [WIDTH-1:0] rn2_id_q;
-  cnt_t [NUM_THREADS-1:0] occ_q;
-  cnt_t free_cnt_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,6 +198,7 @@ module sf_ckpt
       branch_seq_q <= '0;
       rn2_valid_q  <= '0;
       rn2_id_q     <= '0;
+      release_q    <= '0;
       occ_q        <= '0;
       free_cnt_q   <= cnt_t'(CKPTS);
     end else begin
@@ -184,6 +209,7 @@ module sf_ckpt
       for (int i = 0; i < WIDTH; i++) begin
         rn2_id_q[i] <= take_first[i] ? low_id : high_id;
       end
+      release_q  <= release_mask;
       occ_q      <= occ_d;
       free_cnt_q <= free_cnt_d;
     end

@@ -68,6 +68,8 @@ module tb_ckpt;
   bit                        kill_due         [NUM_THREADS];
   seq_t                      kill_due_seq     [NUM_THREADS];
   restore_t                  restores         [          $];
+  int                        freed_last       [NUM_THREADS];
+  int                        snap_due         [          $];
 
   // expectations for the next cycle
   logic          [WIDTH-1:0] exp_rn2;
@@ -136,8 +138,10 @@ module tb_ckpt;
       held_until[t] = 0;
       recovering[t] = 1'b0;
       kill_due[t]   = 1'b0;
+      freed_last[t] = 0;
     end
     restores.delete();
+    snap_due.delete();
     exp_rn2      = '0;
     exp_rs_valid = 1'b0;
   endtask
@@ -207,8 +211,9 @@ module tb_ckpt;
       if (ckpt_bus.rs_map !== exp_rs_map) fail("rs_map differs from the model");
     end
 
-    // occupancy after the frees and allocations of the last cycle
-    for (int t = 0; t < NUM_THREADS; t++) owned[t] = 0;
+    // occupancy after the allocations of the last cycle, and the frees of the
+    // cycle before, since the counts take a free one cycle late
+    for (int t = 0; t < NUM_THREADS; t++) owned[t] = freed_last[t];
     for (int c = 0; c < CKPTS; c++) begin
       if (m_used[c]) owned[m_tid[c]]++;
     end
@@ -217,8 +222,13 @@ module tb_ckpt;
         fail($sformatf("occ[%0d] %0d, model %0d", t, ckpt_bus.occ[t], owned[t]));
       end
     end
-    if (int'(ckpt_bus.free_cnt) != free_ids()) begin
-      fail($sformatf("free_cnt %0d, model %0d", ckpt_bus.free_cnt, free_ids()));
+    begin
+      int lagged;
+      lagged = 0;
+      for (int t = 0; t < NUM_THREADS; t++) lagged += freed_last[t];
+      if (int'(ckpt_bus.free_cnt) != free_ids() - lagged) begin
+        fail($sformatf("free_cnt %0d, model %0d", ckpt_bus.free_cnt, free_ids() - lagged));
+      end
     end
     if (free_ids() == 0) n_store_full++;
   endtask
@@ -327,23 +337,28 @@ module tb_ckpt;
       if (rq.due < cycle) n_restore_late++;
     end
 
-    // snapshots of the RN2 group, dropped for killed branches
+    // snapshots of last cycle's RN2 group arrive in DS
     port = 0;
+    foreach (snap_due[k]) begin
+      int id;
+      id                        = snap_due[k];
+      ckpt_bus.snap_valid[port] = 1'b1;
+      ckpt_bus.snap_tid[port]   = m_tid[id];
+      ckpt_bus.snap_seq[port]   = m_seq[id];
+      ckpt_bus.snap_id[port]    = ckpt_id_t'(id);
+      ckpt_bus.snap_map[port]   = random_map();
+      m_map[id]                 = ckpt_bus.snap_map[port];
+      port++;
+    end
+    snap_due.delete();
+
+    // branches of this RN2 group that keep their snapshot for DS
     for (int i = 0; i < WIDTH; i++) begin
       if (ckpt_bus.rn2_valid[i]) begin
         int id;
         id = int'(ckpt_bus.rn2_id[i]);
-        if (killed(m_tid[id], m_seq[id])) begin
-          n_kill_rn2++;
-        end else if (port < 2) begin
-          ckpt_bus.snap_valid[port] = 1'b1;
-          ckpt_bus.snap_tid[port]   = m_tid[id];
-          ckpt_bus.snap_seq[port]   = m_seq[id];
-          ckpt_bus.snap_id[port]    = ckpt_id_t'(id);
-          ckpt_bus.snap_map[port]   = random_map();
-          m_map[id]                 = ckpt_bus.snap_map[port];
-          port++;
-        end
+        if (killed(m_tid[id], m_seq[id])) n_kill_rn2++;
+        else if (snap_due.size() < 2) snap_due.push_back(id);
       end
     end
 
@@ -373,6 +388,7 @@ module tb_ckpt;
     end
 
     // frees of this cycle
+    for (int t = 0; t < NUM_THREADS; t++) freed_last[t] = 0;
     for (int c = 0; c < CKPTS; c++) begin
       bit release_it;
       release_it = 1'b0;
@@ -393,8 +409,10 @@ module tb_ckpt;
           end
         end
       end
-      if (release_it) m_used[c] = 1'b0;
-      else if (m_used[c] && m_state[c] == BR_RN2) m_state[c] = BR_LIVE;
+      if (release_it) begin
+        m_used[c] = 1'b0;
+        freed_last[m_tid[c]]++;
+      end else if (m_used[c] && m_state[c] == BR_RN2) m_state[c] = BR_LIVE;
     end
 
     // a killed thread renames again from its kill point
