@@ -78,9 +78,15 @@ after the pops of earlier cycles. In RN2, ``sf_rat`` raises ``alloc_valid``
 for each slot that takes a new register, and slot ``i`` takes the head
 numbered by the allocations of the same file in slots below ``i``. The count
 of each allocated register is set to one. ``inc_valid`` adds one to the count
-of an eliminated move's source register. ``rc_count`` reads counts as they
-stand after all earlier cycles, so the elimination check adds only the
-increments of the same group. Releases from ``sf_release_if`` subtract one.
+of an eliminated move's source register. It is driven from a register in DS,
+one cycle after the move's RN2, so that the kill and the allocation ranks of
+RN2 stay off the path into the free list. It stays asserted for a move that
+is killed in DS, because the walker releases that mapping like any other.
+``rc_count`` reads counts as they stand after all earlier cycles, which lack
+the increments of the group in DS, so the elimination check adds the
+increments of the same group and of the group in DS. The later increment
+costs no rename slot and no recovery cycle. Releases from ``sf_release_if``
+subtract one.
 Every change to one register in one cycle is merged into one update, and a
 register whose count reaches zero is pushed in the next cycle.
 
@@ -94,12 +100,27 @@ walker releases it.
 
 ``sf_ts_if.ckpt`` marks a branch that thread select gave a checkpoint, at
 most two a group. ``sf_ckpt`` assigns the identifiers in RN1 and presents
-them as ``rn2_valid`` and ``rn2_id`` in RN2. ``sf_rat`` writes the snapshot
-in RN2, with the table as it stands just after the branch. An identifier
-whose branch is killed before DS returns to the free set. ``sf_dispatch``
-carries the identifier into DS. A restore request on ``sf_recov_if`` is
-answered on ``rs_*`` one cycle later, and ``sf_rat`` writes the table at the
-end of that cycle.
+them as ``rn2_valid`` and ``rn2_id`` in RN2. ``sf_rat`` forms the snapshot in
+RN2, with the table as it stands just after the branch, and presents it on
+``snap_*`` from a register in DS. ``sf_ckpt`` writes it at the end of DS.
+Each branch holding an identifier takes one snapshot port in slot order, and
+a branch killed in RN2 leaves its port empty in DS, so port 1 can be valid
+while port 0 is not. The drop compares the branch against the kill of the
+RN2 cycle held in a register, and the same kill returns the identifier to
+the free set. ``sf_dispatch`` carries the identifier into DS. A restore
+request on ``sf_recov_if`` is answered on ``rs_*`` one cycle later, and
+``sf_rat`` writes the table at the end of that cycle.
+
+The snapshot register costs no recovery cycle. A branch is selected no
+earlier than the cycle after DS, and its restore request comes later still,
+so the checkpoint is always written before it can be read.
+
+``occ`` and ``free_cnt`` include an identifier from the cycle after RN1, as
+the allowances expect. They drop a freed identifier one cycle after it
+leaves the used set, which keeps the kill compare and the count in separate
+cycles. The identifier itself can be taken again in the cycle after the
+free, so only the allowances see the extra cycle, and they see one more
+checkpoint in use than there is.
 
 2.6 Recovery and Hold
 ---------------------

@@ -19,6 +19,8 @@ module sf_rat_chk
     input logic  [ SLOT_W:0]      fp_avail,
     input logic  [WIDTH-1:0]      inc_valid,
     input ptag_t [WIDTH-1:0]      inc_tag,
+    input logic  [WIDTH-1:0]      ahead_valid,
+    input ptag_t [WIDTH-1:0]      ahead_tag,
     input ptag_t [WIDTH-1:0]      rc_tag,
     input logic  [WIDTH-1:0][2:0] rc_count,
 
@@ -75,7 +77,8 @@ module sf_rat_chk
   assert property (@(posedge clk) disable iff (!rst_n) (inc_valid & ~rn2_live) == '0);
 
   // An increment on a register read from before the group must keep its count
-  // at seven or below with every lower increment of the cycle added.
+  // at seven or below with every lower increment of the cycle added, and the
+  // increments of the group ahead, which reach the free list only in DS.
   logic incs_ok;
 
   always_comb begin
@@ -85,6 +88,9 @@ module sf_rat_chk
       total = int'(rc_count[j]);
       for (int m = 0; m <= j; m++) begin
         if (inc_valid[m] && inc_tag[m] == inc_tag[j]) total++;
+      end
+      for (int m = 0; m < WIDTH; m++) begin
+        if (ahead_valid[m] && ahead_tag[m] == inc_tag[j]) total++;
       end
       if (inc_valid[j] && inc_tag[j].preg == '0) incs_ok = 1'b0;
       if (inc_valid[j] && rc_tag[j] == inc_tag[j] && total > RC_MAX) incs_ok = 1'b0;
@@ -100,21 +106,28 @@ module sf_rat_chk
   a_marked_two :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(rn2_marked & rn2_live) <= 2);
 
+  // Snapshots leave from a register in DS, so the count of live marked
+  // branches in RN2 is carried one cycle to compare against them.
+  logic [1:0] marked_live_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marked_live_q <= '0;
+    end else begin
+      marked_live_q <= 2'($countones(rn2_marked & rn2_live));
+    end
+  end
+
   a_snap_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    snap_valid[1] |-> snap_valid[0] &&
-                      (snap_tid[0] != snap_tid[1] || seq_older(
+    &snap_valid |-> snap_tid[0] != snap_tid[1] || seq_older(
       snap_seq[0], snap_seq[1]
-  )));
+  ));
 
   a_snap_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       snap_valid
-  ) == (($countones(
-      rn2_marked & rn2_live
-  ) > 2) ? 2 : $countones(
-      rn2_marked & rn2_live
-  )));
+  ) == int'(marked_live_q));
 
   a_snap_x0 :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -220,7 +220,12 @@ module sf_rat
   // ordinary op, which keeps the count check free of a chain across slots.
   // Every older candidate on the same register is counted whether or not it
   // is eliminated, which gives the same answer because the first failure
-  // stops every younger move on that register too.
+  // stops every younger move on that register too. Increments leave for the
+  // free list from a register in DS, so the counts read here still lack
+  // those of the group ahead, and the check adds them.
+  logic  [WIDTH-1:0] ds_inc_valid_q;
+  ptag_t [WIDTH-1:0] ds_inc_tag_q;
+
   always_comb begin
     for (int j = 0; j < WIDTH; j++) begin
       candidate[j] = rn2_live[j] && rn2_q[j].move;
@@ -230,14 +235,19 @@ module sf_rat
 
     for (int j = 0; j < WIDTH; j++) begin
       logic  [WIDTH-1:0] older;
-      logic  [      3:0] total;
+      logic  [WIDTH-1:0] ahead;
+      logic  [      4:0] total;
       slot_t             producer;
       older = '0;
       for (int m = 0; m < j; m++) begin
         older[m] = ext_candidate[m] && rn2_q[m].dst_fp == rn2_q[j].dst_fp &&
                    ext_preg[m][LK_SRC1] == ext_preg[j][LK_SRC1];
       end
-      total       = 4'(rename.rc_count[j]) + 4'($countones(older));
+      for (int m = 0; m < WIDTH; m++) begin
+        ahead[m] = ds_inc_valid_q[m] && ds_inc_tag_q[m].fp == rn2_q[j].dst_fp &&
+                   ds_inc_tag_q[m].preg == ext_preg[j][LK_SRC1];
+      end
+      total       = 5'(rename.rc_count[j]) + 5'($countones(older)) + 5'($countones(ahead));
       producer    = rn2_q[j].lookup[LK_SRC1].group_slot;
 
       elim[j]     = 1'b0;
@@ -249,8 +259,8 @@ module sf_rat
         end else if (ext_preg[j][LK_SRC1] == '0) begin
           elim[j] = 1'b1;
         end else begin
-          elim[j]     = total < 4'(RC_MAX);
-          elim_inc[j] = total < 4'(RC_MAX);
+          elim[j]     = total < 5'(RC_MAX);
+          elim_inc[j] = total < 5'(RC_MAX);
         end
       end
     end
@@ -315,13 +325,35 @@ module sf_rat
   // ---------------------------------------------------------------------------
   // Free list requests
   // ---------------------------------------------------------------------------
+  // An increment goes out in DS even if its move is killed there, because
+  // the walker will release the move's mapping like any other.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ds_inc_valid_q <= '0;
+    end else begin
+      ds_inc_valid_q <= elim_inc;
+    end
+  end
+
+  ptag_t [WIDTH-1:0] inc_tag;
+
+  always_comb begin
+    for (int j = 0; j < WIDTH; j++) begin
+      inc_tag[j] = '{fp: rn2_q[j].dst_fp, preg: move_preg[j]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ds_inc_tag_q <= inc_tag;
+  end
+
   always_comb begin
     for (int j = 0; j < WIDTH; j++) begin
       rename.alloc_valid[j] = alloc[j];
       rename.alloc_fp[j]    = rn2_q[j].dst_fp;
       rename.alloc_tid[j]   = rn2_q[j].tid;
-      rename.inc_valid[j]   = elim_inc[j];
-      rename.inc_tag[j]     = '{fp: rn2_q[j].dst_fp, preg: move_preg[j]};
+      rename.inc_valid[j]   = ds_inc_valid_q[j];
+      rename.inc_tag[j]     = ds_inc_tag_q[j];
       rename.rc_tag[j]      = '{fp: rn2_q[j].uop.src1.fp, preg: ext_preg[j][LK_SRC1]};
     end
   end
@@ -329,14 +361,24 @@ module sf_rat
   // ---------------------------------------------------------------------------
   // Checkpoint snapshots
   // ---------------------------------------------------------------------------
+  // Every branch that holds an id takes a snapshot port, killed or not, and
+  // the snapshot leaves from a register in DS. A branch killed in RN2 is
+  // dropped there against a registered copy of the kill, which keeps the
+  // kill bus off the snapshot path. Its id is freed by the same kill.
   logic  [WIDTH-1:0]                  snap_take;
+  logic  [WIDTH-1:0]                  snap_wr_valid;
   logic  [SNAPS-1:0]                  snap_valid;
   slot_t [SNAPS-1:0]                  snap_slot;
   tid_t  [SNAPS-1:0]                  snap_tid;
   logic  [SNAPS-1:0][      WIDTH-1:0] snap_lanes;
   preg_t [SNAPS-1:0][MAP_ENTRIES-1:0] snap_map;
 
-  assign snap_take = ckpt.rn2_valid & rn2_live;
+  always_comb begin
+    for (int j = 0; j < WIDTH; j++) begin
+      snap_take[j]     = ckpt.rn2_valid[j] && rn2_valid_q[j];
+      snap_wr_valid[j] = rn2_valid_q[j] && rn2_q[j].writes;
+    end
+  end
 
   always_comb begin
     snap_valid = '0;
@@ -357,13 +399,45 @@ module sf_rat
     end
   end
 
+  logic     [NUM_THREADS-1:0]                  kill_valid_q;
+  seq_t     [NUM_THREADS-1:0]                  kill_seq_q;
+  logic     [      SNAPS-1:0]                  snap_valid_q;
+  tid_t     [      SNAPS-1:0]                  snap_tid_q;
+  seq_t     [      SNAPS-1:0]                  snap_seq_q;
+  ckpt_id_t [      SNAPS-1:0]                  snap_id_q;
+  preg_t    [      SNAPS-1:0][MAP_ENTRIES-1:0] snap_map_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_q <= '0;
+      kill_seq_q   <= '0;
+      snap_valid_q <= '0;
+    end else begin
+      kill_valid_q <= kill.valid;
+      kill_seq_q   <= kill.seq;
+      snap_valid_q <= snap_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < SNAPS; p++) begin
+      snap_tid_q[p] <= snap_tid[p];
+      snap_seq_q[p] <= rn2_q[snap_slot[p]].seq;
+      snap_id_q[p]  <= ckpt.rn2_id[snap_slot[p]];
+      snap_map_q[p] <= snap_map[p];
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < SNAPS; p++) begin
-      ckpt.snap_valid[p] = snap_valid[p];
-      ckpt.snap_tid[p]   = snap_tid[p];
-      ckpt.snap_seq[p]   = rn2_q[snap_slot[p]].seq;
-      ckpt.snap_id[p]    = ckpt.rn2_id[snap_slot[p]];
-      ckpt.snap_map[p]   = snap_map[p];
+      logic dropped;
+      dropped = kill_valid_q[snap_tid_q[p]] &&
+          seq_at_or_after(snap_seq_q[p], kill_seq_q[snap_tid_q[p]]);
+      ckpt.snap_valid[p] = snap_valid_q[p] && !dropped;
+      ckpt.snap_tid[p] = snap_tid_q[p];
+      ckpt.snap_seq[p] = snap_seq_q[p];
+      ckpt.snap_id[p] = snap_id_q[p];
+      ckpt.snap_map[p] = snap_map_q[p];
     end
   end
 
@@ -400,6 +474,7 @@ module sf_rat
       .wr_tid    (wr_tid),
       .wr_entry  (wr_entry),
       .wr_preg   (dst_preg),
+      .snap_wr   (snap_wr_valid),
       .snap_tid  (snap_tid),
       .snap_lanes(snap_lanes),
       .snap_map  (snap_map),

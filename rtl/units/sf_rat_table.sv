@@ -23,7 +23,8 @@ module sf_rat_table
     input logic  [WIDTH-1:0][ENTRY_W-1:0] wr_entry,
     input preg_t [WIDTH-1:0]              wr_preg,
 
-    // snapshots
+    // snapshots, with rename writes that ignore the kill
+    input  logic  [WIDTH-1:0]                  snap_wr,
     input  tid_t  [SNAPS-1:0]                  snap_tid,
     input  logic  [SNAPS-1:0][      WIDTH-1:0] snap_lanes,
     output preg_t [SNAPS-1:0][MAP_ENTRIES-1:0] snap_map,
@@ -49,11 +50,13 @@ module sf_rat_table
   // Write lanes as entry masks
   // ---------------------------------------------------------------------------
   mask_t [WIDTH-1:0] wr_dec;
+  mask_t [WIDTH-1:0] snap_dec;
   mask_t [WIDTH-1:0] undo_dec;
 
   always_comb begin
     for (int k = 0; k < WIDTH; k++) begin
       wr_dec[k]   = wr_valid[k] ? mask_t'(1) << wr_entry[k] : '0;
+      snap_dec[k] = snap_wr[k] ? mask_t'(1) << wr_entry[k] : '0;
       undo_dec[k] = undo_valid[k] ? mask_t'(1) << undo_entry[k] : '0;
     end
   end
@@ -75,7 +78,7 @@ module sf_rat_table
       mask_t             taken;
       taken = '0;
       for (int k = WIDTH - 1; k >= 0; k--) begin
-        pick[k] = snap_lanes[p][k] ? wr_dec[k] & ~taken : '0;
+        pick[k] = snap_lanes[p][k] ? snap_dec[k] & ~taken : '0;
         taken   = taken | pick[k];
       end
       for (int e = 0; e < MAP_ENTRIES; e++) begin

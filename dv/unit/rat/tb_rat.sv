@@ -126,46 +126,56 @@ module tb_rat;
   // ---------------------------------------------------------------------------
   // The model renames the ops of RN2 one at a time in slot order against a
   // copy of the tables, so the bypasses of the design are not copied here.
-  int               mmap       [NUM_THREADS] [ENTRIES];
+  int               mmap        [NUM_THREADS] [ENTRIES];
   logic [WIDTH-1:0] m_valid;
-  int               m_tid      [      WIDTH];
-  int               m_seq      [      WIDTH];
-  uop_t             m_uop      [      WIDTH];
+  int               m_tid       [      WIDTH];
+  int               m_seq       [      WIDTH];
+  uop_t             m_uop       [      WIDTH];
   logic [WIDTH-1:0] m_ckpt;
-  int               m_ckpt_id  [      WIDTH];
+  int               m_ckpt_id   [      WIDTH];
 
   // results for the RN2 cycle
   logic [WIDTH-1:0] e_live;
   logic [WIDTH-1:0] e_alloc;
   logic [WIDTH-1:0] e_alloc_fp;
   logic [WIDTH-1:0] e_inc;
-  int               e_inc_preg [      WIDTH];
+  int               e_inc_preg  [      WIDTH];
   logic [WIDTH-1:0] e_rc_check;
-  int               e_rc_preg  [      WIDTH];
+  int               e_rc_preg   [      WIDTH];
   logic [WIDTH-1:0] e_elim;
   logic [WIDTH-1:0] e_zero;
   logic [WIDTH-1:0] e_writes;
-  int               e_src      [      WIDTH] [      3];
-  int               e_dst      [      WIDTH];
-  int               e_old      [      WIDTH];
+  int               e_src       [      WIDTH] [      3];
+  int               e_dst       [      WIDTH];
+  int               e_old       [      WIDTH];
   int               e_snaps;
-  int               e_snap_slot[          2];
-  int               e_snap_map [          2] [ENTRIES];
-  int               work       [NUM_THREADS] [ENTRIES];
-  int               e_n_alloc  [      FILES];
+  int               e_snap_port [      WIDTH];
+  logic [      1:0] e_snap_live;
+  int               e_snap_slot [          2];
+  int               e_snap_map  [          2] [ENTRIES];
+  int               work        [NUM_THREADS] [ENTRIES];
+  int               e_n_alloc   [      FILES];
 
   // expected DS outputs, carried into the next cycle
   logic [WIDTH-1:0] x_valid;
-  int               x_tid      [      WIDTH];
-  int               x_seq      [      WIDTH];
-  uop_t             x_uop      [      WIDTH];
-  int               x_src      [      WIDTH] [      3];
+  int               x_tid       [      WIDTH];
+  int               x_seq       [      WIDTH];
+  uop_t             x_uop       [      WIDTH];
+  int               x_src       [      WIDTH] [      3];
   logic [WIDTH-1:0] x_writes;
-  int               x_dst      [      WIDTH];
-  int               x_old      [      WIDTH];
+  int               x_dst       [      WIDTH];
+  int               x_old       [      WIDTH];
   logic [WIDTH-1:0] x_alloc;
   logic [WIDTH-1:0] x_elim;
   logic [WIDTH-1:0] x_zero;
+  logic [WIDTH-1:0] x_inc;
+  int               x_inc_preg  [      WIDTH];
+  logic [WIDTH-1:0] x_inc_fp;
+  logic [      1:0] x_snap_live;
+  int               x_snap_tid  [          2];
+  int               x_snap_seq  [          2];
+  int               x_snap_id   [          2];
+  int               x_snap_map  [          2] [ENTRIES];
 
   function automatic int entry_of(areg_t a);
     return (a.fp ? 32 : 0) + int'(a.idx);
@@ -179,12 +189,14 @@ module tb_rat;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int e = 0; e < ENTRIES; e++) mmap[t][e] = 0;
     end
-    m_valid = '0;
-    x_valid = '0;
+    m_valid     = '0;
+    x_valid     = '0;
+    x_inc       = '0;
+    x_snap_live = '0;
   endtask
 
   // traffic seen, so that a run that never reached a case fails
-  int wrote_cycle       [NUM_THREADS][ENTRIES];
+  int wrote_cycle        [NUM_THREADS][ENTRIES];
   int seen_elim;
   int seen_elim_p0;
   int seen_count_full;
@@ -195,6 +207,8 @@ module tb_rat;
   int seen_snap_older;
   int seen_kill_rn1;
   int seen_kill_rn2;
+  int seen_snap_dropped;
+  int seen_full_by_ahead;
   int seen_undo_same;
   int seen_restore;
   int seen_init;
@@ -214,6 +228,16 @@ module tb_rat;
     e_n_alloc[0] = 0;
     e_n_alloc[1] = 0;
     e_snaps      = 0;
+    e_snap_live  = '0;
+
+    // increments of the group ahead are not in the counts yet
+    for (int m = 0; m < WIDTH; m++) begin
+      if (x_inc[m]) begin
+        int key;
+        key       = (x_inc_fp[m] ? 1024 : 0) + x_inc_preg[m];
+        incs[key] = (incs.exists(key) ? incs[key] : 0) + 1;
+      end
+    end
 
     for (int j = 0; j < WIDTH; j++) begin
       uop_t u;
@@ -234,6 +258,13 @@ module tb_rat;
       e_old[j]      = 0;
       prod_move[j]  = 1'b0;
       for (int s = 0; s < 3; s++) e_src[j][s] = 0;
+      // every marked branch takes a port, and a killed one leaves it empty
+      e_snap_port[j] = -1;
+      if (m_ckpt[j] && e_snaps < 2) begin
+        e_snap_port[j]       = e_snaps;
+        e_snap_slot[e_snaps] = j;
+        e_snaps++;
+      end
       if (m_valid[j] && !e_live[j]) seen_kill_rn2++;
       if (!e_live[j]) continue;
 
@@ -288,6 +319,14 @@ module tb_rat;
             e_inc[j]  = 1'b1;
             seen_elim++;
           end else begin
+            int ahead;
+            ahead = 0;
+            for (int m = 0; m < WIDTH; m++) begin
+              if (x_inc[m] && (x_inc_fp[m] ? 1024 : 0) + x_inc_preg[m] == key) ahead++;
+            end
+            if (rc_env[u.dst.fp?1 : 0][e_src[j][0]] + have - ahead + 1 <= RC_MAX) begin
+              seen_full_by_ahead++;
+            end
             seen_count_full++;
           end
         end
@@ -316,16 +355,15 @@ module tb_rat;
         prod_move[j] = move;
       end
 
-      if (m_ckpt[j] && e_snaps < 2) begin
+      if (e_snap_port[j] >= 0) begin
         for (int m = 0; m < j; m++) begin
           if (e_live[m] && e_writes[m] && m_tid[m] == t) begin
             seen_snap_older++;
             break;
           end
         end
-        e_snap_slot[e_snaps] = j;
-        for (int e = 0; e < ENTRIES; e++) e_snap_map[e_snaps][e] = work[t][e];
-        e_snaps++;
+        e_snap_live[e_snap_port[j]] = 1'b1;
+        for (int e = 0; e < ENTRIES; e++) e_snap_map[e_snap_port[j]][e] = work[t][e];
       end
     end
   endtask
@@ -351,25 +389,6 @@ module tb_rat;
         if (int'(rename_bus.alloc_tid[j]) != m_tid[j])
           fail($sformatf("cycle %0d slot %0d alloc_tid", cyc, j));
       end
-      if (rename_bus.inc_valid[j] !== e_inc[j]) begin
-        fail($sformatf(
-             "cycle %0d slot %0d inc_valid %0b expected %0b",
-             cyc,
-             j,
-             rename_bus.inc_valid[j],
-             e_inc[j]
-             ));
-      end else if (e_inc[j]) begin
-        if (int'(rename_bus.inc_tag[j].preg) != e_inc_preg[j] ||
-            rename_bus.inc_tag[j].fp !== m_uop[j].dst.fp)
-          fail($sformatf(
-               "cycle %0d slot %0d inc_tag p%0d expected p%0d",
-               cyc,
-               j,
-               rename_bus.inc_tag[j].preg,
-               e_inc_preg[j]
-               ));
-      end
       if (e_rc_check[j] && (int'(rename_bus.rc_tag[j].preg) != e_rc_preg[j] ||
                             rename_bus.rc_tag[j].fp !== m_uop[j].src1.fp)) begin
         fail($sformatf(
@@ -382,29 +401,36 @@ module tb_rat;
       end
     end
 
+  endtask
+
+  function automatic logic src_ok(psrc_t got, areg_t a, int preg);
+    if (!a.valid) return !got.valid;
+    return got.valid && got.tag.fp == a.fp && int'(got.tag.preg) == preg;
+  endfunction
+
+  // snapshots of the group renamed last cycle, which leave from a register
+  task automatic check_snap();
     for (int p = 0; p < 2; p++) begin
       logic want;
-      want = p < e_snaps;
+      want = x_snap_live[p];
       if (ckpt_bus.snap_valid[p] !== want) begin
         fail($sformatf(
              "cycle %0d snap_valid[%0d] %0b expected %0b", cyc, p, ckpt_bus.snap_valid[p], want));
       end else if (want) begin
-        int j;
-        j = e_snap_slot[p];
-        if (int'(ckpt_bus.snap_tid[p]) != m_tid[j] || int'(ckpt_bus.snap_seq[p]) != m_seq[j] ||
-            int'(ckpt_bus.snap_id[p]) != m_ckpt_id[j])
+        if (int'(ckpt_bus.snap_tid[p]) != x_snap_tid[p] ||
+            int'(ckpt_bus.snap_seq[p]) != x_snap_seq[p] || int'(ckpt_bus.snap_id[p]) != x_snap_id[p])
           fail($sformatf("cycle %0d snapshot %0d names the wrong branch", cyc, p));
         if (ckpt_bus.snap_map[p][0] != '0)
           fail($sformatf("cycle %0d snapshot %0d entry 0 not p0", cyc, p));
         for (int e = 1; e < ENTRIES; e++) begin
-          if (int'(ckpt_bus.snap_map[p][e]) != e_snap_map[p][e]) begin
+          if (int'(ckpt_bus.snap_map[p][e]) != x_snap_map[p][e]) begin
             fail($sformatf(
                  "cycle %0d snapshot %0d entry %0d p%0d expected p%0d",
                  cyc,
                  p,
                  e,
                  ckpt_bus.snap_map[p][e],
-                 e_snap_map[p][e]
+                 x_snap_map[p][e]
                  ));
             break;
           end
@@ -413,12 +439,29 @@ module tb_rat;
     end
   endtask
 
-  function automatic logic src_ok(psrc_t got, areg_t a, int preg);
-    if (!a.valid) return !got.valid;
-    return got.valid && got.tag.fp == a.fp && int'(got.tag.preg) == preg;
-  endfunction
-
   task automatic check_ds();
+    // increments leave for the free list in DS, killed or not
+    for (int j = 0; j < WIDTH; j++) begin
+      if (rename_bus.inc_valid[j] !== x_inc[j]) begin
+        fail($sformatf(
+             "cycle %0d slot %0d inc_valid %0b expected %0b",
+             cyc,
+             j,
+             rename_bus.inc_valid[j],
+             x_inc[j]
+             ));
+      end else if (x_inc[j]) begin
+        if (int'(rename_bus.inc_tag[j].preg) != x_inc_preg[j] ||
+            rename_bus.inc_tag[j].fp !== x_inc_fp[j])
+          fail($sformatf(
+               "cycle %0d slot %0d inc_tag p%0d expected p%0d",
+               cyc,
+               j,
+               rename_bus.inc_tag[j].preg,
+               x_inc_preg[j]
+               ));
+      end
+    end
     for (int j = 0; j < WIDTH; j++) begin
       if (rn_bus.valid[j] !== x_valid[j]) begin
         fail($sformatf(
@@ -498,6 +541,31 @@ module tb_rat;
       x_zero[j]   = e_zero[j];
       for (int s = 0; s < 3; s++) x_src[j][s] = e_src[j][s];
     end
+    // free list stand-in: last cycle's increments land now
+    for (int j = 0; j < WIDTH; j++) begin
+      if (x_inc[j]) begin
+        int f;
+        f = x_inc_fp[j] ? 1 : 0;
+        rc_env[f][x_inc_preg[j]]++;
+        if (rc_env[f][x_inc_preg[j]] > RC_MAX)
+          fail($sformatf("model count of p%0d wrapped", x_inc_preg[j]));
+      end
+    end
+    for (int j = 0; j < WIDTH; j++) begin
+      x_inc[j]      = e_inc[j];
+      x_inc_preg[j] = e_inc_preg[j];
+      x_inc_fp[j]   = m_uop[j].dst.fp;
+    end
+    x_snap_live = e_snap_live;
+    if (e_snaps == 2 && !e_snap_live[0] && e_snap_live[1]) seen_snap_dropped++;
+    for (int p = 0; p < 2; p++) begin
+      if (e_snap_live[p]) begin
+        x_snap_tid[p] = m_tid[e_snap_slot[p]];
+        x_snap_seq[p] = m_seq[e_snap_slot[p]];
+        x_snap_id[p]  = m_ckpt_id[e_snap_slot[p]];
+        for (int e = 0; e < ENTRIES; e++) x_snap_map[p][e] = e_snap_map[p][e];
+      end
+    end
 
     // tables: rename, then undo lanes in order, then restore, then init
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -525,18 +593,9 @@ module tb_rat;
       end
     end
 
-    // free list stand-in: sets, then increments
+    // free list stand-in: sets land at once
     for (int j = 0; j < WIDTH; j++) begin
       if (e_alloc[j]) rc_env[e_alloc_fp[j]?1 : 0][e_dst[j]] = 1;
-    end
-    for (int j = 0; j < WIDTH; j++) begin
-      if (e_inc[j]) begin
-        int f;
-        f = m_uop[j].dst.fp ? 1 : 0;
-        rc_env[f][e_inc_preg[j]]++;
-        if (rc_env[f][e_inc_preg[j]] > RC_MAX)
-          fail($sformatf("model count of p%0d wrapped", e_inc_preg[j]));
-      end
     end
     for (int f = 0; f < FILES; f++) head_ptr[f] = (head_ptr[f] + e_n_alloc[f]) % (pregs[f] - 1);
 
@@ -609,6 +668,7 @@ module tb_rat;
   // Called one time unit after a rising edge with the stimulus filled in.
   task automatic cycle_body();
     check_ds();
+    check_snap();
     drive();
     #1;
     // counts are read for tags that come from registers only
@@ -620,13 +680,13 @@ module tb_rat;
     #1;
     model_rn2();
     check_rn2();
-    last_allocs     = $countones(rename_bus.alloc_valid);
-    last_snap_valid = ckpt_bus.snap_valid;
-    last_snap_map   = ckpt_bus.snap_map;
+    last_allocs = $countones(rename_bus.alloc_valid);
     @(posedge clk);
     model_commit();
     cyc++;
     #1;
+    last_snap_valid = ckpt_bus.snap_valid;
+    last_snap_map   = ckpt_bus.snap_map;
   endtask
 
   task automatic do_reset();
@@ -823,15 +883,15 @@ module tb_rat;
       int r;
       f = int'($urandom % FILES);
       r = 1 + int'($urandom % (pregs[f] - 1));
-      rc_env[f][r] = 1 + int'($urandom % RC_MAX);
+      set_count(f, r, 1 + int'($urandom % RC_MAX));
       for (int k = 0; k < 3; k++) begin
         int t;
         int e;
         t = int'($urandom % NUM_THREADS);
         e = 1 + int'($urandom % 8);
-        if (mmap[t][e] != 0) rc_env[0][mmap[t][e]] = 5 + int'($urandom % 3);
+        if (mmap[t][e] != 0) set_count(0, mmap[t][e], 5 + int'($urandom % 3));
         e = 32 + int'($urandom % 6);
-        if (mmap[t][e] != 0) rc_env[1][mmap[t][e]] = 5 + int'($urandom % 3);
+        if (mmap[t][e] != 0) set_count(1, mmap[t][e], 5 + int'($urandom % 3));
       end
     end
   endtask
@@ -906,6 +966,17 @@ module tb_rat;
     return u;
   endfunction
 
+  // A count set by the environment leaves room for the increments still on
+  // their way from DS, as a real count would.
+  task automatic set_count(int f, int r, int value);
+    int pending;
+    pending = 0;
+    for (int m = 0; m < WIDTH; m++) begin
+      if (x_inc[m] && (x_inc_fp[m] ? 1 : 0) == f && x_inc_preg[m] == r) pending++;
+    end
+    rc_env[f][r] = (value + pending > RC_MAX) ? RC_MAX - pending : value;
+  endtask
+
   task automatic idle(int n);
     repeat (n) begin
       clear_stimulus();
@@ -936,6 +1007,7 @@ module tb_rat;
     expect_int("x3 mapped after an add", int'(reg3 != 0), 1);
 
     // three moves from one register in one group: count 5 leaves room for two
+    idle(1);
     rc_env[0][reg3] = 5;
     begin_group();
     put(0, op_mv(4, 3));
@@ -946,6 +1018,7 @@ module tb_rat;
     expect_int("second of three moves eliminated", int'(rn_bus.elim[1]), elim_on);
     expect_int("third of three moves eliminated", int'(rn_bus.elim[2]), 0);
     expect_int("third of three moves allocates", int'(rn_bus.alloc[2]), 1);
+    idle(1);
     expect_int("count after the group", rc_env[0][reg3], MOVE_ELIM ? 7 : 5);
 
     // the same at count 4: all three fit
@@ -958,6 +1031,7 @@ module tb_rat;
     expect_int("three moves eliminated at count 4", int'(rn_bus.elim[2:0]), 7 * elim_on);
 
     // moves in two groups in flight, the second sees the first's increments
+    idle(1);
     rc_env[0][reg9] = 4;
     begin_group();
     put(0, op_mv(13, 9));
@@ -975,6 +1049,7 @@ module tb_rat;
     expect_int("second group, second move allocates", int'(rn_bus.alloc[1]), 1);
 
     // a move whose count is seven runs as an ordinary op with its own register
+    idle(1);
     rc_env[0][reg3] = 7;
     begin_group();
     put(0, op_mv(17, 3));
@@ -1035,7 +1110,7 @@ module tb_rat;
     st_kill_seq[0] = seq_kill;
     run_cycle();
     expect_int("allocations in the kill cycle", last_allocs, 2);
-    expect_int("snapshots in the kill cycle", int'(last_snap_valid), 0);
+    expect_int("snapshot of the branch killed in RN2", int'(last_snap_valid), 0);
     expect_int("DS slots after the kill", int'(rn_bus.valid[3:0]), 9);
     expect_int("x6 of thread 0 keeps its mapping", mmap[0][6], before6);
     expect_int("x5 of thread 0 takes its new mapping", int'(mmap[0][5] != before5), 1);
@@ -1067,6 +1142,66 @@ module tb_rat;
     expect_int("second snapshot holds x6", int'(last_snap_map[1][6]), int'(rn_bus.dst[2].tag.preg));
     expect_int("second snapshot holds the link register", int'(last_snap_map[1][1]),
                int'(rn_bus.dst[3].tag.preg));
+  endtask
+
+  // A move shares x3's register with x4 before a checkpointed branch, x3 is
+  // written after the branch, and the branch mispredicts. The restore must
+  // bring both names back to the shared register while thread 1 renames in
+  // the same cycles, and thread 1's own x3 must not move.
+  task automatic directed_moved_ckpt();
+    int elim_on;
+    int other;
+    int shared;
+    int moved;
+    int other_x3;
+    int snap[ENTRIES];
+    elim_on = MOVE_ELIM ? 1 : 0;
+    other   = 1 % NUM_THREADS;
+
+    begin_group();
+    put(0, op_add(3, 1, 2));
+    put(other, op_add(3, 2, 1));
+    send();
+    shared   = mmap[0][3];
+    other_x3 = mmap[other][3];
+    idle(1);
+    rc_env[0][shared] = 1;
+
+    begin_group();
+    put(0, op_mv(4, 3));
+    put(0, op_branch(4, 0), 1'b1);
+    put(0, op_add(3, 5, 6));
+    put(other, op_add(9, 3, 3));
+    send();
+    moved = int'(rn_bus.dst[0].tag.preg);
+    expect_int("move before the branch eliminated", int'(rn_bus.elim[0]), elim_on);
+    expect_int("snapshot taken", int'(last_snap_valid), 1);
+    expect_int("snapshot x3 is the shared register", int'(last_snap_map[0][3]), shared);
+    expect_int("snapshot x4 is the moved register", int'(last_snap_map[0][4]), moved);
+    if (MOVE_ELIM) expect_int("moved register is shared", moved, shared);
+    expect_int("x3 renamed past the branch", int'(mmap[0][3] != shared), 1);
+    expect_int("thread 1 reads its own x3", int'(rn_bus.src1[3].tag.preg), other_x3);
+    for (int e = 0; e < ENTRIES; e++) snap[e] = int'(last_snap_map[0][e]);
+
+    // restore thread 0 while thread 1 writes its x3 and x4
+    begin_group();
+    st_rs     = 1'b1;
+    st_rs_tid = 0;
+    for (int e = 0; e < ENTRIES; e++) st_rs_map[e] = snap[e];
+    put(other, op_add(3, 3, 4));
+    put(other, op_mv(4, 9));
+    send();
+    expect_int("thread 1 x3 read during the restore", int'(rn_bus.src1[0].tag.preg), other_x3);
+    other_x3 = int'(rn_bus.dst[0].tag.preg);
+    expect_int("thread 1 x3 written during the restore", mmap[other][3], other_x3);
+
+    begin_group();
+    put(0, op_add(8, 3, 4));
+    put(other, op_add(8, 3, 4));
+    send();
+    expect_int("x3 after the restore", int'(rn_bus.src1[0].tag.preg), shared);
+    expect_int("x4 after the restore", int'(rn_bus.src2[0].tag.preg), moved);
+    expect_int("thread 1 keeps its x3", int'(rn_bus.src1[1].tag.preg), other_x3);
   endtask
 
   task automatic directed_restore();
@@ -1145,24 +1280,26 @@ module tb_rat;
   int          cycles;
 
   initial begin
-    errors            = 0;
-    seen_elim         = 0;
-    seen_elim_p0      = 0;
-    seen_count_full   = 0;
-    seen_move_of_move = 0;
-    seen_move_of_new  = 0;
-    seen_group_source = 0;
-    seen_ahead_source = 0;
-    seen_snap_older   = 0;
-    seen_kill_rn1     = 0;
-    seen_kill_rn2     = 0;
-    seen_undo_same    = 0;
-    seen_restore      = 0;
-    seen_init         = 0;
-    directed_checks   = 0;
-    cyc               = 0;
-    pregs[0]          = INT_PREGS;
-    pregs[1]          = FP_PREGS;
+    errors             = 0;
+    seen_elim          = 0;
+    seen_elim_p0       = 0;
+    seen_count_full    = 0;
+    seen_move_of_move  = 0;
+    seen_move_of_new   = 0;
+    seen_group_source  = 0;
+    seen_ahead_source  = 0;
+    seen_snap_older    = 0;
+    seen_kill_rn1      = 0;
+    seen_kill_rn2      = 0;
+    seen_snap_dropped  = 0;
+    seen_full_by_ahead = 0;
+    seen_undo_same     = 0;
+    seen_restore       = 0;
+    seen_init          = 0;
+    directed_checks    = 0;
+    cyc                = 0;
+    pregs[0]           = INT_PREGS;
+    pregs[1]           = FP_PREGS;
     if (!$value$plusargs("seed=%d", seed)) seed = 32'd4321;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     void'($urandom(seed));
@@ -1190,6 +1327,7 @@ module tb_rat;
     directed_kill();
     directed_snapshots();
     directed_restore();
+    directed_moved_ckpt();
     directed_bypass();
     idle(2);
 
@@ -1212,15 +1350,19 @@ module tb_rat;
              seen_ahead_source);
     $display("tb_rat: snapshots with older writes %0d, kills in RN1 %0d, kills in RN2 %0d",
              seen_snap_older, seen_kill_rn1, seen_kill_rn2);
+    $display("tb_rat: second snapshot kept after the first was killed %0d", seen_snap_dropped);
+    $display("tb_rat: moves kept by increments of the group ahead %0d", seen_full_by_ahead);
     $display("tb_rat: undo lanes on one register %0d, restores %0d, inits %0d", seen_undo_same,
              seen_restore, seen_init);
     if (seen_group_source == 0 || seen_ahead_source == 0 || seen_snap_older == 0 ||
         seen_kill_rn1 == 0 || seen_kill_rn2 == 0 || seen_undo_same == 0 ||
+        seen_snap_dropped == 0 ||
         seen_restore == 0 || seen_init == 0) begin
       fail("random traffic missed a required case");
     end
     if (MOVE_ELIM && (seen_elim == 0 || seen_elim_p0 == 0 || seen_count_full == 0 ||
-                      seen_move_of_move == 0 || seen_move_of_new == 0)) begin
+                      seen_move_of_move == 0 || seen_move_of_new == 0 ||
+                      seen_full_by_ahead == 0)) begin
       fail("random traffic missed a required move case");
     end
     $display("tb_rat: seed %0d, %0d cycles, %0d directed checks, %0d errors", seed, cyc,

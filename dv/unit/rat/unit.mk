@@ -9,7 +9,9 @@ RAT_SEED  ?= 4321
 RAT_SRC   := rtl/units/sf_rat_table.sv \
              rtl/units/sf_rat.sv \
              rtl/chk/sf_rat_chk.sv \
+             rtl/chk/sf_rat_table_chk.sv \
              dv/bind/sf_rat_bind.sv \
+             dv/bind/sf_rat_table_bind.sv \
              dv/unit/rat/tb_rat.sv
 
 .PHONY: test-rat
