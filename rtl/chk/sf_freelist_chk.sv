@@ -40,8 +40,15 @@ module sf_freelist_chk
   // ---------------------------------------------------------------------------
   // Register states
   // ---------------------------------------------------------------------------
-  // Each register is counted once for every place it is found. A total other
-  // than one is a lost or duplicated register.
+  // Each register is counted once for every state it is found in, and a total
+  // other than one is a lost or duplicated register. The states are seen as
+  // follows, at every clock edge:
+  //   free              in the list between the head and free_q slots on
+  //   mapped            reference count above zero
+  //   awaiting release  count back at zero, push lane valid for this cycle
+  // A register popped in RN2 has its count set in the same cycle as the head
+  // moves past it, and a pushed one enters the list as its lane clears, so
+  // the total never passes through zero or two.
   int   places    [PREGS];
   logic states_ok;
   int   bad_preg;

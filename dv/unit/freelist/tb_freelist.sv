@@ -587,6 +587,103 @@ module tb_freelist;
     cycle();
   endtask
 
+  // A thread going offline returns its 63 committed mappings, six lanes a
+  // cycle, while another thread keeps allocating. Some mappings are moved
+  // registers shared with a second mapping, and some are still p0.
+  task automatic directed_offline();
+    int mapping[FILES][$];
+    int shared[FILES][$];
+    int distinct[FILES];
+    int free_start[FILES];
+    int other_occ[FILES];
+    int other_taken[FILES];
+
+    // committed mappings of thread 2: x1-x31 and f0-f31
+    for (int f = 0; f < FILES; f++) begin
+      int wanted;
+      wanted = (f == 0) ? NUM_AREGS - 1 : NUM_AREGS;
+      distinct[f] = 0;
+      while (mapping[f].size() < wanted) begin
+        int n;
+        int k;
+        n = min_int(WIDTH, wanted - mapping[f].size());
+        k = 0;
+        clear_stimulus();
+        for (int i = 0; i < n && mapping[f].size() < wanted; i++) begin
+          int r;
+          // every seventh mapping is left at p0, and every fifth register
+          // is also the target of a move
+          if (mapping[f].size() % 7 == 6) begin
+            mapping[f].push_back(0);
+            continue;
+          end
+          r = fifo[f][k];
+          k++;
+          s_alloc_valid[i] = 1'b1;
+          s_alloc_fp[i]    = f[0];
+          s_alloc_tid[i]   = 2 % NUM_THREADS;
+          mapping[f].push_back(r);
+          distinct[f]++;
+          if (distinct[f] % 5 == 0 && mapping[f].size() < wanted) begin
+            s_inc_valid[i] = 1'b1;
+            s_inc_fp[i]    = f[0];
+            s_inc_preg[i]  = r;
+            mapping[f].push_back(r);
+            shared[f].push_back(r);
+          end
+        end
+        cycle();
+      end
+    end
+    clear_stimulus();
+    cycle();
+    expect_value("shared integer registers", int'(shared[0].size() > 0), 1);
+    expect_value("shared FP registers", int'(shared[1].size() > 0), 1);
+    for (int f = 0; f < FILES; f++) begin
+      foreach (shared[f][k]) begin
+        expect_value($sformatf("count of shared file %0d p%0d", f, shared[f][k]),
+                     count[f][shared[f][k]], 2);
+      end
+    end
+
+    // the release walk, with thread 1 allocating integer registers throughout
+    for (int f = 0; f < FILES; f++) begin
+      free_start[f]  = fifo[f].size();
+      other_occ[f]   = occ[f][1%NUM_THREADS];
+      other_taken[f] = 0;
+    end
+    while (mapping[0].size() + mapping[1].size() > 0) begin
+      clear_stimulus();
+      for (int i = 0; i < WIDTH; i++) begin
+        int f;
+        f = (mapping[0].size() > 0) ? 0 : 1;
+        if (mapping[f].size() == 0) break;
+        s_rel_valid[i] = 1'b1;
+        s_rel_fp[i]    = f[0];
+        s_rel_preg[i]  = mapping[f].pop_front();
+      end
+      if (fifo[0].size() >= 2) begin
+        s_alloc_valid[0] = 1'b1;
+        s_alloc_tid[0]   = 1 % NUM_THREADS;
+        s_alloc_valid[1] = 1'b1;
+        s_alloc_tid[1]   = 1 % NUM_THREADS;
+        other_taken[0] += 2;
+      end
+      cycle();
+    end
+    clear_stimulus();
+    cycle();
+    cycle();
+    for (int f = 0; f < FILES; f++) begin
+      expect_value($sformatf("file %0d registers back after offline", f),
+                   fifo[f].size() - free_start[f] + other_taken[f], distinct[f]);
+      expect_value($sformatf("file %0d occupancy of the other thread", f), occ[f][1%NUM_THREADS],
+                   other_occ[f] + other_taken[f]);
+    end
+    expect_value("int_free after offline", last_int_free, fifo[0].size());
+    expect_value("fp_free after offline", last_fp_free, fifo[1].size());
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -616,6 +713,7 @@ module tb_freelist;
 
     do_reset();
     directed();
+    directed_offline();
 
     // random traffic in phases that drain, hold and fill the lists
     for (int c = 0; c < cycles; c++) begin

@@ -1,0 +1,14 @@
+// =============================================================================
+// sf_regmap_bind.sv : binds the register map checker to the engine
+// =============================================================================
+
+bind sf_engine sf_regmap_chk u_regmap_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .map      (u_rat.u_table.map_q),
+    .int_count(u_freelist.u_int.count_q),
+    .fp_count (u_freelist.u_fp.count_q),
+    .state    (ctl.state),
+    .init     (ctl.init),
+    .hold     (recov.hold)
+);
