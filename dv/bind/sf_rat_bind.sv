@@ -13,7 +13,7 @@ bind sf_rat sf_rat_chk u_rat_chk (
     .alloc_fp   (rename.alloc_fp),
     .int_avail  (rename.int_avail),
     .fp_avail   (rename.fp_avail),
-    .inc_valid  (elim_inc),
+    .inc_valid  (inc_valid),
     .inc_tag    (inc_tag),
     .ahead_valid(ds_inc_valid_q),
     .ahead_tag  (ds_inc_tag_q),

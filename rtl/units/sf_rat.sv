@@ -220,7 +220,11 @@ module sf_rat
   // ordinary op, which keeps the count check free of a chain across slots.
   // Every older candidate on the same register is counted whether or not it
   // is eliminated, which gives the same answer because the first failure
-  // stops every younger move on that register too. Increments leave for the
+  // stops every younger move on that register too. Killed candidates count
+  // as well, which keeps the kill out of the count check. Threads share no
+  // register but p0, so a killed match is of the same thread and the younger
+  // move is killed with it. The elimination below is therefore only valid
+  // for live slots. Increments leave for the
   // free list from a register in DS, so the counts read here still lack
   // those of the group ahead, and the check adds them.
   logic  [WIDTH-1:0] ds_inc_valid_q;
@@ -228,7 +232,7 @@ module sf_rat
 
   always_comb begin
     for (int j = 0; j < WIDTH; j++) begin
-      candidate[j] = rn2_live[j] && rn2_q[j].move;
+      candidate[j] = rn2_valid_q[j] && rn2_q[j].move;
       ext_candidate[j] = candidate[j] && !rn2_q[j].lookup[LK_SRC1].group_hit &&
                          ext_preg[j][LK_SRC1] != '0;
     end
@@ -327,19 +331,21 @@ module sf_rat
   // ---------------------------------------------------------------------------
   // An increment goes out in DS even if its move is killed there, because
   // the walker will release the move's mapping like any other.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ds_inc_valid_q <= '0;
-    end else begin
-      ds_inc_valid_q <= elim_inc;
-    end
-  end
-
+  logic  [WIDTH-1:0] inc_valid;
   ptag_t [WIDTH-1:0] inc_tag;
 
   always_comb begin
     for (int j = 0; j < WIDTH; j++) begin
-      inc_tag[j] = '{fp: rn2_q[j].dst_fp, preg: move_preg[j]};
+      inc_valid[j] = elim_inc[j] && rn2_live[j];
+      inc_tag[j]   = '{fp: rn2_q[j].dst_fp, preg: move_preg[j]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ds_inc_valid_q <= '0;
+    end else begin
+      ds_inc_valid_q <= inc_valid;
     end
   end
 
@@ -522,7 +528,7 @@ module sf_rat
     end else begin
       ds_valid_q <= rn2_live;
       ds_alloc_q <= alloc;
-      ds_elim_q  <= elim;
+      ds_elim_q  <= elim & rn2_live;
       ds_zero_q  <= zero;
     end
   end
