@@ -119,8 +119,8 @@ so the checkpoint is always written before it can be read.
 the allowances expect. They drop a freed identifier one cycle after it
 leaves the used set, which keeps the kill compare and the count in separate
 cycles. The identifier itself can be taken again in the cycle after the
-free, so only the allowances see the extra cycle, and they see one more
-checkpoint in use than there is.
+free, so only the allowances see the extra cycle, in which they still count
+the freed checkpoint as in use.
 
 2.6 Recovery and Hold
 ---------------------
