@@ -175,3 +175,45 @@ The interface specification fixes the following, and every unit follows it:
 * ``park_ack[t]`` is high exactly while the thread is parked, and
   ``offline_ack[t]`` exactly while ``offline_req[t]`` is high and the thread
   is offline.
+
+3 Wakeup-Select Loop
+====================
+
+The loop that must close in one cycle starts at the ready flop of a queued
+source (``u_src.ready_q``) and ends at the ready flop of every source that
+names the granted entry as its producer, in any of the five queues. Tag
+wakeups, hit clears and cancels come from registers and join the loop only
+at its last gate, so they are not part of it. The stages are listed below in
+path order.
+
+=====  ==========================================  =========================
+Step   Logic                                       Module
+=====  ==========================================  =========================
+1      source ready, less a taken-back wakeup      ``sf_iq_src``
+2      request: every source ready, entry          ``sf_iq_queue``
+       waiting, port and class free
+3      oldest request: AND-OR of the request       ``sf_iq_pick``
+       vector with the entry's age-matrix row
+4      grant fanout to every queued source         ``sf_iq``
+5      one-of-32 select of the grant by the        ``sf_iq_src``
+       recorded producer entry, OR over the
+       producer queue's ports
+6      next ready state                            ``sf_iq_src``
+=====  ==========================================  =========================
+
+The same grant also clears the request of the granted entry through its
+issued flop (``issued_q``) and selects the issue packet, both in parallel
+with step 5.
+
+The table below gives the loop slack measured at 2,500 ps at the slow corner
+after synthesis, with ideal clocks and no wire load.
+
+====================================  ===========  ===========================
+View                                  Loop slack   Make target
+====================================  ===========  ===========================
+One integer queue, its own grants     +1,511 ps    ``make synth-iq_loop``
+closed through the producer records
+====================================  ===========  ===========================
+
+The one-queue view reaches 64 sources from each grant bit, against 272 in
+the whole unit, so the whole unit adds about one buffer level to step 4.
