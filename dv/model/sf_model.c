@@ -466,6 +466,22 @@ void sfm_fe_uop(int tid, int lane, int *cls, int *func, int *src1, int *src2, in
   *br_tag = t->ahead[lane].br_tag;
 }
 
+// Ops the engine took from the thread and has neither retired nor killed
+int sfm_in_flight(int tid)
+{
+  thread_t *t = &m.thread[tid];
+  return (int)((t->fe_seq - t->rt_seq) & m.seq_mask);
+}
+
+// A serializing op (system or atomic) is in flight and holds the thread
+int sfm_serial_in_flight(int tid)
+{
+  thread_t *t = &m.thread[tid];
+  for (uint32_t s = t->rt_seq; s != t->fe_seq; s = seq_add(s, 1))
+    if (t->sent[s].inst.cls == OC_SYS || t->sent[s].inst.cls == OC_AMO) return 1;
+  return 0;
+}
+
 // Committed-path ops of the thread that the front end has not yet fetched
 int sfm_fe_remaining(int tid)
 {
@@ -601,12 +617,12 @@ void sfm_end_cycle(void)
 // =============================================================================
 // Issue and execution
 // =============================================================================
-// Atomics issue as class OC_AMO on load port 0. In the main build an atomic
-// with a second source also sends that source in a data half on the STD
-// port. A load-reserved has no second source and so no data half.
+// Atomics issue as class OC_AMO on load port 0. The main build splits every
+// atomic, so even a load-reserved, which has no second source, sends an
+// empty data half on the STD port.
 static int atomic_has_data_half(const rv_inst_t *i)
 {
-  return rv_is_atomic(i) && !m.edge && i->rs[1].valid;
+  return rv_is_atomic(i) && !m.edge;
 }
 
 static int atomic_class_ok(const rv_inst_t *i, int cls, int *part)
