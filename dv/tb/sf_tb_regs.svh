@@ -558,6 +558,11 @@ class sf_tb_regs;
     endcase
   endfunction
 
+  // The reset scenario drives the pins from reset_pins(), which also covers
+  // the first cycle after reset, so this hook has nothing to do.
+  function void in_reset(bit first);
+  endfunction
+
   function bit done();
     return finished && checks.size() == 0;
   endfunction
