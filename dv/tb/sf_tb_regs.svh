@@ -1019,6 +1019,8 @@ class sf_tb_regs;
         void'(read(reg_addr("DRAIN_BOUND")));
         void'(write(reg_addr("IRQ_ENABLE"), hdr("IRQ_ERROR")));
         void'(read(unmapped_addr()));
+        void'(read(reg_addr("IRQ_STATUS")));
+        void'(read(reg_addr("ERROR")));
         next(4);
       end
       1: begin
