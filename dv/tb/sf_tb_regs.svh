@@ -788,6 +788,12 @@ class sf_tb_regs;
         check_errors();
         void'(write(thread_addr("LIMIT", 0, rob), sfr_pool(rob)));
 
+        // A reserve past the pool is also past its limit, so both bits rise
+        void'(write(thread_addr("RESERVE", 0, rob), sfr_pool(rob) + 1));
+        apply();
+        check_errors();
+        void'(write(thread_addr("RESERVE", 0, rob), sfr_floor(rob)));
+
         void'(write(reg_addr("WEIGHT"), hdr("WEIGHT_RESET") &
                     ~(hdr("WEIGHT_MASK") << sfr_weight_shift(0))));
         apply();
