@@ -29,10 +29,13 @@ module sf_engine_chk (
   // Reset
   // ---------------------------------------------------------------------------
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr);
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  a_no_error_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pslverr);
 
   a_no_irq_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !cfg_irq);
+  assert property (@(posedge clk) !rst_n |-> !cfg_irq);
 
   // ---------------------------------------------------------------------------
   // Master side
