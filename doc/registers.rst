@@ -115,7 +115,10 @@ DRAIN_BOUND    15:0   BOUND   Cycles a stopping thread may drain before it is fl
 =============  =====  ======  ==========================================================
 
 A ``DRAIN_BOUND`` of zero behaves as one. A ``MODE`` write is checked on
-the whole 32-bit value, so a value with reserved bits set is refused.
+the whole 32-bit value, so a value with reserved bits set is refused. The
+completion bound of 1,500 cycles for a change holds with ``DRAIN_BOUND`` at
+or below its reset value, and a larger value extends a stop in drain mode by
+the excess.
 
 3.3 STATUS
 ----------
