@@ -853,7 +853,9 @@ class sf_tb_regs;
       5: begin
         // A fence change lasts at least until the fourth cycle after its
         // write, so the two writes that follow it back to back are refused.
-        void'(write(reg_addr("FENCE"), one_fence));
+        // Only MODE is checked as a whole value, so a reserved bit set in
+        // the fence write is ignored.
+        void'(write(reg_addr("FENCE"), one_fence | (1 << 20)));
         void'(write(reg_addr("MODE"), 1));
         apply();
         start_change();
@@ -861,6 +863,7 @@ class sf_tb_regs;
       end
       6: begin
         if (!change_settled()) return;
+        void'(read(reg_addr("FENCE")));
         void'(read(reg_addr("FENCE_STATE")));
         check_errors();
         void'(read(reg_addr("IRQ_STATUS")));
