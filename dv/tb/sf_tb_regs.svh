@@ -147,11 +147,6 @@ class sf_tb_regs;
     end
   endtask
 
-  // The reset scenario drives the pins from its own process, after the cycle
-  // loop, so nothing is needed in the reset cycles themselves
-  function void in_reset(bit first);
-  endfunction
-
   // ===========================================================================
   // Header access
   // ===========================================================================
@@ -563,6 +558,11 @@ class sf_tb_regs;
     endcase
   endfunction
 
+  // The reset scenario drives the pins from reset_pins(), which also covers
+  // the first cycle after reset, so this hook has nothing to do.
+  function void in_reset(bit first);
+  endfunction
+
   function bit done();
     return finished && checks.size() == 0;
   endfunction
@@ -788,6 +788,12 @@ class sf_tb_regs;
         check_errors();
         void'(write(thread_addr("LIMIT", 0, rob), sfr_pool(rob)));
 
+        // A reserve past the pool is also past its limit, so both bits rise
+        void'(write(thread_addr("RESERVE", 0, rob), sfr_pool(rob) + 1));
+        apply();
+        check_errors();
+        void'(write(thread_addr("RESERVE", 0, rob), sfr_floor(rob)));
+
         void'(write(reg_addr("WEIGHT"), hdr("WEIGHT_RESET") &
                     ~(hdr("WEIGHT_MASK") << sfr_weight_shift(0))));
         apply();
@@ -847,7 +853,9 @@ class sf_tb_regs;
       5: begin
         // A fence change lasts at least until the fourth cycle after its
         // write, so the two writes that follow it back to back are refused.
-        void'(write(reg_addr("FENCE"), one_fence));
+        // Only MODE is checked as a whole value, so a reserved bit set in
+        // the fence write is ignored.
+        void'(write(reg_addr("FENCE"), one_fence | (1 << 20)));
         void'(write(reg_addr("MODE"), 1));
         apply();
         start_change();
@@ -855,6 +863,7 @@ class sf_tb_regs;
       end
       6: begin
         if (!change_settled()) return;
+        void'(read(reg_addr("FENCE")));
         void'(read(reg_addr("FENCE_STATE")));
         check_errors();
         void'(read(reg_addr("IRQ_STATUS")));
@@ -915,7 +924,9 @@ class sf_tb_regs;
         void'(write(reg_addr("IRQ_ENABLE"), hdr("IRQ_DONE") | hdr("IRQ_ERROR")));
         void'(write(reg_addr("FENCE"), one_fence));
         done_unknown = 1'b0;
-        void'(read(reg_addr("IRQ_STATUS")));
+        void'(read(reg_addr("STATUS")));
+        checks[$].expect_value = hdr("STATUS_BUSY") | hdr("STATUS_FENCE_CHANGE");
+        checks[$].mask         = '1;
         change_pending = 1'b0;
         irq_done       = 1'b1;
         void'(read(unmapped_addr()));
@@ -1019,6 +1030,8 @@ class sf_tb_regs;
         void'(read(reg_addr("DRAIN_BOUND")));
         void'(write(reg_addr("IRQ_ENABLE"), hdr("IRQ_ERROR")));
         void'(read(unmapped_addr()));
+        void'(read(reg_addr("IRQ_STATUS")));
+        void'(read(reg_addr("ERROR")));
         next(4);
       end
       1: begin
