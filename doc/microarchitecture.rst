@@ -172,3 +172,39 @@ The interface specification fixes the following, and every unit follows it:
 * ``park_ack[t]`` is high exactly while the thread is parked, and
   ``offline_ack[t]`` exactly while ``offline_req[t]`` is high and the thread
   is offline.
+
+2.11 Recovery Events
+--------------------
+
+``sf_rob`` takes at most one recovery event per thread in a cycle, and the
+events of different threads are independent. The event of a thread is chosen
+in the order below, and a mispredicted branch is taken only when none of the
+others is.
+
+=====  ============================  ==============================================
+Order  Event                         Kill point
+=====  ============================  ==============================================
+1      Flush requested by sf_cfg     the next unretired op
+2      Exception at the oldest op    the excepting op
+3      Interrupt due                 the oldest unretired op
+4      Mispredicted branches         the oldest ``br_seq + 1`` of the cycle
+=====  ============================  ==============================================
+
+No event is taken in the cycle of a kill of the same thread. An interrupt is
+due while ``irq_req`` is registered high, the thread is ``ACTIVE`` and no
+earlier interrupt is still acknowledged. A stopping or parked thread therefore
+holds its interrupt until it is active again. Retire of a thread is blocked in
+every cycle in which a flush is taken or an interrupt is due, so no op retires
+past the kill point. An exception at the oldest op retires nothing, so the
+exception goes first without a retire in between, and the interrupt is taken
+at the next boundary.
+
+2.12 Outputs in Reset
+---------------------
+
+Reset is synchronous, so the output registers keep their old values during
+the first cycle of a reset. ``sf_engine`` gates ``is_valid``, ``kill_valid``,
+``skill_mask``, ``rt_valid``, ``trap_valid`` and ``irq_ack`` with ``rst_n``,
+and ``sf_cfg`` gates ``pready``, ``pslverr``, ``cfg_irq``, ``park_ack`` and
+``offline_ack`` the same way. A write whose access phase falls in reset is not
+performed.

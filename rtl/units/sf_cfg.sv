@@ -247,6 +247,8 @@ module sf_cfg
   logic                           counter_mapped;
   logic    [           31:0]      counter_view;
   logic                           apply;
+  logic                           apb_ready;
+  logic                           apb_error;
 
   assign bus_target   = decode(paddr);
   assign write_region = write_addr[11:9];
@@ -407,8 +409,8 @@ module sf_cfg
       .pwdata     (pwdata),
       .pstrb      (pstrb),
       .prdata     (prdata),
-      .pready     (pready),
-      .pslverr    (pslverr),
+      .pready     (apb_ready),
+      .pslverr    (apb_error),
       .view       (view),
       .refuse     (refuse),
       .merged     (merged),
@@ -504,7 +506,10 @@ module sf_cfg
   assign ctl.replay_thresh = replay_thresh_q;
 
   // Gated by rst_n, because the flops still hold their old values in the
-  // first reset cycle
+  // first reset cycle. A write whose access phase falls there is not done,
+  // because the reset of the registers takes priority.
+  assign pready            = apb_ready && rst_n;
+  assign pslverr           = apb_error && rst_n;
   assign park_ack          = park_ack_q & {NUM_THREADS{rst_n}};
   assign offline_ack       = offline_ack_q & {NUM_THREADS{rst_n}};
   assign cfg_irq           = irq_q && rst_n;

@@ -93,17 +93,15 @@ module sf_cfg_apb
   // ---------------------------------------------------------------------------
   // Completion
   // ---------------------------------------------------------------------------
-  assign done        = rst_n && psel && penable && captured_q;
+  assign done        = psel && penable && captured_q;
   assign write_fire  = done && write_q && (refuse_q == '0);
   assign write_addr  = addr_q;
   assign write_data  = data_q;
   assign write_ones  = ones_q;
   assign done_errors = done ? refuse_q : '0;
 
-  // The response flops clear at the end of the first reset cycle, so the
-  // response is gated by rst_n to keep pready low in that cycle too.
-  assign pready      = rst_n && captured_q;
+  assign pready      = captured_q;
   assign prdata      = rdata_q;
-  assign pslverr     = rst_n && captured_q && (refuse_q != '0);
+  assign pslverr     = captured_q && (refuse_q != '0);
 
 endmodule
