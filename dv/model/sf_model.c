@@ -492,6 +492,9 @@ void sfm_fe_accept(int tid, int count)
 // =============================================================================
 // Kill and trap
 // =============================================================================
+static int ctl_trap(int tid, int kind, int cause, uint32_t s, int brtag);
+static int ctl_kill(int tid, uint32_t k);
+
 static void release_owned(int tid, uint32_t from)
 {
   for (int fp = 0; fp < 2; fp++)
@@ -545,6 +548,7 @@ void sfm_kill(int tid, int kseq, int trap)
     t->stat_refetches++;
     if (t->sent[k].trace_idx >= 0) t->exc_plan[t->sent[k].trace_idx] = EXC_NONE;
   }
+  if (!explained) explained = ctl_kill(tid, k);
   if (!explained)
     error("thread %d: kill at %u with no mispredict, exception or refetch to explain it", tid, k);
 
@@ -566,6 +570,7 @@ void sfm_trap(int tid, int kind, int cause, int tseq, int brtag, int kill_same_c
 
   if (!kill_same_cycle || (uint32_t)kseq != s)
     error("thread %d: trap report at %u without a kill at the same point", tid, s);
+  if (kind != 0 && ctl_trap(tid, kind, cause, s, brtag)) return;
   if (kind != 0) {
     error("thread %d: trap of kind %d, none was requested", tid, kind);
     return;
@@ -1129,4 +1134,124 @@ void sfm_report(void)
            t->stat_mispredicts_walk, t->stat_traps, t->stat_refetches, t->stat_cancels,
            t->stat_moves_elim, t->stat_moves_ckpt, t->stat_zero_idioms, t->stat_wrong_ops);
   }
+}
+
+// =============================================================================
+// Thread control
+// =============================================================================
+// A stop (park or offline) ends with one flush kill at the next op to retire,
+// with or without a park trap report. An interrupt kills at the same point
+// with an interrupt trap report, once per rise of its request.
+#define CTL_REPORT_NONE     0
+#define CTL_REPORT_REQUIRED 1
+#define CTL_REPORT_EITHER   2
+#define TRAP_INTERRUPT      1
+#define TRAP_PARK           2
+
+static struct {
+  int  stop_armed;
+  int  stop_report;
+  long stops;
+  int  irq_armed;
+  int  irq_taken;
+  long irqs;
+} ctl[SFM_MAX_THREADS];
+
+void sfm_ctl_stop(int tid, int report)
+{
+  ctl[tid].stop_armed  = 1;
+  ctl[tid].stop_report = report;
+}
+
+void sfm_ctl_stop_cancel(int tid)
+{
+  ctl[tid].stop_armed = 0;
+}
+
+int sfm_ctl_stop_pending(int tid)
+{
+  return ctl[tid].stop_armed;
+}
+
+long sfm_ctl_stops(int tid)
+{
+  return ctl[tid].stops;
+}
+
+void sfm_ctl_irq(int tid, int level)
+{
+  if (level && !ctl[tid].irq_armed) ctl[tid].irq_taken = 0;
+  ctl[tid].irq_armed = level;
+}
+
+int sfm_ctl_irq_taken(int tid)
+{
+  return ctl[tid].irq_taken;
+}
+
+long sfm_ctl_irqs(int tid)
+{
+  return ctl[tid].irqs;
+}
+
+// Trap reports name the next op to retire, with its tag, or the next
+// sequence number and a zero tag when the thread has nothing in flight
+static void ctl_check_point(int tid, const char *what, uint32_t s, int brtag)
+{
+  thread_t *t = &m.thread[tid];
+  int expect_tag = (t->rt_seq != t->fe_seq && t->sent[s].valid) ? t->sent[s].br_tag : 0;
+
+  if (s != t->rt_seq)
+    error("thread %d: %s trap names %u, the next op to retire is %u", tid, what, s, t->rt_seq);
+  else if (brtag != expect_tag)
+    error("thread %d: %s trap br_tag %02x, expected %02x", tid, what, brtag, expect_tag);
+}
+
+static int ctl_trap(int tid, int kind, int cause, uint32_t s, int brtag)
+{
+  if (kind == TRAP_INTERRUPT) {
+    if (!ctl[tid].irq_armed || ctl[tid].irq_taken) {
+      error("thread %d: interrupt trap with no interrupt request pending", tid);
+      return 1;
+    }
+    ctl_check_point(tid, "interrupt", s, brtag);
+    if (cause != 0) error("thread %d: interrupt trap cause %d, expected zero", tid, cause);
+    ctl[tid].irq_taken = 1;
+    ctl[tid].irqs++;
+    return 1;
+  }
+  if (kind == TRAP_PARK) {
+    if (!ctl[tid].stop_armed || ctl[tid].stop_report == CTL_REPORT_NONE) {
+      error("thread %d: park trap with no park pending", tid);
+      return 1;
+    }
+    ctl_check_point(tid, "park", s, brtag);
+    if (cause != 0) error("thread %d: park trap cause %d, expected zero", tid, cause);
+    ctl[tid].stop_armed = 0;
+    ctl[tid].stops++;
+    return 1;
+  }
+  return 0;
+}
+
+// A flush kill without a report: only a stop that may go without one
+static int ctl_kill(int tid, uint32_t k)
+{
+  thread_t *t = &m.thread[tid];
+
+  if (!ctl[tid].stop_armed) return 0;
+  if (ctl[tid].stop_report == CTL_REPORT_REQUIRED) {
+    error("thread %d: park flush at %u without its park trap report", tid, k);
+    return 0;
+  }
+  if (k != t->rt_seq)
+    error("thread %d: stop flush at %u, the next op to retire is %u", tid, k, t->rt_seq);
+  ctl[tid].stop_armed = 0;
+  ctl[tid].stops++;
+  return 1;
+}
+
+void sfm_ctl_reset(void)
+{
+  memset(ctl, 0, sizeof ctl);
 }

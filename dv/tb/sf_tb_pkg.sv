@@ -78,6 +78,16 @@ package sf_tb_pkg;
   import "DPI-C" function int    sfr_pool(int res);
   import "DPI-C" function int    sfr_floor(int res);
 
+  // Thread control
+  import "DPI-C" function void    sfm_ctl_reset();
+  import "DPI-C" function void    sfm_ctl_stop(int tid, int report);
+  import "DPI-C" function void    sfm_ctl_stop_cancel(int tid);
+  import "DPI-C" function int     sfm_ctl_stop_pending(int tid);
+  import "DPI-C" function longint sfm_ctl_stops(int tid);
+  import "DPI-C" function void    sfm_ctl_irq(int tid, int level);
+  import "DPI-C" function int     sfm_ctl_irq_taken(int tid);
+  import "DPI-C" function longint sfm_ctl_irqs(int tid);
+
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------

@@ -4,27 +4,1155 @@
 
 class sf_tb_reconfig;
 
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] MODE_ADDR         = 12'h008;
+  localparam logic [11:0] CTRL_ADDR         = 12'h00C;
+  localparam logic [11:0] BOUND_ADDR        = 12'h010;
+  localparam logic [11:0] STATUS_ADDR       = 12'h014;
+  localparam logic [11:0] ERROR_ADDR        = 12'h018;
+  localparam logic [11:0] THREAD_STATE_ADDR = 12'h024;
+  localparam logic [11:0] APPLY_ADDR        = 12'h028;
+  localparam logic [11:0] FENCE_ADDR        = 12'h02C;
+  localparam logic [11:0] FENCE_STATE_ADDR  = 12'h030;
+  localparam logic [11:0] WEIGHT_ADDR       = 12'h038;
+  localparam logic [11:0] STARVE_ADDR       = 12'h03C;
+  localparam logic [11:0] LIMIT_BASE        = 12'h200;
+  localparam logic [11:0] RESERVE_BASE      = 12'h240;
+  localparam logic [11:0] LIMIT_LIVE_BASE   = 12'h400;
+  localparam logic [11:0] RESERVE_LIVE_BASE = 12'h440;
+  localparam logic [11:0] OCC_BASE          = 12'h600;
+  localparam logic [11:0] THREAD_STRIDE     = 12'h080;
+
+  localparam int ERR_BUSY          = 3;
+  localparam int ERR_FENCE         = 4;
+  localparam int ERR_RESERVE_LIMIT = 5;
+  localparam int ERR_RESERVE_POOL  = 6;
+  localparam int ERR_FLOOR         = 7;
+  localparam int ERR_LIMIT_POOL    = 8;
+  localparam int ERR_RANGE         = 9;
+
+  localparam int ST_OFFLINE = 0;
+  localparam int ST_ACTIVE  = 1;
+  localparam int ST_PARKED  = 3;
+
+  localparam int RES_ROB  = 0;
+  localparam int RES_IREG = 1;
+
+  localparam int REPORT_NONE     = 0;
+  localparam int REPORT_REQUIRED = 1;
+  localparam int REPORT_EITHER   = 2;
+
+  localparam int CHANGE_BOUND = 1500;
+  localparam int ACK_SLACK    = 4;
+  localparam int HISTORY      = 8192;
+  localparam int WINDOW_MIN   = 512;
+  localparam int SHARE_MIN    = 80;
+  localparam int BEFORE_MIN   = 64;
+
+  localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
+  localparam int POOL_EDGE [10] = '{24, 129, 95, 16, 32, 24, 16, 24, 24, 16};
+  localparam int FLOOR     [11] = '{2, 6, 6, 0, 1, 1, 1, 1, 1, 1, 1};
+
+  typedef enum int {
+    CH_MODE,
+    CH_PARK,
+    CH_UNPARK,
+    CH_OFFLINE,
+    CH_ONLINE,
+    CH_FENCE,
+    CH_UNFENCE,
+    CH_APPLY,
+    CH_IRQ,
+    CH_KINDS
+  } change_e;
+
+  // One change, its latency and the throughput of the threads it leaves alone
+  typedef struct {
+    change_e                kind;
+    logic [NUM_THREADS-1:0] named;
+    longint                 start;
+    longint                 finish;
+    longint                 window;
+    bit                     open;
+  } change_t;
+
   virtual sf_tb_if vif;
   sf_tb_cfg        cfg;
+  sf_tb_state      state;
   sf_tb_apb        apb;
 
+  string           scenario = "";
+  bit              enabled;
+  int              phase;
+  int              step_count;
+  int              target;
+  int              round;
+  longint          wait_until;
+  sf_tb_apb_xfer   last;
+  sf_tb_apb_xfer   poll;
+  int              current;
+  bit              finished;
+
+  // Levels driven on the thread control ports
+  bit              park_level    [NUM_THREADS];
+  bit              offline_level [NUM_THREADS];
+  bit              irq_level     [NUM_THREADS];
+  longint          park_low      [NUM_THREADS];
+  longint          offline_low   [NUM_THREADS];
+  longint          irq_low       [NUM_THREADS];
+  longint          accept_off_at [NUM_THREADS];
+
+  // Shadow partition as written, for the independent apply check
+  int              mode;
+  int              shadow_limit   [NUM_THREADS][NUM_RES];
+  int              shadow_reserve [NUM_THREADS][NUM_RES];
+  int              live_limit     [NUM_THREADS][NUM_RES];
+  int              live_reserve   [NUM_THREADS][NUM_RES];
+  int              shadow_weight  [NUM_THREADS];
+  int              shadow_starve;
+
+  // Changes and measurements
+  change_t         changes [$];
+  longint          worst   [CH_KINDS];
+  int              counted [CH_KINDS];
+  real             worst_share [CH_KINDS];
+  longint          history [NUM_THREADS][HISTORY];
+  longint          last_named [NUM_THREADS];
+  int              div_requests;
+  int              refused;
+  int              mix_cycles;
+  int              mix_exact;
+  longint          mode_effect;
+  int              occ_samples;
+  int              occ_max_sum;
+  int              occ_prev;
+  int              lowered_limit;
+  int              resets_seen;
+  int              ports_fenced;
+
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_apb apb);
-    this.vif = vif;
-    this.cfg = cfg;
-    this.apb = apb;
+    this.vif   = vif;
+    this.cfg   = cfg;
+    this.state = cfg.state;
+    this.apb   = apb;
+    void'($value$plusargs("reconfig=%s", scenario));
+    enabled = (scenario != "");
+    foreach (worst[k]) begin
+      worst[k]       = -1;
+      worst_share[k] = 100.0;
+    end
+  endfunction
+
+  static function int pool(int r);
+    return EDGE_BUILD ? POOL_EDGE[r] : POOL_MAIN[r];
   endfunction
 
   function void reset();
+    sfm_ctl_reset();
+    phase      = 0;
+    step_count = 0;
+    round      = 0;
+    wait_until = 0;
+    last       = null;
+    poll       = null;
+    finished   = !enabled;
+    changes.delete();
+    mode_effect = -1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      park_level[t]    = 1'b0;
+      offline_level[t] = 1'b0;
+      irq_level[t]     = 1'b0;
+      park_low[t]      = tb_cycle;
+      offline_low[t]   = tb_cycle;
+      irq_low[t]       = tb_cycle;
+      accept_off_at[t] = -1;
+      last_named[t]    = -1;
+      for (int h = 0; h < HISTORY; h++) history[t][h] = 0;
+    end
+    mode = cfg.mode;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      shadow_weight[t] = 1;
+      for (int r = 0; r < NUM_RES; r++) begin
+        shadow_limit[t][r]   = (cfg.mode == 1) ? pool(r) : pool(r) / cfg.mode;
+        shadow_reserve[t][r] = FLOOR[r];
+        live_limit[t][r]     = shadow_limit[t][r];
+        live_reserve[t][r]   = shadow_reserve[t][r];
+      end
+    end
+    shadow_starve = 16;
+    for (int t = 0; t < NUM_THREADS; t++) state.running[t] = (cfg.programs[t] != "");
+    if (tb_cycle > 10) resets_seen++;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Ports and checks of every cycle
+  // ---------------------------------------------------------------------------
+  function void drive();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      vif.park_req[t]    = park_level[t];
+      vif.offline_req[t] = offline_level[t];
+      vif.irq_req[t]     = irq_level[t];
+    end
+  endfunction
+
+  function void set_park(int t, bit level);
+    if (!level && park_level[t]) park_low[t] = tb_cycle;
+    park_level[t] = level;
+  endfunction
+
+  function void set_offline(int t, bit level);
+    if (!level && offline_level[t]) offline_low[t] = tb_cycle;
+    offline_level[t] = level;
+  endfunction
+
+  function void set_irq(int t, bit level);
+    if (!level && irq_level[t]) irq_low[t] = tb_cycle;
+    irq_level[t] = level;
+    sfm_ctl_irq(t, int'(level));
+  endfunction
+
+  // in_ready may stay high for the cycles in which a new level is still
+  // being registered, so the front end's check is tightened after them
+  function void stop_accepting(int t);
+    accept_off_at[t] = tb_cycle + 3;
+  endfunction
+
+  function void allow_accepting(int t);
+    accept_off_at[t]     = -1;
+    state.may_accept[t] = 1'b1;
+  endfunction
+
+  function void check_ports();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (accept_off_at[t] >= 0 && tb_cycle >= accept_off_at[t]) begin
+        state.may_accept[t] = 1'b0;
+        accept_off_at[t]    = -1;
+      end
+      if (vif.park_ack[t] && vif.in_ready[t])
+        tb_error($sformatf("park_ack[%0d] and in_ready[%0d] high together", t, t));
+      if (vif.offline_ack[t] && vif.in_ready[t])
+        tb_error($sformatf("offline_ack[%0d] and in_ready[%0d] high together", t, t));
+      if (vif.park_ack[t] && !park_level[t] && tb_cycle - park_low[t] > ACK_SLACK)
+        tb_error($sformatf("park_ack[%0d] high with park_req low", t));
+      if (vif.offline_ack[t] && !offline_level[t] && tb_cycle - offline_low[t] > ACK_SLACK)
+        tb_error($sformatf("offline_ack[%0d] high with offline_req low", t));
+      if (vif.irq_ack[t] && !irq_level[t] && tb_cycle - irq_low[t] > ACK_SLACK)
+        tb_error($sformatf("irq_ack[%0d] high with irq_req low", t));
+      history[t][tb_cycle % HISTORY] = state.accepted[t];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Changes
+  // ---------------------------------------------------------------------------
+  function int begin_change(change_e kind, logic [NUM_THREADS-1:0] named);
+    change_t c;
+    c.kind   = kind;
+    c.named  = named;
+    c.start  = tb_cycle;
+    c.finish = -1;
+    c.window = -1;
+    c.open   = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (named[t]) last_named[t] = tb_cycle;
+    changes.push_back(c);
+    return changes.size() - 1;
+  endfunction
+
+  function void end_change(int index, longint at = -1);
+    longint latency;
+    if (at < 0) at = tb_cycle;
+    changes[index].finish = at;
+    changes[index].open   = 1'b0;
+    latency = at - changes[index].start;
+    changes[index].window = (latency > WINDOW_MIN) ? latency : WINDOW_MIN;
+    if (latency > worst[changes[index].kind]) worst[changes[index].kind] = latency;
+    counted[changes[index].kind]++;
+    if (latency > CHANGE_BOUND)
+      tb_error($sformatf("%s change took %0d cycles, the bound is %0d",
+                         changes[index].kind.name(), latency, CHANGE_BOUND));
+  endfunction
+
+  function void check_open_changes();
+    foreach (changes[i]) begin
+      if (changes[i].open && tb_cycle - changes[i].start > CHANGE_BOUND) begin
+        tb_error($sformatf("%s change still in progress %0d cycles after its request",
+                           changes[i].kind.name(), CHANGE_BOUND));
+        changes[i].open   = 1'b0;
+        changes[i].finish = tb_cycle;
+        changes[i].window = -1;
+      end
+    end
+  endfunction
+
+  // Ops accepted by each thread that a change leaves alone, over equal
+  // windows before and after its request. The window covers the change and
+  // is at least WINDOW_MIN cycles, so that short changes are not measured
+  // on a few groups.
+  function void check_throughput();
+    foreach (changes[i]) begin
+      longint w = changes[i].window;
+      longint s = changes[i].start;
+      if (w < 0 || tb_cycle != s + w) continue;
+      if (w >= HISTORY / 2 || s - w < 0) continue;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        longint ops_before, ops_during;
+        real    share;
+        if (changes[i].named[t] || !state.running[t] || !state.may_accept[t]) continue;
+        if (last_named[t] >= s - w) continue;
+        if (sfm_fe_remaining(t) == 0) continue;
+        ops_before = history[t][s % HISTORY] - history[t][(s - w) % HISTORY];
+        ops_during = state.accepted[t] - history[t][s % HISTORY];
+        if (ops_before < BEFORE_MIN) continue;
+        share = 100.0 * real'(ops_during) / real'(ops_before);
+        if (share < worst_share[changes[i].kind]) worst_share[changes[i].kind] = share;
+        if (ops_during * 100 < ops_before * SHARE_MIN)
+          tb_error($sformatf("thread %0d accepted %0d ops in %0d cycles of a %s change, %0d before it, under %0d%%",
+                             t, ops_during, w, changes[i].kind.name(), ops_before, SHARE_MIN));
+      end
+      changes[i].window = -1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB helpers
+  // ---------------------------------------------------------------------------
+  function sf_tb_apb_xfer refused_write(logic [11:0] addr, logic [31:0] data);
+    sf_tb_apb_xfer x = new();
+    x.write         = 1'b1;
+    x.addr          = addr;
+    x.data          = data;
+    x.expect_slverr = 1'b1;
+    apb.push_xfer(x);
+    refused++;
+    return x;
+  endfunction
+
+  function void expect_read(logic [11:0] addr, logic [31:0] value);
+    apb.push(1'b0, addr, '0, 1'b1, value);
+  endfunction
+
+  // Returns 1 once a STATUS read finds no change in progress
+  function bit change_settled();
+    if (poll == null) begin
+      poll = apb.read(STATUS_ADDR);
+      return 1'b0;
+    end
+    if (!poll.done) return 1'b0;
+    if (poll.rdata[0] == 1'b0) begin
+      poll = null;
+      return 1'b1;
+    end
+    poll = apb.read(STATUS_ADDR);
+    return 1'b0;
+  endfunction
+
+  function logic [31:0] thread_state_word(int active_mode);
+    logic [31:0] word = '0;
+    for (int t = 0; t < NUM_THREADS; t++)
+      word[4*t +: 4] = (t < active_mode) ? 4'(ST_ACTIVE) : 4'(ST_OFFLINE);
+    return word;
+  endfunction
+
+  // Error bits that the rules of the partition give for the shadow values
+  function logic [31:0] apply_errors();
+    logic [31:0] bits = '0;
+    for (int r = 0; r < NUM_RES; r++) begin
+      int limit_sum   = 0;
+      int reserve_sum = 0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (shadow_reserve[t][r] > shadow_limit[t][r]) bits[ERR_RESERVE_LIMIT] = 1'b1;
+        if (shadow_reserve[t][r] < FLOOR[r]) bits[ERR_FLOOR] = 1'b1;
+        if (shadow_limit[t][r] > pool(r)) bits[ERR_LIMIT_POOL] = 1'b1;
+        if (t < mode) begin
+          limit_sum   += shadow_limit[t][r];
+          reserve_sum += shadow_reserve[t][r];
+        end
+      end
+      if (reserve_sum > pool(r)) bits[ERR_RESERVE_POOL] = 1'b1;
+      if (limit_sum > pool(r)) bits[ERR_LIMIT_POOL] = 1'b1;
+    end
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (shadow_weight[t] == 0) bits[ERR_RANGE] = 1'b1;
+    if (shadow_starve == 0 || shadow_starve > 32) bits[ERR_RANGE] = 1'b1;
+    return bits;
+  endfunction
+
+  function void write_limit(int t, int r, int value);
+    shadow_limit[t][r] = value;
+    apb.push(1'b1, LIMIT_BASE + THREAD_STRIDE * t + 4 * r, 32'(value));
+  endfunction
+
+  function void write_reserve(int t, int r, int value);
+    shadow_reserve[t][r] = value;
+    apb.push(1'b1, RESERVE_BASE + THREAD_STRIDE * t + 4 * r, 32'(value));
+  endfunction
+
+  function logic [31:0] weight_word();
+    logic [31:0] word = '0;
+    for (int t = 0; t < NUM_THREADS; t++) word[4*t +: 4] = 4'(shadow_weight[t]);
+    return word;
+  endfunction
+
+  // An apply that the rules accept copies the shadows into force, a refused
+  // one answers PSLVERR with its error bits and changes nothing
+  function void apply_and_check();
+    logic [31:0] bits = apply_errors();
+    if (bits == '0) begin
+      last = apb.write(APPLY_ADDR, 32'h1);
+      for (int t = 0; t < NUM_THREADS; t++)
+        for (int r = 0; r < NUM_RES; r++) begin
+          live_limit[t][r]   = shadow_limit[t][r];
+          live_reserve[t][r] = shadow_reserve[t][r];
+        end
+    end else begin
+      last = refused_write(APPLY_ADDR, 32'h1);
+      expect_read(ERROR_ADDR, bits);
+      apb.push(1'b1, ERROR_ADDR, 32'h3ff);
+    end
+    for (int t = 0; t < NUM_THREADS; t++)
+      for (int r = 0; r < 3; r++) begin
+        expect_read(LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * r, 32'(live_limit[t][r]));
+        expect_read(RESERVE_LIVE_BASE + THREAD_STRIDE * t + 4 * r, 32'(live_reserve[t][r]));
+      end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Thread control sequences
+  // ---------------------------------------------------------------------------
+  function void request_park(int t);
+    set_park(t, 1'b1);
+    state.hold[t] = 1'b1;
+    sfm_ctl_stop(t, REPORT_REQUIRED);
+    stop_accepting(t);
+    current = begin_change(CH_PARK, NUM_THREADS'(1) << t);
+  endfunction
+
+  function void request_offline(int t);
+    set_offline(t, 1'b1);
+    sfm_ctl_stop(t, REPORT_NONE);
+    stop_accepting(t);
+    current = begin_change(CH_OFFLINE, NUM_THREADS'(1) << t);
+  endfunction
+
+  // The thread is offline: its program starts again when it comes back
+  function void thread_gone(int t);
+    state.running[t] = 1'b0;
+    state.hold[t]    = 1'b1;
+  endfunction
+
+  function void thread_back(int t);
+    state.restart(t);
+    state.running[t] = 1'b1;
+    state.hold[t]    = 1'b0;
+    allow_accepting(t);
+  endfunction
+
+  // Occupancy of every resource of an offline thread is zero
+  function void check_released(int t);
+    for (int r = 0; r < NUM_RES; r++) expect_read(OCC_BASE + THREAD_STRIDE * t + 4 * r, '0);
+  endfunction
+
+  function void write_mode(int new_mode);
+    logic [NUM_THREADS-1:0] named = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (t >= new_mode && t < mode) begin
+        named[t] = 1'b1;
+        sfm_ctl_stop(t, REPORT_NONE);
+        stop_accepting(t);
+      end
+      if (t < new_mode && t >= mode) begin
+        named[t] = 1'b1;
+        thread_back(t);
+      end
+    end
+    last        = apb.write(MODE_ADDR, 32'(new_mode));
+    current     = begin_change(CH_MODE, named);
+    mode_effect = -1;
+    mode        = new_mode;
+    state.mode  = new_mode;
+  endfunction
+
+  function void mode_settled();
+    end_change(current, poll_done_cycle());
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (t >= mode && state.running[t]) begin
+        if (sfm_ctl_stop_pending(t))
+          tb_error($sformatf("thread %0d went offline without its flush kill", t));
+        thread_gone(t);
+        sfm_ctl_stop_cancel(t);
+      end
+    end
+    expect_read(THREAD_STATE_ADDR, thread_state_word(mode));
+  endfunction
+
+  longint settled_at;
+
+  function longint poll_done_cycle();
+    return settled_at;
+  endfunction
+
+  function bit wait_settled();
+    if (poll != null && poll.done && poll.rdata[0] == 1'b0) settled_at = poll.done_cycle;
+    if (change_settled()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  // Mode changes down and up, with thread 0's limits and reserve raised
+  // while it runs alone and lowered again ops_before the other threads return.
+  // A mode write whose reserves exceed a pool is refused in between.
+  localparam int ACT_RAISE   = -1;
+  localparam int ACT_LOWER   = -2;
+  localparam int ACT_REFUSED = -3;
+  localparam int ACT_WIDEN   = -4;
+
+  // The pool plan raises the mode while thread 0 still holds its mode 1
+  // limits, which the mode write does not check
+  function int mode_action(int index);
+    int main_plan [7] = '{2, 1, ACT_RAISE, ACT_REFUSED, ACT_LOWER, 2, 4};
+    int edge_plan [5] = '{1, ACT_RAISE, ACT_REFUSED, ACT_LOWER, 2};
+    int pool_plan [3] = '{1, ACT_WIDEN, NUM_THREADS};
+    if (scenario == "mode_pool") return (index < 3) ? pool_plan[index] : 0;
+    if (NUM_THREADS == 4) return (index < 7) ? main_plan[index] : 0;
+    return (index < 5) ? edge_plan[index] : 0;
+  endfunction
+
+  function void run_mode();
+    int action = mode_action(step_count);
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (action == 0) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        if (action > 0) begin
+          write_mode(action);
+          phase = 1;
+          return;
+        end
+        if (action == ACT_REFUSED) begin
+          void'(refused_write(MODE_ADDR, 32'(NUM_THREADS)));
+          expect_read(ERROR_ADDR, 32'h1 << ERR_RESERVE_POOL);
+          apb.push(1'b1, ERROR_ADDR, 32'h3ff);
+          expect_read(MODE_ADDR, 32'(mode));
+          expect_read(THREAD_STATE_ADDR, thread_state_word(mode));
+          step_count++;
+          wait_until = tb_cycle + 100;
+          return;
+        end
+        for (int r = 0; r < NUM_RES; r++)
+          write_limit(0, r, (action == ACT_LOWER) ? pool(r) / NUM_THREADS : pool(r));
+        if (action != ACT_WIDEN)
+          write_reserve(0, RES_IREG, (action == ACT_RAISE) ? pool(RES_IREG) - 5 : FLOOR[RES_IREG]);
+        apply_and_check();
+        current = begin_change(CH_APPLY, '0);
+        phase   = 2;
+      end
+      1: begin
+        if (!last.done || !wait_settled()) return;
+        mode_settled();
+        step_count++;
+        wait_until = tb_cycle + 600;
+        phase      = 0;
+      end
+      2: begin
+        if (!last.done) return;
+        end_change(current, last.done_cycle);
+        step_count++;
+        wait_until = tb_cycle + 600;
+        phase      = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Park and unpark each thread but 0 in turn, in drain and flush policy
+  function void run_park();
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (round >= 2 * (NUM_THREADS - 1)) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        target = 1 + round % (NUM_THREADS - 1);
+        apb.push(1'b1, CTRL_ADDR, 32'(round / (NUM_THREADS - 1)));
+        request_park(target);
+        phase = 1;
+      end
+      1: begin
+        if (!vif.park_ack[target]) return;
+        end_change(current);
+        if (sfm_ctl_stop_pending(target))
+          tb_error($sformatf("thread %0d parked without its park trap report", target));
+        expect_read(THREAD_STATE_ADDR, thread_state_word(mode) & ~(32'hf << (4 * target)) |
+                    (32'(ST_PARKED) << (4 * target)));
+        wait_until = tb_cycle + 300;
+        phase      = 2;
+      end
+      2: begin
+        if (vif.in_ready[target]) tb_error($sformatf("in_ready[%0d] high while parked", target));
+        if (tb_cycle < wait_until) return;
+        set_park(target, 1'b0);
+        state.hold[target] = 1'b0;
+        allow_accepting(target);
+        current = begin_change(CH_UNPARK, NUM_THREADS'(1) << target);
+        phase   = 3;
+      end
+      3: begin
+        if (vif.park_ack[target]) return;
+        end_change(current);
+        round++;
+        wait_until = tb_cycle + 500;
+        phase      = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Offline and online of each thread but 0, in drain, flush and with the
+  // drain bound expiring. A divide variant requests the stop as a divide of
+  // the thread leaves on its port.
+  function bit divide_on_port(int t, bit fp);
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (vif.is_valid[p] && int'(vif.is_pkt[p].tid) == t &&
+          vif.is_pkt[p].cls == (fp ? OC_FDIV : OC_DIV))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void run_offline(int policy, int bound, int divide);
+    case (phase)
+      0: begin
+        if (round == 0 && step_count == 0) begin
+          apb.push(1'b1, CTRL_ADDR, 32'(policy));
+          apb.push(1'b1, BOUND_ADDR, 32'(bound));
+          step_count = 1;
+        end
+        if (tb_cycle < wait_until) return;
+        if (round >= NUM_THREADS - 1) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        target = 1 + round;
+        if (divide >= 0 && !divide_on_port(target, divide == 1)) begin
+          if (tb_cycle - wait_until > 20000) begin
+            tb_error($sformatf("thread %0d sent no divide to request the stop on", target));
+            phase = 1;
+          end
+          return;
+        end
+        if (divide >= 0) div_requests++;
+        request_offline(target);
+        phase = 1;
+      end
+      1: begin
+        if (!vif.offline_ack[target]) return;
+        end_change(current);
+        if (sfm_ctl_stop_pending(target))
+          tb_error($sformatf("thread %0d went offline without its flush kill", target));
+        thread_gone(target);
+        check_released(target);
+        expect_read(THREAD_STATE_ADDR, thread_state_word(mode) & ~(32'hf << (4 * target)));
+        wait_until = tb_cycle + 200;
+        phase      = 2;
+      end
+      2: begin
+        if (vif.in_ready[target]) tb_error($sformatf("in_ready[%0d] high while offline", target));
+        if (tb_cycle < wait_until) return;
+        thread_back(target);
+        set_offline(target, 1'b0);
+        current = begin_change(CH_ONLINE, NUM_THREADS'(1) << target);
+        phase   = 3;
+      end
+      3: begin
+        if (vif.offline_ack[target]) return;
+        end_change(current);
+        round++;
+        wait_until = tb_cycle + 500;
+        phase      = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Fence and unfence every port that has a sibling, then the refused values
+  function void run_fence();
+    logic [31:0] fenceable = EDGE_BUILD ? 32'h016 : 32'h12C;
+    logic [31:0] refused_values [3];
+    if (EDGE_BUILD) refused_values = '{32'h001, 32'h006, 32'h040};
+    else refused_values = '{32'h001, 32'h00C, 32'h200};
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        while (target < 32 && !fenceable[target]) target++;
+        if (target >= 32) begin
+          phase = 4;
+          return;
+        end
+        last    = apb.write(FENCE_ADDR, 32'h1 << target);
+        current = begin_change(CH_FENCE, '0);
+        phase   = 1;
+      end
+      1: begin
+        if (!last.done || !wait_settled()) return;
+        end_change(current, settled_at);
+        ports_fenced++;
+        expect_read(FENCE_ADDR, 32'h1 << target);
+        wait_until = tb_cycle + 400;
+        phase      = 2;
+      end
+      2: begin
+        if (vif.is_valid[target])
+          tb_error($sformatf("port %0d issued while fenced", target));
+        if (tb_cycle < wait_until) return;
+        last    = apb.write(FENCE_ADDR, '0);
+        current = begin_change(CH_UNFENCE, '0);
+        phase   = 3;
+      end
+      3: begin
+        if (!last.done || !wait_settled()) return;
+        end_change(current, settled_at);
+        target++;
+        wait_until = tb_cycle + 300;
+        phase      = 0;
+      end
+      4: begin
+        foreach (refused_values[i]) begin
+          void'(refused_write(FENCE_ADDR, refused_values[i]));
+          expect_read(ERROR_ADDR, 32'h1 << ERR_FENCE);
+          apb.push(1'b1, ERROR_ADDR, 32'h3ff);
+          expect_read(FENCE_ADDR, '0);
+        end
+        phase = 5;
+      end
+      5: begin
+        if (!apb.idle()) return;
+        finished = 1'b1;
+        phase    = 9;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Raised and lowered limits and reserves, then every refusal of an apply
+  function void run_apply();
+    int share = pool(RES_ROB) / NUM_THREADS;
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        lowered_limit = FLOOR[RES_ROB] + 1;
+        write_limit(0, RES_ROB, lowered_limit);
+        apply_and_check();
+        current  = begin_change(CH_APPLY, '0);
+        occ_prev = -1;
+        phase    = 1;
+      end
+      1: begin
+        if (!last.done) return;
+        end_change(current, last.done_cycle);
+        wait_until = tb_cycle + 600;
+        phase      = 2;
+      end
+      2: begin
+        // A lowered limit stops allocation until occupancy is under it
+        if (poll == null) poll = apb.read(OCC_BASE + 4 * RES_ROB);
+        else if (poll.done) begin
+          int occ = int'(poll.rdata);
+          occ_samples++;
+          if (occ > lowered_limit && occ_prev >= 0 && occ > occ_prev)
+            tb_error($sformatf("ROB occupancy of thread 0 rose from %0d to %0d above its lowered limit %0d",
+                               occ_prev, occ, lowered_limit));
+          occ_prev = occ;
+          poll     = null;
+        end
+        if (tb_cycle < wait_until || poll != null) return;
+        write_limit(0, RES_ROB, share);
+        write_reserve(0, RES_IREG, FLOOR[RES_IREG] + 10);
+        apply_and_check();
+        current = begin_change(CH_APPLY, '0);
+        phase   = 3;
+      end
+      3: begin
+        if (!last.done) return;
+        end_change(current, last.done_cycle);
+        write_reserve(0, RES_IREG, FLOOR[RES_IREG]);
+        apply_and_check();
+        phase = 4;
+      end
+      4: begin
+        if (!apb.idle()) return;
+
+        // Limits past a pool
+        write_limit(0, RES_ROB, share + 1);
+        apply_and_check();
+        write_limit(0, RES_ROB, share);
+
+        // Reserve under its floor
+        write_reserve(1, RES_ROB, FLOOR[RES_ROB] - 1);
+        apply_and_check();
+        write_reserve(1, RES_ROB, FLOOR[RES_ROB]);
+
+        // Reserve above its limit
+        write_reserve(0, RES_IREG, shadow_limit[0][RES_IREG] + 1);
+        apply_and_check();
+        write_reserve(0, RES_IREG, FLOOR[RES_IREG]);
+
+        // Reserves past a pool, which needs a limit past it too
+        write_limit(0, RES_IREG, pool(RES_IREG));
+        write_reserve(0, RES_IREG, pool(RES_IREG));
+        apply_and_check();
+        write_limit(0, RES_IREG, pool(RES_IREG) / NUM_THREADS);
+        write_reserve(0, RES_IREG, FLOOR[RES_IREG]);
+
+        // Zero weight, and starvation bounds outside 1 to 32
+        shadow_weight[1] = 0;
+        apb.push(1'b1, WEIGHT_ADDR, weight_word());
+        apply_and_check();
+        shadow_weight[1] = 1;
+        apb.push(1'b1, WEIGHT_ADDR, weight_word());
+        shadow_starve = 33;
+        apb.push(1'b1, STARVE_ADDR, 32'(shadow_starve));
+        apply_and_check();
+        shadow_starve = 0;
+        apb.push(1'b1, STARVE_ADDR, 32'(shadow_starve));
+        apply_and_check();
+        shadow_starve = 16;
+        apb.push(1'b1, STARVE_ADDR, 32'(shadow_starve));
+        phase = 5;
+      end
+      5: begin
+        if (!apb.idle()) return;
+        finished = 1'b1;
+        phase    = 9;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Interrupt requests on thread 1 while the others run
+  function void run_irq();
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (round >= 6) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        set_irq(1, 1'b1);
+        current = begin_change(CH_IRQ, NUM_THREADS'(2));
+        phase   = 1;
+      end
+      1: begin
+        if (!vif.irq_ack[1]) return;
+        end_change(current);
+        if (!sfm_ctl_irq_taken(1))
+          tb_error("irq_ack[1] rose with no interrupt trap report");
+        wait_until = tb_cycle + 20;
+        phase      = 2;
+      end
+      2: begin
+        if (tb_cycle < wait_until) return;
+        set_irq(1, 1'b0);
+        phase = 3;
+      end
+      3: begin
+        if (vif.irq_ack[1]) begin
+          if (tb_cycle - irq_low[1] > ACK_SLACK)
+            tb_error("irq_ack[1] stays high after irq_req[1] fell");
+          return;
+        end
+        round++;
+        wait_until = tb_cycle + 300 + $urandom_range(200, 0);
+        phase      = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Mode switches under mispredicts and exceptions of the other threads. A
+  // cycle counts when a mispredict kill of one thread, an exception kill of
+  // another and the state change of a mode switch fall in it.
+  function void run_mix(int rounds);
+    int mispredict_kills = 0;
+    int exception_kills  = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (vif.kill_valid[t] && !vif.trap_valid[t]) mispredict_kills++;
+      if (vif.kill_valid[t] && vif.trap_valid[t] && vif.trap_kind[t] == trap_kind_e'(0))
+        exception_kills++;
+    end
+    if (mispredict_kills > 0 && exception_kills > 0 && mispredict_kills + exception_kills >= 2) begin
+      if (phase == 1) mix_cycles++;
+      if (mode_effect == tb_cycle) mix_exact++;
+    end
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (round >= rounds) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        write_mode((mode == NUM_THREADS) ? NUM_THREADS / 2 : NUM_THREADS);
+        phase = 1;
+      end
+      1: begin
+        if (mode_effect < 0 && last.done) mode_effect = last.done_cycle + 2;
+        if (!last.done || !wait_settled()) return;
+        mode_settled();
+        round++;
+        wait_until = tb_cycle + 100 + $urandom_range(100, 0);
+        phase      = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // A second change while one is in progress is refused with BUSY, and a
+  // reset in the middle of a change leaves the reset state
+  function void run_busy();
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (resets_seen > 0) begin
+          expect_read(THREAD_STATE_ADDR, thread_state_word(mode));
+          expect_read(STATUS_ADDR, '0);
+          expect_read(ERROR_ADDR, '0);
+          phase = 5;
+          return;
+        end
+        write_mode(NUM_THREADS / 2);
+        void'(refused_write(FENCE_ADDR, EDGE_BUILD ? 32'h002 : 32'h004));
+        void'(refused_write(APPLY_ADDR, 32'h1));
+        void'(refused_write(MODE_ADDR, 32'(NUM_THREADS)));
+        phase = 1;
+      end
+      1: begin
+        if (!last.done || !wait_settled()) return;
+        mode_settled();
+        expect_read(ERROR_ADDR, 32'h1 << ERR_BUSY);
+        apb.push(1'b1, ERROR_ADDR, 32'h3ff);
+        expect_read(MODE_ADDR, 32'(NUM_THREADS / 2));
+        expect_read(FENCE_ADDR, '0);
+        wait_until = tb_cycle + 300;
+        phase      = 2;
+      end
+      2: begin
+        if (tb_cycle < wait_until) return;
+
+        // Back up, with the reset to come in the middle of it
+        write_mode(NUM_THREADS);
+        phase = 3;
+      end
+      3: begin
+        if (!last.done || !wait_settled()) return;
+        mode_settled();
+        phase = (cfg.reset_at != 0 && resets_seen == 0) ? 6 : 5;
+      end
+      4: ;
+      6: begin
+        if (tb_cycle < cfg.reset_at - 5) return;
+        write_mode(NUM_THREADS / 2);
+        phase = 4;
+      end
+      5: begin
+        if (!apb.idle()) return;
+        finished = 1'b1;
+        phase    = 9;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Thread 3 (edge: 1) parks while the others fill their register limits
+  function void run_pool();
+    int parked = NUM_THREADS - 1;
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        request_park(parked);
+        phase = 1;
+      end
+      1: begin
+        if (!vif.park_ack[parked]) return;
+        end_change(current);
+        wait_until = tb_cycle + 3000;
+        occ_prev   = 0;
+        phase      = 2;
+      end
+      2: begin
+        if (vif.in_ready[parked]) tb_error("in_ready of the parked thread is high");
+
+        // Integer occupancy summed over the active threads, one read each
+        if (poll == null) begin
+          poll = apb.read(OCC_BASE + THREAD_STRIDE * occ_prev + 4 * RES_IREG);
+        end else if (poll.done) begin
+          occ_samples += int'(poll.rdata);
+          if (occ_prev == parked && poll.rdata != 0)
+            tb_error($sformatf("parked thread holds %0d speculative integer registers", poll.rdata));
+          occ_prev++;
+          poll = null;
+          if (occ_prev == NUM_THREADS) begin
+            if (occ_samples > occ_max_sum) occ_max_sum = occ_samples;
+            occ_samples = 0;
+            occ_prev    = 0;
+          end
+        end
+        if (tb_cycle < wait_until || poll != null) return;
+        set_park(parked, 1'b0);
+        state.hold[parked] = 1'b0;
+        allow_accepting(parked);
+        current = begin_change(CH_UNPARK, NUM_THREADS'(1) << parked);
+        phase   = 3;
+      end
+      3: begin
+        if (vif.park_ack[parked]) return;
+        end_change(current);
+        finished = 1'b1;
+        phase    = 9;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The first counterexample of the model: a thread asked offline and then
+  // to park instead, while its stop is under way
+  function void run_offline_to_park();
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (round >= 4) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        apb.push(1'b1, CTRL_ADDR, 32'(round % 2));
+        set_park(1, 1'b1);
+        set_offline(1, 1'b1);
+        state.hold[1] = 1'b1;
+        sfm_ctl_stop(1, REPORT_EITHER);
+        stop_accepting(1);
+        current    = begin_change(CH_PARK, NUM_THREADS'(2));
+        wait_until = tb_cycle + 3 + round;
+        phase      = 1;
+      end
+      1: begin
+        if (tb_cycle < wait_until) return;
+        set_offline(1, 1'b0);
+        phase = 2;
+      end
+      2: begin
+        if (!vif.park_ack[1]) return;
+        end_change(current);
+        if (sfm_ctl_stop_pending(1))
+          tb_error("thread 1 parked without its flush kill");
+        wait_until = tb_cycle + 100;
+        phase      = 3;
+      end
+      3: begin
+        if (tb_cycle < wait_until) return;
+        set_park(1, 1'b0);
+        state.hold[1] = 1'b0;
+        allow_accepting(1);
+        phase = 4;
+      end
+      4: begin
+        if (vif.park_ack[1]) return;
+        round++;
+        wait_until = tb_cycle + 400;
+        phase      = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Hooks
+  // ---------------------------------------------------------------------------
   function void step();
+    drive();
+    if (!enabled) return;
+    check_ports();
+    check_open_changes();
+    check_throughput();
+    if (!state.config_done || finished) return;
+    if (wait_until == 0) wait_until = tb_cycle + 800;
+
+    case (scenario)
+      "mode":           run_mode();
+      "mode_pool":      run_mode();
+      "park":           run_park();
+      "offline_drain":  run_offline(0, 1024, -1);
+      "offline_flush":  run_offline(1, 1024, -1);
+      "offline_bound":  run_offline(0, 8, -1);
+      "offline_div":    run_offline(0, 1024, 0);
+      "offline_fdiv":   run_offline(0, 1024, 1);
+      "fence":          run_fence();
+      "apply":          run_apply();
+      "irq":            run_irq();
+      "mix":            run_mix(16);
+      "busy":           run_busy();
+      "pool":           run_pool();
+      "offline_park":   run_offline_to_park();
+      default: begin
+        tb_error($sformatf("unknown reconfiguration scenario '%s'", scenario));
+        finished = 1'b1;
+      end
+    endcase
+    drive();
   endfunction
 
   function bit done();
-    return 1'b1;
+    return finished && apb.idle();
   endfunction
 
   function void report();
+    string build = EDGE_BUILD ? "edge" : "main";
+    if (!enabled) return;
+    for (int k = 0; k < CH_KINDS; k++) begin
+      change_e kind = change_e'(k);
+      if (counted[k] == 0) continue;
+      $display("MEASURE %s %s change_%s_count %0d worst_cycles %0d", cfg.test_name, build,
+               kind.name(), counted[k], worst[k]);
+      if (worst_share[k] < 100.0)
+        $display("MEASURE %s %s change_%s_unnamed_share_min %.1f", cfg.test_name, build,
+                 kind.name(), worst_share[k]);
+    end
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (sfm_ctl_stops(t) > 0 || sfm_ctl_irqs(t) > 0)
+        $display("MEASURE %s %s thread%0d_stop_kills %0d interrupts %0d", cfg.test_name, build,
+                 t, sfm_ctl_stops(t), sfm_ctl_irqs(t));
+    if (refused > 0)
+      $display("MEASURE %s %s refused_writes %0d", cfg.test_name, build, refused);
+    if (div_requests > 0)
+      $display("MEASURE %s %s stops_with_divide_in_flight %0d", cfg.test_name, build,
+               div_requests);
+    if (scenario == "mix") begin
+      $display("MEASURE %s %s mix_cycles_during_mode_change %0d exact %0d", cfg.test_name,
+               build, mix_cycles, mix_exact);
+      if (mix_cycles == 0)
+        tb_error("no cycle met a mispredict kill, an exception kill and a mode change");
+    end
+    if (scenario == "apply") begin
+      $display("MEASURE %s %s lowered_limit_occupancy_samples %0d", cfg.test_name, build,
+               occ_samples);
+      if (occ_samples == 0) tb_error("no occupancy sample after the lowered limit");
+    end
+    if (scenario == "pool")
+      $display("MEASURE %s %s active_int_occupancy_max %0d of %0d", cfg.test_name, build,
+               occ_max_sum, pool(RES_IREG));
+    if (scenario == "fence" && ports_fenced == 0) tb_error("no port was fenced");
+    if (!finished) tb_error($sformatf("reconfiguration scenario '%s' did not finish", scenario));
   endfunction
 
 endclass
