@@ -494,6 +494,7 @@ void sfm_fe_accept(int tid, int count)
 // =============================================================================
 static int ctl_trap(int tid, int kind, int cause, uint32_t s, int brtag);
 static int ctl_kill(int tid, uint32_t k);
+static int ctl_releasing(int tid, int fp, int preg);
 
 static void release_owned(int tid, uint32_t from)
 {
@@ -741,7 +742,7 @@ int sfm_issue(int port, int tid, int seq, int cls, int func,
     } else {
       for (int o = 0; o < m.threads; o++)
         for (int a = 0; a < 64; a++)
-          if (m.thread[o].cmap[a] == dp && (a >= 32) == dfp)
+          if (m.thread[o].cmap[a] == dp && (a >= 32) == dfp && !ctl_releasing(o, dfp, dp))
             error("thread %d seq %u: destination %c%d is committed to thread %d %c%d", tid, s,
                   dfp ? 'f' : 'p', dp, o, a >= 32 ? 'f' : 'x', a & 31);
       if (m.owner[dfp][dp] >= 0 && m.owner[dfp][dp] != key)
@@ -1055,6 +1056,7 @@ int sfm_retire(int tid, int seq, int br_tag, int dst, int pdst, int store, int l
       for (int o = 0; o < m.threads; o++)
         for (int b = 0; b < 64; b++) {
           if ((b >= 32) != fp || m.thread[o].cmap[b] != pdst || (o == tid && b == a)) continue;
+          if (o != tid && ctl_releasing(o, fp, pdst)) continue;
           if (o != tid || !uop_is_move(&op->inst))
             error("thread %d seq %u: pdst %d is also committed to thread %d %c%d", tid, s, pdst,
                   o, b >= 32 ? 'f' : 'x', b & 31);
@@ -1149,12 +1151,16 @@ void sfm_report(void)
 #define TRAP_PARK           2
 
 static struct {
-  int  stop_armed;
-  int  stop_report;
-  long stops;
-  int  irq_armed;
-  int  irq_taken;
-  long irqs;
+  int     stop_armed;
+  int     stop_report;
+  long    stops;
+  int     irq_armed;
+  int     irq_taken;
+  long    irqs;
+  int     releasing;
+  uint8_t held[2][SFM_MAX_PREGS];
+  long    released;
+  long    reused;
 } ctl[SFM_MAX_THREADS];
 
 void sfm_ctl_stop(int tid, int report)
@@ -1248,7 +1254,46 @@ static int ctl_kill(int tid, uint32_t k)
     error("thread %d: stop flush at %u, the next op to retire is %u", tid, k, t->rt_seq);
   ctl[tid].stop_armed = 0;
   ctl[tid].stops++;
+
+  // A thread going offline gives its committed registers back from here on
+  if (ctl[tid].stop_report == CTL_REPORT_NONE) {
+    ctl[tid].releasing = 1;
+    memset(ctl[tid].held, 0, sizeof ctl[tid].held);
+    for (int a = 0; a < 64; a++)
+      if (t->cmap[a] > 0) {
+        ctl[tid].held[a >= 32][t->cmap[a]] = 1;
+        ctl[tid].released++;
+      }
+  }
   return 1;
+}
+
+// A register committed to a thread that is being released may be taken by
+// another thread. Each one is counted the first time it is taken.
+static int ctl_releasing(int tid, int fp, int preg)
+{
+  if (!ctl[tid].releasing) return 0;
+  if (ctl[tid].held[fp][preg]) {
+    ctl[tid].held[fp][preg] = 0;
+    ctl[tid].reused++;
+  }
+  return 1;
+}
+
+// The thread is online again, after sfm_restart_thread cleared its maps
+void sfm_ctl_online(int tid)
+{
+  ctl[tid].releasing = 0;
+}
+
+long sfm_ctl_released(int tid)
+{
+  return ctl[tid].released;
+}
+
+long sfm_ctl_reused(int tid)
+{
+  return ctl[tid].reused;
 }
 
 void sfm_ctl_reset(void)
