@@ -2,17 +2,21 @@
 # sf_sta.tcl : OpenSTA setup and hold check of one netlist
 # =============================================================================
 
-set top       $::env(STA_TOP)
-set unit      $::env(STA_UNIT)
-set out       $::env(STA_OUT)
-set corner    $::env(STA_CORNER)
-set loop_to   [expr {[info exists ::env(STA_LOOP_TO)]   ? $::env(STA_LOOP_TO)   : ""}]
-set loop_from [expr {[info exists ::env(STA_LOOP_FROM)] ? $::env(STA_LOOP_FROM) : ""}]
+set top           $::env(STA_TOP)
+set unit          $::env(STA_UNIT)
+set out           $::env(STA_OUT)
+set corner        $::env(STA_CORNER)
+set netlist       $::env(STA_NETLIST)
+set synth_seconds $::env(STA_SYNTH_SECONDS)
+set start_seconds [clock seconds]
+set loop_to       [expr {[info exists ::env(STA_LOOP_TO)]   ? $::env(STA_LOOP_TO)   : ""}]
+set loop_from     [expr {[info exists ::env(STA_LOOP_FROM)] ? $::env(STA_LOOP_FROM) : ""}]
+set loop_side     [expr {[info exists ::env(STA_LOOP_SIDE)] ? $::env(STA_LOOP_SIDE) : ""}]
 
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
-read_verilog $out/netlist.v
+read_verilog $netlist
 link_design $top
 read_sdc $::env(STA_SDC)
 
@@ -27,6 +31,17 @@ proc pins_matching {pins pattern} {
     }
   }
   return $kept
+}
+
+# The netlist keeps the larger modules, so cells are counted at the leaves.
+proc leaf_cells {pattern} {
+  set leaves {}
+  foreach cell [get_cells -hierarchical -quiet $pattern] {
+    if {![get_property $cell is_hierarchical]} {
+      lappend leaves $cell
+    }
+  }
+  return $leaves
 }
 
 # Path ends do not survive the next search, so the worst one is returned as
@@ -113,11 +128,13 @@ set groups {
 }
 
 set lines {}
+set group_paths {}
 set all_setup {}
 set all_hold  {}
 foreach {name from_var to_var} $groups {
   set setup [worst_path max [set $from_var] [set $to_var]]
   lappend lines [format "%-24s %-14s %s" "setup $name" [slack_text $setup] [ends_text $setup]]
+  lappend group_paths $name $setup
   set all_setup [worse $all_setup $setup]
   set all_hold  [worse $all_hold [worst_path min [set $from_var] [set $to_var]]]
 }
@@ -125,16 +142,83 @@ foreach {name from_var to_var} $groups {
 # -----------------------------------------------------------------------------
 # Wakeup-select loop
 # -----------------------------------------------------------------------------
+# Loop ends are grouped by the queue that holds them, named by the instance
+# path ahead of the pattern.
 set loop {}
+set loop_queues {}
 if {$loop_to ne ""} {
   set loop_starts $reg_clk
   if {$loop_from ne ""} {
     set loop_starts [pins_matching $reg_clk $loop_from]
   }
-  set loop [worst_path max $loop_starts [pins_matching $reg_data $loop_to]]
+  set queue_ends [dict create]
+  foreach pin [pins_matching $reg_data $loop_to] {
+    set name [get_full_name $pin]
+    regexp -indices -- $loop_to $name where
+    set queue [string trimright [string range $name 0 [expr {[lindex $where 0] - 1}]] ./]
+    dict lappend queue_ends $queue $pin
+  }
+  foreach queue [lsort [dict keys $queue_ends]] {
+    set path [worst_path max $loop_starts [dict get $queue_ends $queue]]
+    if {[llength $path] == 0} {
+      puts "Error: no loop path ends in queue '$queue'"
+      exit 1
+    }
+    lappend loop_queues $queue $path
+    set loop [worse $loop $path]
+  }
   if {[llength $loop] == 0} {
     puts "Error: no flop-to-flop path matches the loop patterns '$loop_from' to '$loop_to'"
     exit 1
+  }
+}
+
+# The same grant also ends at the queue's own entry state
+set loop_side_path {}
+if {$loop_side ne ""} {
+  set loop_side_path [worst_path max $loop_starts [pins_matching $reg_data $loop_side]]
+  if {[llength $loop_side_path] == 0} {
+    puts "Error: no loop path ends at '$loop_side'"
+    exit 1
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Paths between units
+# -----------------------------------------------------------------------------
+# Flops are grouped by the top-level instance that holds them. With more than
+# one such instance, the worst flop-to-flop path leaving each one for another
+# is the path that no unit run can see.
+proc top_instance {pin} {
+  set name [get_full_name $pin]
+  set slash [string first / $name]
+  if {$slash < 0} {
+    return ""
+  }
+  return [string range $name 0 [expr {$slash - 1}]]
+}
+
+set unit_clk  [dict create]
+set unit_data [dict create]
+foreach pin $reg_clk {
+  dict lappend unit_clk [top_instance $pin] $pin
+}
+foreach pin $reg_data {
+  dict lappend unit_data [top_instance $pin] $pin
+}
+set cross_paths {}
+set cross_worst {}
+if {[dict size $unit_clk] > 1} {
+  foreach instance [lsort [dict keys $unit_clk]] {
+    set other_data {}
+    dict for {other pins} $unit_data {
+      if {$other ne $instance} {
+        lappend other_data {*}$pins
+      }
+    }
+    set path [worst_path max [dict get $unit_clk $instance] $other_data]
+    lappend cross_paths $instance $path
+    set cross_worst [worse $cross_worst $path]
   }
 }
 
@@ -147,7 +231,8 @@ puts $report "unit                     $unit"
 puts $report "top                      $top"
 puts $report [format "clock                    %.0f ps" [get_property [get_clocks core_clk] period]]
 puts $report "corner                   $corner"
-puts $report "cells                    [llength [get_cells *]]"
+set leaves [leaf_cells *]
+puts $report "cells                    [llength $leaves]"
 puts $report "flops                    [llength [all_registers -cells]]"
 puts $report "worst setup slack        [slack_text $all_setup]"
 puts $report "worst hold slack         [slack_text $all_hold]"
@@ -156,15 +241,49 @@ foreach line $lines {
 }
 if {$loop_to ne ""} {
   puts $report [format "%-24s %-14s %s" "wakeup-select loop" [slack_text $loop] [ends_text $loop]]
+  foreach {queue path} $loop_queues {
+    puts $report [format "%-24s %-14s %s" "loop into $queue" [slack_text $path] [ends_text $path]]
+  }
 }
+if {$loop_side ne ""} {
+  puts $report [format "%-24s %-14s %s" "loop to entry state" [slack_text $loop_side_path] [ends_text $loop_side_path]]
+}
+# Cells under each top-level instance
+set instance_cells [dict create]
+foreach cell $leaves {
+  set name [get_full_name $cell]
+  set slash [string first / $name]
+  if {$slash > 0} {
+    dict incr instance_cells [string range $name 0 [expr {$slash - 1}]]
+  }
+}
+foreach instance [lsort [dict keys $instance_cells]] {
+  puts $report [format "%-24s %d" "cells in $instance" [dict get $instance_cells $instance]]
+}
+foreach {instance path} $cross_paths {
+  puts $report [format "%-24s %-14s %s" "leaving $instance" [slack_text $path] [ends_text $path]]
+}
+puts $report "synthesis time           $synth_seconds s"
+puts $report "timing time              [expr {[clock seconds] - $start_seconds}] s"
 puts $report ""
 close $report
 
 if {[llength $all_setup] != 0} {
   report_path $file "worst setup path" $all_setup
 }
+foreach {name path} $group_paths {
+  if {[llength $path] != 0 && [lindex $path 0] < 1e20} {
+    report_path $file "worst $name path" $path
+  }
+}
+if {[llength $cross_worst] != 0 && [lindex $cross_worst 0] < 1e20} {
+  report_path $file "worst path between units" $cross_worst
+}
 if {[llength $loop] != 0} {
   report_path $file "worst wakeup-select loop path" $loop
+}
+if {[llength $loop_side_path] != 0} {
+  report_path $file "worst loop path to entry state" $loop_side_path
 }
 report_checks -path_delay max -group_path_count 20 -digits 1 > $out/setup_paths.txt
 report_checks -path_delay min -group_path_count 5 -digits 1 > $out/hold_paths.txt
