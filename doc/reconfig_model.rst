@@ -167,3 +167,81 @@ that it always ends. At the main build's sizes the same case arises when
 thread 0 holds 163 integer registers in flight at a switch from mode 1 to
 mode 4, and the other three threads commit 93 registers between them before
 thread 0 retires.
+
+5 Top-Level Tests
+=================
+
+The testbench class ``sf_tb_reconfig`` drives the thread control ports and
+the configuration registers under traffic of every thread. It is selected
+with ``+reconfig=<scenario>``, and the tests are the lines of
+``dv/tb/tests_reconfig.list``, run by ``make test-top-main`` and
+``make test-top-edge``. The table below lists the scenarios.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Scenario
+     - Stimulus
+   * - ``mode``
+     - Modes 4, 2, 1 and back (edge: 2, 1, 2). Thread 0's limits and
+       integer reserve are raised in mode 1, a ``MODE`` write that the
+       reserves and limits in force refuse follows, and the limits are
+       lowered again before the mode is raised.
+   * - ``mode_pool``
+     - Thread 0 runs alone at the whole pool behind slow misses. Its limits
+       are lowered and the mode is raised at once, the case of section 4.
+   * - ``park``
+     - Park and unpark of every thread but 0, in drain and flush policy,
+       300 cycles parked.
+   * - ``offline_drain``, ``offline_flush``, ``offline_bound``
+     - Offline and online of every thread but 0, drained, flushed, and with
+       a drain bound of 8 cycles against misses of 60 to 120 cycles.
+   * - ``offline_div``, ``offline_fdiv``
+     - The offline request is raised in the cycle an integer or FP divide of
+       the thread is on its port.
+   * - ``offline_park``
+     - Offline and park requested together, with ``offline_req`` dropped 3
+       to 6 cycles later, the case of section 4.
+   * - ``fence``
+     - Fence and unfence of every port with a sibling, 400 cycles fenced,
+       then the refused values (a port with no sibling, both ports of a
+       pair, a port whose sibling lacks its classes).
+   * - ``apply``
+     - A lowered ROB limit for thread 0 with its occupancy sampled, a raised
+       limit and reserve, then every refusal of an apply.
+   * - ``irq``
+     - Six interrupt requests on thread 1 while the other threads run.
+   * - ``mix``
+     - Mode switches between 4 and 2 while mispredicts and exceptions are
+       planted on every thread.
+   * - ``busy``
+     - ``FENCE``, ``APPLY`` and ``MODE`` writes during a mode change, then a
+       reset in the middle of another mode change.
+   * - ``pool``
+     - Thread 3 (edge: 1) parked for 3,000 cycles while the others run with
+       integer limits that sum to the pool.
+   * - ``control``
+     - No change at all, with the windows of the ``irq`` scenario.
+
+Every scenario checks the items below in every cycle:
+
+* the reference model explains every kill, every trap report and every
+  retired op of every thread, so a thread that a change does not name
+  takes no kill, loses no op and retires its program exactly;
+* a stop ends with exactly one flush kill at the next op to retire, with
+  a park trap report for a park;
+* ``park_ack`` and ``offline_ack`` are never high together with ``in_ready``
+  of their thread, and no acknowledge is high without its request;
+* every change completes within 1,500 cycles of its request;
+* the occupancy registers of a thread that went offline read zero, and the
+  model counts the thread's committed registers that other threads take
+  afterwards (``taken_by_others`` in the MEASURE lines).
+
+The throughput of the threads that a change leaves alone is measured over
+equal windows before and after the request, each at least as long as the
+change. The short test programs change pace from one window to the next,
+and the ``control`` scenario (test ``reconf_control``, ``make test-top-main``)
+shows shares down to 65% with no change at all,
+so on them the share is reported only. The ``reconf_share_*`` tests run
+steady kernels with windows of 1,024 cycles and fail below 80%.

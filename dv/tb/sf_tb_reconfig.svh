@@ -403,6 +403,23 @@ class sf_tb_reconfig;
     return word;
   endfunction
 
+  // A mode write is refused when the reserves or the limits in force of the
+  // threads it makes active sum past a pool
+  function logic [31:0] mode_errors(int new_mode);
+    logic [31:0] bits = '0;
+    for (int r = 0; r < NUM_RES; r++) begin
+      int limit_sum   = 0;
+      int reserve_sum = 0;
+      for (int t = 0; t < new_mode; t++) begin
+        limit_sum   += live_limit[t][r];
+        reserve_sum += live_reserve[t][r];
+      end
+      if (reserve_sum > pool(r)) bits[ERR_RESERVE_POOL] = 1'b1;
+      if (limit_sum > pool(r)) bits[ERR_LIMIT_POOL] = 1'b1;
+    end
+    return bits;
+  endfunction
+
   // An apply that the rules accept copies the shadows into force, a refused
   // one answers PSLVERR with its error bits and changes nothing
   function void apply_and_check();
@@ -519,13 +536,13 @@ class sf_tb_reconfig;
   localparam int ACT_REFUSED = -3;
   localparam int ACT_WIDEN   = -4;
 
-  // The pool plan raises the mode while thread 0 still holds its mode 1
-  // limits, which the mode write does not check
+  // The pool plan lowers thread 0's limits and raises the mode at once,
+  // while the thread may still hold its whole mode 1 share
   function int mode_action(int index);
     int main_plan [7] = '{2, 1, ACT_RAISE, ACT_REFUSED, ACT_LOWER, 2, 4};
     int edge_plan [5] = '{1, ACT_RAISE, ACT_REFUSED, ACT_LOWER, 2};
-    int pool_plan [3] = '{1, ACT_WIDEN, NUM_THREADS};
-    if (scenario == "mode_pool") return (index < 3) ? pool_plan[index] : 0;
+    int pool_plan [4] = '{1, ACT_WIDEN, ACT_LOWER, NUM_THREADS};
+    if (scenario == "mode_pool") return (index < 4) ? pool_plan[index] : 0;
     if (NUM_THREADS == 4) return (index < 7) ? main_plan[index] : 0;
     return (index < 5) ? edge_plan[index] : 0;
   endfunction
@@ -547,7 +564,7 @@ class sf_tb_reconfig;
         end
         if (action == ACT_REFUSED) begin
           void'(refused_write(MODE_ADDR, 32'(NUM_THREADS)));
-          expect_read(ERROR_ADDR, 32'h1 << ERR_RESERVE_POOL);
+          expect_read(ERROR_ADDR, mode_errors(NUM_THREADS));
           apb.push(1'b1, ERROR_ADDR, 32'h3ff);
           expect_read(MODE_ADDR, 32'(mode));
           expect_read(THREAD_STATE_ADDR, thread_state_word(mode));
@@ -574,7 +591,7 @@ class sf_tb_reconfig;
         if (!last.done) return;
         end_change(current, last.done_cycle);
         step_count++;
-        wait_until = tb_cycle + 600;
+        wait_until = tb_cycle + ((scenario == "mode_pool" && step_count == 3) ? 1 : 600);
         phase      = 0;
       end
       default: ;
