@@ -1124,6 +1124,8 @@ class sf_tb_reconfig;
     check_ports();
     check_open_changes();
     check_throughput();
+    if (finished && cut_programs)
+      for (int t = 0; t < NUM_THREADS; t++) state.running[t] = 1'b0;
     if (!state.config_done || finished) return;
     if (wait_until == 0)
       wait_until = tb_cycle + ((scenario == "offline_div" || scenario == "offline_fdiv") ? 20 : 800);
@@ -1156,8 +1158,6 @@ class sf_tb_reconfig;
   // Long steady programs are cut once the scenario is over, so a test ends
   // with the checks of every op that retired up to then
   function bit done();
-    if (finished && cut_programs)
-      for (int t = 0; t < NUM_THREADS; t++) state.running[t] = 1'b0;
     return finished && apb.idle();
   endfunction
 
