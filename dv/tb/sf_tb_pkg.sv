@@ -82,6 +82,19 @@ package sf_tb_pkg;
   import "DPI-C" function int    sfr_thread_state_shift(int thread);
   import "DPI-C" function int    sfr_weight_shift(int thread);
 
+  // Thread control
+  import "DPI-C" function void    sfm_ctl_reset();
+  import "DPI-C" function void    sfm_ctl_stop(int tid, int report);
+  import "DPI-C" function void    sfm_ctl_stop_cancel(int tid);
+  import "DPI-C" function int     sfm_ctl_stop_pending(int tid);
+  import "DPI-C" function longint sfm_ctl_stops(int tid);
+  import "DPI-C" function void    sfm_ctl_irq(int tid, int level);
+  import "DPI-C" function int     sfm_ctl_irq_taken(int tid);
+  import "DPI-C" function longint sfm_ctl_irqs(int tid);
+  import "DPI-C" function void    sfm_ctl_online(int tid);
+  import "DPI-C" function longint sfm_ctl_released(int tid);
+  import "DPI-C" function longint sfm_ctl_reused(int tid);
+
   // ---------------------------------------------------------------------------
   // Errors
   // ---------------------------------------------------------------------------
