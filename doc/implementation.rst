@@ -7,28 +7,49 @@ Safi-SMT Engine Implementation Data Sheet
 
 The engine is implemented in ASAP7 at one core clock of 400 MHz (2,500 ps).
 Every array is built from flops, so synthesis maps the RTL to standard cells
-only. Timing is closed unit by unit first, because the full design is too
-large for the layout flow in one piece, and then checked on the whole engine
-after synthesis.
+only. Timing is closed unit by unit first, each unit alone with an I/O budget,
+and then checked on the whole engine after synthesis.
 
-Synthesis uses Yosys with the ``read_slang`` front end. It reads the packages,
-interfaces and units of the main build file list, flattens the unit, maps the
-flops onto the ASAP7 RVT sequential cells, and maps the logic with ``abc``
-onto the RVT cells with a delay target of 2,500 ps. The small-drive, scan and
-clock-gate cells are excluded, as in the platform configuration. OpenSTA
-then times the netlist at the slow corner with ideal clocks and no wire
-load.
+Synthesis is the synthesis step of the stock OpenROAD flow, run from the
+project's flow configuration (``syn/orfs/config.mk``) with the ``read_slang``
+front end. The flow's own Yosys script and its ``abc`` speed script map the
+design onto the ASAP7 RVT cells of the slow corner, with the clock period of
+the design's SDC as the delay target. Mapping is hierarchical: a module
+estimated above 1,000 NAND2 equivalents (the platform default) is kept as its
+own module and smaller ones are flattened into their parents. OpenSTA then
+times the netlist at the slow corner with ideal clocks and no wire load.
 
 A unit whose ports are interface modports is synthesized through a wrapper
 (``syn/<unit>_syn_top.sv``) that instantiates the interfaces and exposes
 every modport signal as a flat port, so that every port gets an I/O
 constraint. The wrappers hold wiring only.
 
-2 Constraints
+2 Flow Settings
+===============
+
+The table below gives the settings that differ from the flow and platform
+defaults.
+
+==========================  ===========  ===================================
+Setting                     Value        Reason
+==========================  ===========  ===================================
+``SYNTH_HDL_FRONTEND``      ``slang``    SystemVerilog interfaces and packages
+``SYNTH_ARGS``              ``-noabc``   no generic ``abc`` pass before mapping
+``SYNTH_HIERARCHICAL``      1            flat mapping of the large units is slow
+``SYNTH_MEMORY_MAX_BITS``   1,000,000    inferred arrays are mapped to flops
+``ADDER_MAP_FILE``          empty        adders are mapped by ``abc``
+``CORNER``                  ``WC``       slow corner for mapping and timing
+``NUM_CORES``               2            shared machine
+==========================  ===========  ===================================
+
+The flow reads the clock period for ``abc`` from the ``clk_period`` variable
+of the SDC, so every SDC of the project sets the period through that name.
+
+3 Constraints
 =============
 
-The table below gives the synthesis constraints (``syn/sf_unit.sdc``). Input
-and output delays are a fraction of the period, so two units joined by a
+The table below gives the unit constraints (``syn/sf_unit.sdc``). Input and
+output delays are a fraction of the period, so two units joined by a
 combinational path each keep 70% of the cycle and a feedthrough keeps 40%.
 
 =========================  ===========================  ===================
@@ -44,95 +65,159 @@ Output load                3.9 fF                       all outputs
 Reset                      false path                   ``rst_n``
 =========================  ===========================  ===================
 
-The reset is false-pathed before placement because its net reaches every
-control flop and is buffered only in the layout flow. Timing it on the
-unbuffered netlist would report the fanout of that net, not the logic. The
-layout constraints (``syn/orfs/constraint.sdc``) keep the same clock and
-delays and time the reset as a data input.
+The reset is false-pathed in the unit constraints because its net reaches
+every control flop and is buffered only in the layout flow. Timing it on the
+unbuffered netlist would report the fanout of that net, not the logic.
+
+The whole engine is timed with its own constraints (``syn/sf_engine.sdc``).
+They give every port except the clock separate minimum and maximum delays with
+the same figures as the table above, including ``rst_n``, and declare no
+timing exception. The timing report leaves ``rst_n`` out of its path groups
+until the reset is buffered. The layout constraints of a unit
+(``syn/orfs/constraint.sdc``) keep the same clock and delays and time the
+reset as a data input.
 
 The slow corner uses the ASAP7 RVT NLDM libraries at SS, 0.63 V and 100 C
 (the platform's WC corner). The fast corner of the layout flow uses FF,
 0.77 V and 25 C.
 
-3 Make Targets
+4 Make Targets
 ==============
 
 The targets below run outside CI. Each writes its outputs under
-``build/syn/<unit>/`` or ``build/pnr/<unit>/``.
+``build/syn/<unit>/`` or ``build/pnr/<unit>/``, and its summary to
+``build/syn/<unit>/report.txt``.
 
 ================================  ==========================================
 Target                            Result
 ================================  ==========================================
-``make synth-unit UNIT=<module>`` One unit alone, report in ``report.txt``
-``make synth-thread_sel``         Same for ``sf_thread_sel``
-``make synth-rat``                Same for ``sf_rat``
-``make synth-iq``                 Same for ``sf_iq``, with the loop slack
+``make synth-<unit>``             One unit alone (``make synth-iq`` for
+                                  ``sf_iq``), synthesis and timing
+``make synth-unit UNIT=<module>`` Same, by module name
 ``make synth``                    The whole engine, main build
+``make syn-time UNIT=<module>``   Timing only, on the existing netlist
 ``make pnr UNIT=<module>``        Layout flow for one unit
 ================================  ==========================================
 
-Each report gives the cell and flop counts, the worst setup and hold slack,
-the worst setup slack of the in-to-reg, reg-to-out, reg-to-reg and in-to-out
-paths with their end points, and the worst path in full. For ``sf_iq`` it
-also gives the worst setup slack of the wakeup-select loop, which is the
-worst flop-to-flop path that ends at the ready flop of a queued source
-(``u_src.ready_q``). The grant of an ALU picker reaches that flop through the
-producer-entry record, so the loop ends there.
+Each report gives the leaf cell and flop counts, the cell count under each
+top-level instance, the worst setup and hold slack, the worst setup slack of
+the in-to-reg, reg-to-out, reg-to-reg and in-to-out paths with their end
+points, the run time of synthesis and of timing, and the worst path in full.
+The target fails when a report line is missing, when OpenSTA reports an error
+or a warning other than the libraries' own (warning 1212), when the netlist
+holds a latch, or when Yosys finds a combinational loop.
 
-4 Results
-=========
+The wakeup-select loop of ``sf_iq`` is the worst flop-to-flop path that starts
+and ends at the ready flop of a queued source (``u_src.ready_q``). It runs
+through the request, the age-matrix picker, the grant and the producer-entry
+record of the consumer. The report gives its slack overall and for the ready
+flops of each queue, and the slack of the same grant into the queue's own
+entry state (``issued_q`` and ``valid_q``).
 
-The table below gives every figure measured so far, at 2,500 ps and the slow
-corner. Slack is the worst setup slack over all path groups, and the next
-three columns split it by group. A negative figure misses 400 MHz.
+5 Unit Results
+==============
 
-=================  ==========  ==========  ==========  ==========  =========  ==========================
-Unit               Worst (ps)  In-to-reg   Reg-to-out  Reg-to-reg  Cells      Target
-=================  ==========  ==========  ==========  ==========  =========  ==========================
-``sf_thread_sel``  -570.3      -467.7      1,447.3     -570.3      84,031     ``make synth-thread_sel``
-``sf_rat``         -633.2      121.7       -69.0       691.6       103,581    ``make synth-rat``
-``sf_ckpt``        -209.0      -209.0      1,641.6     442.4       116,581    ``make synth-unit``
-``sf_cfg``         601.8       601.8       1,446.4     1,118.9     26,566     ``make synth-unit``
-=================  ==========  ==========  ==========  ==========  =========  ==========================
+The table below gives the figures of each unit alone at 2,500 ps and the
+slow corner, measured with ``make synth-<unit>``. Slack is the worst setup
+slack of each path group in picoseconds, and a negative figure misses
+400 MHz. The run times are wall-clock seconds of the synthesis step and of
+timing on a shared machine. The commit column names the main-branch revision
+of the RTL that was synthesized, and "none" marks a group without a path.
 
-The worst path of ``sf_rat`` is a feedthrough from ``kill_seq`` to
-``ckpt_snap_map`` (-633.2 ps against the 1,000 ps that the I/O delays leave
-it). Its reg-to-out path ends on the same port.
+=================  ========  ======  ==========  =========  ==========  ==========  =========  =======  ========
+Unit               Cells     Flops   Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis  Timing   Commit
+=================  ========  ======  ==========  =========  ==========  ==========  =========  =======  ========
+``sf_thread_sel``  114,336   5,263   -1,786.0    -1,978.3   1,409.3     684.2       1,867 s    549 s    adc27bd
+``sf_rat``         158,484   4,120   963.3       329.3      219.2       -419.2      2,097 s    254 s    adc27bd
+``sf_iq``          432,318   22,030  344.6       -239.2     440.0       287.0       5,554 s    981 s    adc27bd
+``sf_replay``      3,857     248     1,286.5     638.1      1,083.8     423.9       68 s       26 s     ff10b72
+``sf_cfg``         36,369    4,178   1,279.6     175.9      1,473.2     none        362 s      24 s     ff10b72
+=================  ========  ======  ==========  =========  ==========  ==========  =========  =======  ========
 
-The worst path of ``sf_thread_sel`` runs from the TS group register
-(``ts_valid_q``) to the head sequence number of a staging buffer
-(``g_stage[2].u_stage.head_seq_q``) through about 60 cells. Its worst
-in-to-reg path starts at the allowance input.
+The worst path of ``sf_thread_sel`` starts at the allowance input
+(``allow_allow``), runs through the first and second slot runs of a thread
+(``g_first[3].u_run`` and ``g_second[3].u_run``) and ends at the staged count
+of a staging buffer (``g_stage[3].u_stage.staged``). It is 81 cells deep, and
+23 of them are buffers that ``abc`` inserted for high-fanout nets (1,207 ps).
+The worst reg-to-reg path takes the same route from the TS group register
+(``ts.valid``) and is 97 cells deep.
 
-The worst path of ``sf_ckpt`` runs from ``kill_seq`` to the occupancy
-counters (``occ_q``).
+The only miss of ``sf_rat`` is the feedthrough from ``kill_seq`` to
+``ckpt_snap_map``, 32 cells against the 1,000 ps that the I/O delays leave
+it.
 
-No figure has been measured for ``sf_iq``, so the closure of the
-wakeup-select loop at 400 MHz is not yet shown. Its ASAP7 mapping step had
-not finished after more than an hour on the shared machine.
+The only miss of ``sf_iq`` is the path from the dispatch thread
+(``iq_ds_tid``) through the lane allocation of a queue to its free-entry
+count (``g_queue[3].u_queue.free_cnt``), 45 cells deep. The worst reg-to-reg
+path also ends at a free-entry count.
 
-5 Not Run
-=========
+The synthesis step drives high-fanout nets through chains of ``BUFx2``
+cells. The floorplan step of the layout flow repairs setup timing by removing
+buffers and resizing gates on failing paths, so part of the buffer delay in a
+figure above will not survive into the placed design. The logic depth of a
+path is not changed by that step.
 
-The items below were not measured, or were measured on an earlier revision.
+6 Wakeup-Select Loop
+====================
 
-* ``make synth`` on the whole engine was not run, because a single unit
-  (``sf_iq``) alone takes more than an hour on the shared machine.
-* ``make pnr`` was not run on any unit. The smallest unit synthesized so far
-  (``sf_cfg``, 26,566 cells) is expected to take about an hour to route,
-  which is past the time allowed for one run.
-* ``make synth-iq`` was started but its ASAP7 mapping had not finished
-  after more than an hour, so ``sf_iq`` and its wakeup-select loop have no
-  figure.
-* ``make synth-iq_loop`` synthesizes one integer queue alone with its own
-  grants fed back through the producer-entry records (wrapper
-  ``syn/sf_iq_loop_syn_top.sv``), so that the loop is a flop-to-flop path
-  inside it. Its mapping had not finished after about an hour either.
-* ``sf_freelist``, ``sf_dispatch``, ``sf_rob``, ``sf_busy`` and ``sf_replay``
-  have not been synthesized alone.
-* The ``sf_thread_sel`` and ``sf_ckpt`` figures were taken with an earlier
-  revision of ``syn/sf_synth.tcl`` that ran the generic ``abc`` pass of
-  ``synth`` before the ASAP7 mapping. The final mapping step was the same.
-  The ``sf_ckpt`` figure is also from an earlier revision of its RTL.
+The wakeup-select loop of ``sf_iq`` closes at 400 MHz with 1,416.9 ps of
+slack (``make synth-iq``, revision adc27bd). Its worst path starts at a ready
+flop of the first integer queue, goes through the picker of its first port
+and the grant, and ends at a ready flop of the floating-point queue through
+the producer-entry record. It is 23 cells deep with an arrival of 1,063.7 ps,
+and six of its cells are buffers (305 ps).
+
+The table below gives the worst loop path into the ready flops of each
+queue.
+
+==========================  ==========
+Queue ending the loop       Slack (ps)
+==========================  ==========
+``g_queue[0]``              1,443.2
+``g_queue[1]``              1,433.9
+``g_queue[2]``              1,476.1
+``g_queue[3]``              1,487.7
+``g_queue[4]``              1,416.9
+==========================  ==========
+
+A run of one integer queue with its own grants fed back through the
+producer-entry records (``make synth-iq_loop``, wrapper
+``syn/sf_iq_loop_syn_top.sv``) gave 1,511.2 ps for the same loop, with
+99,046 cells. That view leaves out the fanout of each grant into the other
+four queues, so the figure of the whole unit is the one that counts.
+
+7 Whole Engine
+==============
+
+No whole-engine figure has been measured. One run of the flow's synthesis
+step on the main build (``SYNTH_HIERARCHICAL = 1``, two cores) was stopped by
+the operating system for lack of memory after 1 h 16 min, at 8.1 GB, while
+still in the generic synthesis passes and before any mapping. The machine was
+shared with other synthesis and simulation jobs at the time. That run also
+predates the ``clk_period`` name in the SDC, so its ``abc`` pass would have had
+no delay target.
+
+The cell count of the engine is therefore estimated from the unit runs. The
+five units measured so far hold 745,364 cells between them (section 5), so
+the engine is far past the 40,000 cells up to which the layout flow takes a
+block whole. ``sf_iq`` (432,318 cells), ``sf_rat`` and ``sf_thread_sel`` are
+each past that limit alone, so the layout flow must take them at reduced
+sizes, and ``sf_cfg`` and ``sf_replay`` can be taken whole. The paths between
+units, which no unit run can see, have not been timed. The unit SDC leaves
+each side of such a path 70% of the cycle.
+
+8 Not Measured
+==============
+
+The items below have no figure from the flow described above.
+
+* ``sf_freelist``, ``sf_dispatch``, ``sf_ckpt``, ``sf_rob`` and ``sf_busy``
+  have no unit figure. The runs of ``sf_freelist`` and ``sf_rob`` had not
+  finished their mapping after about an hour on the shared machine.
+* ``sf_thread_sel``, ``sf_rat`` and ``sf_iq`` were timed once each. Their
+  owners' later changes to the missing paths have not been re-timed.
+* ``make synth`` on the whole engine has no result (section 7).
+* ``make pnr`` was not run on any unit.
 * Hold slack is reported with ideal clocks before placement, so it is not a
   sign-off figure.
+
