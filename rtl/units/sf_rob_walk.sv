@@ -426,6 +426,8 @@ module sf_rob_walk
   assign walk_seg_d   = walk_seg_n;
   assign walk_off_d   = walk_off_n;
   assign walk_any     = (walk_q != '0) || (want_offline != '0);
-  assign release_done = offline_done_q;
+  // The done flag clears one cycle after the request drops, so it is gated
+  // by the request to answer only while one is pending
+  assign release_done = offline_done_q & release_req;
 
 endmodule
