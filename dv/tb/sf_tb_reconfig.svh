@@ -1124,8 +1124,7 @@ class sf_tb_reconfig;
     check_ports();
     check_open_changes();
     check_throughput();
-    if (finished && cut_programs)
-      for (int t = 0; t < NUM_THREADS; t++) state.running[t] = 1'b0;
+    if (finished && cut_programs) cut();
     if (!state.config_done || finished) return;
     if (wait_until == 0)
       wait_until = tb_cycle + ((scenario == "offline_div" || scenario == "offline_fdiv") ? 20 : 800);
@@ -1157,6 +1156,18 @@ class sf_tb_reconfig;
 
   // Long steady programs are cut once the scenario is over, so a test ends
   // with the checks of every op that retired up to then
+  // The front ends stop, and the programs are cut once every thread has
+  // retired its last op, so the event counters read at the end are settled
+  function void cut();
+    bit quiet = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      state.hold[t] = 1'b1;
+      if (tb_cycle - state.last_retire[t] < 200) quiet = 1'b0;
+    end
+    if (quiet)
+      for (int t = 0; t < NUM_THREADS; t++) state.running[t] = 1'b0;
+  endfunction
+
   function bit done();
     return finished && apb.idle();
   endfunction
