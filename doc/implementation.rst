@@ -165,7 +165,8 @@ slack (``make synth-iq``, revision adc27bd). Its worst path starts at a ready
 flop of the first integer queue, goes through the picker of its first port
 and the grant, and ends at a ready flop of the floating-point queue through
 the producer-entry record. It is 23 cells deep with an arrival of 1,063.7 ps,
-and six of its cells are buffers (305 ps).
+and six of its cells are buffers (305 ps). The same grant reaches the entry
+state of its queue (``issued_q``) with 1,599.2 ps of slack.
 
 The table below gives the worst loop path into the ready flops of each
 queue.
