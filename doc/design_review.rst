@@ -86,7 +86,7 @@ The table below lists the findings of the first review.
      - Medium
      - At most 32 ops are renamed past an unresolved branch without a
        checkpoint, and backward walks go first.
-     - ``test-thread_sel`` scenario ``branch_cap``, top-level ``branch_walk``, ``moves_walk`` and ``calls_walk``
+     - ``test-thread_sel`` scenario ``branch_cap``, top-level ``branch_walk``, ``moves_walk`` and ``calls_walk``, and with several threads walking at once ``mt_walk`` and ``mt_walk_traps`` (rename wait of every thread measured)
    * - R10
      - An older checkpointed branch resolves during a younger backward walk,
        and the following forward walk releases walked entries again.
@@ -100,14 +100,14 @@ The table below lists the findings of the first review.
      - High
      - One-cycle producers wake their consumers through a producer-entry
        record, and every other wakeup is a registered tag broadcast.
-     - ``make synth-iq_loop``, not yet measured (see the known issues)
+     - ``make synth-iq``: the loop closes with +1,417 ps at the slow corner (``make synth-iq_loop``, one integer queue alone: +1,511 ps)
    * - R12
      - Thread select that reads counts including the previous group forms a
        loop of about 7 ns through the allowance arithmetic.
      - High
      - Allowances come from registered counts, and thread select subtracts
        the exact takes of the groups not yet counted.
-     - ``make synth-thread_sel``: -570 ps, a missed target (see the known issues)
+     - ``make synth-thread_sel``: -1,978 ps, a missed target (see the known issues)
    * - R13
      - A divider result announced two cycles ahead collides on its port's
        writeback with an op picked earlier.
@@ -121,7 +121,7 @@ The table below lists the findings of the first review.
      - High
      - Occupancy counts only registers of unretired ops, and reserves are
        checked against the speculative pools with floors.
-     - ``test-thread_sel`` scenarios ``random_shared`` and ``case4_guard_band``; no top-level test, because every top-level test runs one thread
+     - ``test-thread_sel`` scenarios ``random_shared`` and ``case4_guard_band``, top-level ``mt_reserve`` and ``mt_reserve_edge`` (one thread takes its whole limit while the others rename from their reserves)
 
 1.2 Second Reading
 ------------------
@@ -143,7 +143,7 @@ The table below lists the cases of the second reading of the plan.
        another thread's misses.
      - High
      - A new or raised reserve is charged against the other threads at once, and the thread renames from it only while the free entries cover every unmet reserve.
-     - ``test-thread_sel`` scenario ``case1_new_reserve``
+     - ``test-thread_sel`` scenario ``case1_new_reserve``, top-level ``reconf_mode`` and ``reconf_park`` (threads come online and unpark under traffic)
    * - S2
      - The walker returns register charges of killed ops while eliminated
        moves still hold the registers, so thread select sees free registers
@@ -158,14 +158,14 @@ The table below lists the cases of the second reading of the plan.
      - High
      - Every stop ends with a kill at the next unretired op, which empties
        staging, and that op is the resume point.
-     - ``test-rob`` (configuration flush of an empty thread), ``test-cfg`` (park and offline end with a flush); no top-level test
+     - ``test-rob`` (configuration flush of an empty thread), ``test-cfg`` (park and offline end with a flush), top-level ``reconf_park``, ``reconf_off_drain`` and ``reconf_off_flush`` (no op lost or run twice across the stop)
    * - S4
      - The guard band is larger than the smallest legal limit and reserve,
        so a thread at its floor can never rename.
      - High
      - Each thread's exact lagging takes are subtracted from its own
        headroom and reserve, and only the shared part takes the worst case.
-     - ``test-thread_sel`` scenario ``case4_guard_band``
+     - ``test-thread_sel`` scenario ``case4_guard_band``, top-level ``mt_reserve`` (MEM queue limit and reserve at the floor of one)
    * - S5
      - A load replayed after a bank conflict fills a second load-store queue
        slot with one credit, and both halves of a store may return one
@@ -180,4 +180,4 @@ The table below lists the cases of the second reading of the plan.
      - High
      - The limits of the active threads may not sum past a pool, checked at
        apply and at activation.
-     - ``test-cfg`` (apply refused when limits sum past a pool), ``test-thread_sel`` scenario ``case6_limit_sum``
+     - ``test-cfg`` (apply refused when limits sum past a pool), ``test-thread_sel`` scenario ``case6_limit_sum``, top-level ``reconf_apply`` and ``reconf_mode_pool`` (refused applies and mode writes), rename wait measured in every multithreaded test
