@@ -46,12 +46,18 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | All ten units connected at the top level with flat ports, interfaces with modports inside | `make lint`, `make elab` |
 | One thread end to end against QEMU commit traces: integer, FP, load/store, call, branch, divide, move and zero-idiom programs | `make test-top-main`, `make test-top-edge` |
 | Mispredictions with and without checkpoints, exceptions and refetches, load misses and bank conflicts, divider rejects, backpressure, reset in mid-traffic and an access in the first cycle after reset | `make test-top-main`, `make test-top-edge` |
+| Every thread of the build at once (four on the main build, two on the edge build), each running its own program and checked against its own commit trace, with SMT mode and limits set through APB before traffic: per-thread backpressure, misses, bank conflicts, mispredictions with and without checkpoints, exceptions and refetches, kills of several threads in one cycle, a load miss meeting its own flush, moves across a checkpoint restore, one thread at its limit while the others rename from their reserves, weights 1 and 15, reset in mid-traffic | `make test-top-main`, `make test-top-edge` (tests `mt_*`) |
+| Top-level monitors: reissue once per cancel and shadow kill after every miss at the ports, worst rename wait of each thread; bound checkers for per-thread retire order, thread isolation of kills, walks, alias tables and checkpoints, mapped registers with nonzero counts, APB4 handshake | every top-level test |
+| Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes with a second change refused while one is in progress and a reset in the middle of a change, offline and online in drain and flush policy and with the drain bound expiring, offline with an integer or FP divide in flight, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle; interrupts and a mode change that empties the register pool on the edge build | `make test-top-main`, `make test-top-edge` (tests `reconf_*` not listed in dv/tb/known_failures.list) |
+| Whole register map at the top on both builds from the register header: reset values, reads, writes, strobes, reserved bits, read-only and write-one-to-clear fields, unmapped addresses, error and interrupt causes, live copies at apply, counters during traffic, a transfer in the first cycle after reset and one in reset | `make test-top-main`, `make test-top-edge` (tests `regs_*`) |
 | Rename tables, move elimination with reference counts, free lists | `make test-rat`, `make test-freelist` |
 | Thread select, partitions and allowances, dispatch steering | `make test-thread_sel` |
 | Checkpoint store; configuration registers, thread state machines and handshakes at unit level | `make test-ckpt`, `make test-cfg` |
 | Issue queues with age matrices and producer-entry wakeup | `make test-iq` |
-| Busy table, scheduled and speculative wakeups, selective replay | `make test-sched`, `make model` |
+| Busy table, scheduled and speculative wakeups, selective replay, atomics on the first load port | `make test-sched`, `make model` |
 | Reorder buffer, retire, recovery merge, walker | `make test-rob` |
+| Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
+| Unit synthesis through the stock OpenROAD flow's synthesis step, timed with OpenSTA | `make synth-<unit>` (outside CI) |
 | Mutants: one-line faults of the units whose own tests pass, each on a copy | `make mutants-ci` |
 
 ## Use
@@ -66,8 +72,14 @@ It runs `make lint`, `make test` and `make elab` on both builds, then
 `make mutants-ci`. `make test` builds the test programs and their commit
 traces (`make programs`), the unit testbenches and the top-level suites. A
 top-level test listed in dv/tb/known_failures.list is reported as KNOWN and
-does not fail the run. `make model` (the replay-cancel Murphi model, with
-rumur), `make synth`, `make synth-<unit>` and `make pnr` run outside CI.
+does not fail the run. `TOP_FILTER=<regex>` runs a subset of the top-level
+tests and `TOP_JOBS` sets how many run at once. `make model` (the Murphi
+models, with rumur), `make synth`, `make synth-<unit>` and `make pnr` run
+outside CI.
+
+`bash .ci/run`, which installs the packages and runs `make ci`, took 33
+minutes 50 seconds on an 8-core machine with nothing else running. The aim
+for lint, test and elab is ten minutes, so it is missed.
 
 The test programs are built with gcc-riscv64-unknown-elf. Their commit logs
 come from QEMU's riscv64 user-mode emulator (Debian package qemu-user) with
@@ -78,19 +90,28 @@ instruction is re-executed by the testbench's own decoder to check the trace.
 ## Measured Results
 
 The table below gives the figures measured so far against the requirements'
-targets, with the make target that measured each. A target that has not been
-measured is listed in the Safi-SMT Known Issues.
+targets, with the make target that measured each. A missed target is also
+listed in the Safi-SMT Known Issues, with its cause where it is known.
 
 | Figure | Target | Main | Edge | Make target |
 |--------|--------|------|------|-------------|
-| Replayed issues with 10% of loads missing, one thread | under 12% | 1.18% | 1.14% | `make test-top-main`, `make test-top-edge` (test `miss10`) |
-| Micro-ops renamed per cycle, one thread, no mispredictions | not a target (the 5.4 and 3.6 targets are for four and two threads) | 4.22 | 3.41 | same, test `int_rate` |
-| Worst setup slack of `sf_thread_sel` alone, 400 MHz, slow corner | 0 ps or more | -570 ps | not run | `make synth-thread_sel` |
-| Worst setup slack of `sf_rat` alone | 0 ps or more | -633 ps | not run | `make synth-rat` |
-| Worst setup slack of `sf_cfg` alone | 0 ps or more | +602 ps | not run | `make synth-unit UNIT=sf_cfg` |
+| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions | at least 5.4 (edge 3.6) | 4.67 (missed) | 3.29 (missed) | `make test-top-main`, `make test-top-edge` (tests `mt_rate`, `mt_rate_edge`) |
+| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.32% (8.6% of loads missed) | 0.64% (10.5% of loads missed) | same, test `mt_miss10` |
+| Replayed issues with 10% of loads missing, one thread | under 12% | 1.18% | 1.14% | same, test `miss10` |
+| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 8 | 17 | same, MEASURE `rename_wait_max` of the `mt_*` tests |
+| Worst completion of a change after its request, in the passing tests: mode change, offline with a divide in flight, fence and unfence, apply, online | 1,500 cycles | 113, 467, 7, 5, 2 | 59, 74, 7, 23, 2 | same, MEASURE `change_*` of the `reconf_*` tests |
+| Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.22 | 3.41 | same, test `int_rate` |
+| Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +1,417 ps | not run | `make synth-iq` |
+| Worst setup slack of `sf_thread_sel` alone, 400 MHz, slow corner | 0 ps or more | -1,978 ps (missed) | not run | `make synth-thread_sel` |
+| Worst setup slack of `sf_rat` alone | 0 ps or more | -419 ps (missed), measured before the snapshot moved to a DS register | not run | `make synth-rat` |
+| Worst setup slack of `sf_iq` alone | 0 ps or more | -239 ps (missed) | not run | `make synth-iq` |
+| Worst setup slack of `sf_replay` alone | 0 ps or more | +424 ps | not run | `make synth-replay` |
+| Worst setup slack of `sf_cfg` alone | 0 ps or more | +176 ps | not run | `make synth-cfg` |
 
-The wakeup-select loop of `sf_iq` has not been timed yet. The figures of the
-runs are in the Safi-SMT Engine Implementation Data Sheet.
+The 80% throughput figure of threads that a change does not name is not yet
+judged, and the other units, the whole engine and the layout have no timing
+figure. The figures of the synthesis runs, with their commits and run times,
+are in the Safi-SMT Engine Implementation Data Sheet.
 
 ## Known Issues
 
@@ -108,5 +129,6 @@ The table below maps each document title to its file.
 | Safi-SMT Engine Configuration Registers | doc/registers.rst, with include/sf_regs.h |
 | Safi-SMT Engine Design Review | doc/design_review.rst |
 | Safi-SMT Replay-Cancel Model | doc/replay_model.rst |
+| Safi-SMT Reconfiguration Model | doc/reconfig_model.rst |
 | Safi-SMT Engine Implementation Data Sheet | doc/implementation.rst |
 | Safi-SMT Known Issues | doc/known_issues.rst |
