@@ -151,7 +151,9 @@ verified at the top level, or not measured:
   paths are not timed; ``sf_iq``, ``sf_rat`` and ``sf_thread_sel`` are each
   over 40,000 cells, so layout must take them at reduced sizes;
 * coverage, formal proofs, ``make pnr`` and the gate-level check from unknown
-  values.
+  values;
+* CI time: ``bash .ci/run`` takes about 34 minutes on 8 cores against the
+  ten-minute aim for lint, test and elab.
 
 4 Weaknesses
 ============
