@@ -34,6 +34,14 @@ SYN_LOOP_SIDE_sf_iq_loop := u_queue[./](issued_q|valid_q)\[
 # does not finish in reasonable time
 SYN_HIERARCHICAL ?= 1
 
+# Wall-clock limit of the synthesis step in seconds, none when empty. A run
+# stopped by it fails and leaves its flow log for inspection.
+SYN_TIME_LIMIT ?=
+
+# Time-stamped Yosys log, so that the flow log shows the time of every pass
+# even for a run that is stopped
+SYN_YOSYS_FLAGS := -v 3 -t
+
 .PHONY: synth synth-unit syn-time pnr $(addprefix synth-,$(SYN_UNITS)) syn-check-flow
 
 syn-check-flow:
@@ -66,17 +74,27 @@ SYN_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
   SF_SOURCES="$(addprefix $(CURDIR)/,$(SYN_SRC))" \
   SDC_FILE=$(CURDIR)/$(SYN_SDC) \
   SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
-  WORK_HOME=$(SYN_WORK)
+  YOSYS_FLAGS="$(SYN_YOSYS_FLAGS)" WORK_HOME=$(SYN_WORK)
+
+SYN_LIMIT_CMD = $(if $(strip $(SYN_TIME_LIMIT)),timeout -k 60 $(SYN_TIME_LIMIT))
+
+# The flow is called through a variable, so that a dry run of a synthesis
+# target prints the call instead of running the flow's own dry run.
+SYN_FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) --no-print-directory
 
 synth-unit: syn-check-flow $(SYN_LIBS)
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<module>" >&2; exit 1; }
 	@rm -rf $(SYN_WORK) && mkdir -p $(SYN_WORK)
 	@echo "synth: $(UNIT) (top $(SYN_TOP), flow synthesis step)"
-	@start=$$(date +%s); \
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory $(SYN_FLOW_VARS) synth \
-	  > $(SYN_WORK)/flow.log 2>&1 || \
-	  { echo "synth: flow synthesis failed, see $(SYN_WORK)/flow.log" >&2; \
-	    grep -m5 -iE '^(error|.*error:)' $(SYN_WORK)/flow.log >&2; exit 1; }; \
+	@start=$$(date +%s); status=0; \
+	TMPDIR=/tmp $(SYN_LIMIT_CMD) $(SYN_FLOW_MAKE) $(SYN_FLOW_VARS) synth \
+	  > $(SYN_WORK)/flow.log 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+	  echo "synth: $(UNIT) stopped at the limit of $(SYN_TIME_LIMIT) s, see $(SYN_WORK)/flow.log" >&2; \
+	  grep -E '^\[[0-9. ]+\] [0-9.]+ (Executing|Extracting)' $(SYN_WORK)/flow.log | tail -1 >&2; exit 1; fi; \
+	if [ $$status -ne 0 ]; then \
+	  echo "synth: flow synthesis failed, see $(SYN_WORK)/flow.log" >&2; \
+	  grep -m5 -iE '^(\[[0-9. ]+\] )?(error|.*error:)' $(SYN_WORK)/flow.log >&2; exit 1; fi; \
 	echo $$(( $$(date +%s) - start )) > $(SYN_WORK)/synth_seconds
 	@test -s $(SYN_NET) || { echo "synth: no netlist $(SYN_NET)" >&2; exit 1; }
 	@stat=$(SYN_WORK)/reports/$(SYN_BASE)/synth_stat.txt; \
