@@ -40,10 +40,19 @@ Setting                     Value        Reason
 ``ADDER_MAP_FILE``          empty        adders are mapped by ``abc``
 ``CORNER``                  ``WC``       slow corner for mapping and timing
 ``NUM_CORES``               2            shared machine
+``YOSYS_FLAGS``             ``-v 3 -t``  time stamp on every log line
 ==========================  ===========  ===================================
 
 The flow reads the clock period for ``abc`` from the ``clk_period`` variable
 of the SDC, so every SDC of the project sets the period through that name.
+
+Hierarchical mapping hands every kept module to ``abc`` as one call, and the
+time of a call grows faster than the size of the module. A unit whose logic
+sits in one large module therefore maps slowly whatever the size threshold,
+because the threshold only decides which small modules are flattened into
+their parents. The time stamps in ``build/syn/<unit>/flow.log`` show when each
+pass started, also for a run that was stopped, and the Yosys summary at the
+end of a finished log gives the time spent in each pass.
 
 3 Constraints
 =============
@@ -88,16 +97,22 @@ The targets below run outside CI. Each writes its outputs under
 ``build/syn/<unit>/`` or ``build/pnr/<unit>/``, and its summary to
 ``build/syn/<unit>/report.txt``.
 
-================================  ==========================================
-Target                            Result
-================================  ==========================================
-``make synth-<unit>``             One unit alone (``make synth-iq`` for
-                                  ``sf_iq``), synthesis and timing
-``make synth-unit UNIT=<module>`` Same, by module name
-``make synth``                    The whole engine, main build
-``make syn-time UNIT=<module>``   Timing only, on the existing netlist
-``make pnr UNIT=<module>``        Layout flow for one unit
-================================  ==========================================
+=================================  ==========================================
+Target                             Result
+=================================  ==========================================
+``make synth-<unit>``              One unit alone (``make synth-iq`` for
+                                   ``sf_iq``), synthesis and timing
+``make synth-unit UNIT=<module>``  Same, by module name
+``make synth``                     The whole engine, main build
+``make syn-time UNIT=<module>``    Timing only, on the existing netlist
+``make pnr UNIT=<module>``         Layout flow for one unit
+=================================  ==========================================
+
+A wall-clock limit in seconds is set with ``SYN_TIME_LIMIT`` (for example
+``make synth-rob SYN_TIME_LIMIT=3600``). A run stopped by the limit fails,
+prints the last pass that it started and gives no figure. A dry run of any
+synthesis target (``make -n synth-<unit>``) prints the flow call without
+starting the flow.
 
 Each report gives the leaf cell and flop counts, the cell count under each
 top-level instance, the worst setup and hold slack, the worst setup slack of
@@ -117,22 +132,33 @@ entry state (``issued_q`` and ``valid_q``).
 5 Unit Results
 ==============
 
-The table below gives the figures of each unit alone at 2,500 ps and the
-slow corner, measured with ``make synth-<unit>``. Slack is the worst setup
-slack of each path group in picoseconds, and a negative figure misses
-400 MHz. The run times are wall-clock seconds of the synthesis step and of
-timing on a shared machine. The commit column names the main-branch revision
-of the RTL that was synthesized, and "none" marks a group without a path.
+The table below gives the size and the worst setup slack of each unit alone
+at 2,500 ps and the slow corner. Slack is in picoseconds for each path group,
+a negative figure misses 400 MHz, and "none" marks a group without a path.
 
-=================  ========  ======  ==========  =========  ==========  ==========  =========  =======  ========
-Unit               Cells     Flops   Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis  Timing   Commit
-=================  ========  ======  ==========  =========  ==========  ==========  =========  =======  ========
-``sf_thread_sel``  114,336   5,263   -1,786.0    -1,978.3   1,409.3     684.2       1,867 s    549 s    adc27bd
-``sf_rat``         158,484   4,120   963.3       329.3      219.2       -419.2      2,097 s    254 s    adc27bd
-``sf_iq``          432,318   22,030  344.6       -239.2     440.0       287.0       5,554 s    981 s    adc27bd
-``sf_replay``      3,857     248     1,286.5     638.1      1,083.8     423.9       68 s       26 s     ff10b72
-``sf_cfg``         36,369    4,178   1,279.6     175.9      1,473.2     none        362 s      24 s     ff10b72
-=================  ========  ======  ==========  =========  ==========  ==========  =========  =======  ========
+=================  ========  ======  ==========  =========  ==========  ==========
+Unit               Cells     Flops   Reg-to-reg  In-to-reg  Reg-to-out  In-to-out
+=================  ========  ======  ==========  =========  ==========  ==========
+``sf_thread_sel``  114,336   5,263   -1,786.0    -1,978.3   1,409.3     684.2
+``sf_rat``         158,484   4,120   963.3       329.3      219.2       -419.2
+``sf_iq``          432,318   22,030  344.6       -239.2     440.0       287.0
+``sf_replay``      3,857     248     1,286.5     638.1      1,083.8     423.9
+``sf_cfg``         36,369    4,178   1,279.6     175.9      1,473.2     none
+=================  ========  ======  ==========  =========  ==========  ==========
+
+The table below names the target and the RTL revision of each figure above,
+with the wall-clock time of the synthesis step and of timing on the shared
+machine.
+
+=================  =========================  =======  =========  =======
+Unit               Target                     Commit   Synthesis  Timing
+=================  =========================  =======  =========  =======
+``sf_thread_sel``  ``make synth-thread_sel``  adc27bd  1,867 s    549 s
+``sf_rat``         ``make synth-rat``         adc27bd  2,097 s    254 s
+``sf_iq``          ``make synth-iq``          adc27bd  5,554 s    981 s
+``sf_replay``      ``make synth-replay``      ff10b72  68 s       26 s
+``sf_cfg``         ``make synth-cfg``         ff10b72  362 s      24 s
+=================  =========================  =======  =========  =======
 
 The worst path of ``sf_thread_sel`` starts at the allowance input
 (``allow_allow``), runs through the first and second slot runs of a thread
@@ -207,18 +233,45 @@ sizes, and ``sf_cfg`` and ``sf_replay`` can be taken whole. The paths between
 units, which no unit run can see, have not been timed. The unit SDC leaves
 each side of such a path 70% of the cycle.
 
-8 Not Measured
+8 Runs Without a Result
+=======================
+
+The table below lists the unit runs that ended without a figure. A run stopped
+by hand or by its wall-clock limit is recorded here and never as a figure.
+
+=================  ==========================  =======  ========  ===================================
+Unit               Target                      Commit   Stopped   Last pass started
+=================  ==========================  =======  ========  ===================================
+``sf_freelist``    ``make synth-freelist``     adbfc47  1,570 s   ``abc`` on ``u_fp``, after 1,110 s
+=================  ==========================  =======  ========  ===================================
+
+The run of ``sf_freelist`` had a limit of 3,600 s and was stopped by hand after
+1,570 s to give a re-timing of ``sf_iq`` the machine. Reading the sources took
+70 s and the generic passes 390 s. The hierarchical flow kept the two register
+files (``u_int`` and ``u_fp``, both ``sf_freelist_file``) as modules and
+flattened nothing else of size. The netlist that Yosys extracted for ``u_fp``
+holds 211,260 AND nodes at 104 levels after structural hashing, and ``abc``
+had not finished it after 1,110 s. The integer file is about 1.3 times larger
+and had not started. No size threshold helps here, because each file is one
+module. Most of its logic is the reference-count update of every register
+(six lanes of set, increment and release compares and their sum), the
+decode of the list writes and the six head and count read multiplexers, and
+the run time would fall if that logic sat in its own submodules.
+
+Earlier runs of ``sf_freelist`` and ``sf_rob`` had not finished their mapping
+after about an hour on the shared machine. Those runs kept no time-stamped log.
+
+9 Not Measured
 ==============
 
 The items below have no figure from the flow described above.
 
 * ``sf_freelist``, ``sf_dispatch``, ``sf_ckpt``, ``sf_rob`` and ``sf_busy``
-  have no unit figure. The runs of ``sf_freelist`` and ``sf_rob`` had not
-  finished their mapping after about an hour on the shared machine.
-* ``sf_thread_sel``, ``sf_rat`` and ``sf_iq`` were timed once each. Their
-  owners' later changes to the missing paths have not been re-timed.
+  have no unit figure (section 8).
+* ``sf_thread_sel``, ``sf_rat`` and ``sf_iq`` were timed once each at
+  revision adc27bd. Later changes to their missing paths have not
+  been re-timed on the main branch.
 * ``make synth`` on the whole engine has no result (section 7).
 * ``make pnr`` was not run on any unit.
 * Hold slack is reported with ideal clocks before placement, so it is not a
   sign-off figure.
-
