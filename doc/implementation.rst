@@ -117,8 +117,10 @@ starting the flow.
 Each report gives the leaf cell and flop counts, the cell count under each
 top-level instance, the worst setup and hold slack, the worst setup slack of
 the in-to-reg, reg-to-out, reg-to-reg and in-to-out paths with their end
-points, the run time of synthesis and of timing, and the worst path in full.
-The target fails when a report line is missing, when OpenSTA reports an error
+points and depth, the run time of synthesis and of timing, and the worst path in full.
+The depth of a path is the number of logic cells on it, the launching flop
+excluded, and the report gives the buffers among them separately. The target
+fails when a report line is missing, when OpenSTA reports an error
 or a warning other than the libraries' own (warning 1212), when the netlist
 holds a latch, or when Yosys finds a combinational loop.
 

@@ -44,13 +44,39 @@ proc leaf_cells {pattern} {
   return $leaves
 }
 
+# Logic cells on a path, launching flop excluded, and the buffers among them
+proc path_depth {path_end} {
+  set cells   0
+  set buffers 0
+  set first   1
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin is_port] || [get_property $pin direction] ne "output"} {
+      continue
+    }
+    set cell_type [get_property [get_cells -of_objects $pin] ref_name]
+    if {$first} {
+      set first 0
+      if {[regexp {^(DFF|DHL|DLL|SDF|ICG)} $cell_type]} {
+        continue
+      }
+    }
+    incr cells
+    if {[regexp {^(BUF|HB)} $cell_type]} {
+      incr buffers
+    }
+  }
+  return [list $cells $buffers]
+}
+
 # Path ends do not survive the next search, so the worst one is returned as
-# {slack startpoint endpoint} and is empty when no path exists.
+# {slack startpoint endpoint cells buffers} and is empty when no path exists.
 proc worst_path {delay from to} {
   if {[llength $from] == 0 || [llength $to] == 0} {
     return {}
   }
   set worst {}
+  set worst_end {}
   foreach path_end [find_timing_paths -path_delay $delay -from $from -to $to \
                       -group_path_count 1 -endpoint_path_count 1] {
     set slack [get_property $path_end slack]
@@ -58,7 +84,11 @@ proc worst_path {delay from to} {
       set worst [list $slack \
                    [get_full_name [get_property $path_end startpoint]] \
                    [get_full_name [get_property $path_end endpoint]]]
+      set worst_end $path_end
     }
+  }
+  if {[llength $worst] != 0} {
+    lappend worst {*}[path_depth $worst_end]
   }
   return $worst
 }
@@ -78,6 +108,17 @@ proc ends_text {path} {
     return "-"
   }
   return "[lindex $path 1] -> [lindex $path 2]"
+}
+
+proc depth_text {path} {
+  if {[llength $path] < 5} {
+    return "-"
+  }
+  return "[lindex $path 3] cells/[lindex $path 4] buf"
+}
+
+proc path_line {name path} {
+  return [format "%-24s %-14s %-18s %s" $name [slack_text $path] [depth_text $path] [ends_text $path]]
 }
 
 proc worse {a b} {
@@ -133,7 +174,7 @@ set all_setup {}
 set all_hold  {}
 foreach {name from_var to_var} $groups {
   set setup [worst_path max [set $from_var] [set $to_var]]
-  lappend lines [format "%-24s %-14s %s" "setup $name" [slack_text $setup] [ends_text $setup]]
+  lappend lines [path_line "setup $name" $setup]
   lappend group_paths $name $setup
   set all_setup [worse $all_setup $setup]
   set all_hold  [worse $all_hold [worst_path min [set $from_var] [set $to_var]]]
@@ -240,13 +281,13 @@ foreach line $lines {
   puts $report $line
 }
 if {$loop_to ne ""} {
-  puts $report [format "%-24s %-14s %s" "wakeup-select loop" [slack_text $loop] [ends_text $loop]]
+  puts $report [path_line "wakeup-select loop" $loop]
   foreach {queue path} $loop_queues {
-    puts $report [format "%-24s %-14s %s" "loop into $queue" [slack_text $path] [ends_text $path]]
+    puts $report [path_line "loop into $queue" $path]
   }
 }
 if {$loop_side ne ""} {
-  puts $report [format "%-24s %-14s %s" "loop to entry state" [slack_text $loop_side_path] [ends_text $loop_side_path]]
+  puts $report [path_line "loop to entry state" $loop_side_path]
 }
 # Cells under each top-level instance
 set instance_cells [dict create]
@@ -261,7 +302,7 @@ foreach instance [lsort [dict keys $instance_cells]] {
   puts $report [format "%-24s %d" "cells in $instance" [dict get $instance_cells $instance]]
 }
 foreach {instance path} $cross_paths {
-  puts $report [format "%-24s %-14s %s" "leaving $instance" [slack_text $path] [ends_text $path]]
+  puts $report [path_line "leaving $instance" $path]
 }
 puts $report "synthesis time           $synth_seconds s"
 puts $report "timing time              [expr {[clock seconds] - $start_seconds}] s"
