@@ -138,15 +138,16 @@ The table below gives the size and the worst setup slack of each unit alone
 at 2,500 ps and the slow corner. Slack is in picoseconds for each path group,
 a negative figure misses 400 MHz, and "none" marks a group without a path.
 
-=================  ========  ======  ==========  =========  ==========  ==========
-Unit               Cells     Flops   Reg-to-reg  In-to-reg  Reg-to-out  In-to-out
-=================  ========  ======  ==========  =========  ==========  ==========
-``sf_thread_sel``  114,336   5,263   -1,786.0    -1,978.3   1,409.3     684.2
-``sf_rat``         158,484   4,120   963.3       329.3      219.2       -419.2
-``sf_iq``          432,318   22,030  344.6       -239.2     440.0       287.0
-``sf_replay``      3,857     248     1,286.5     638.1      1,083.8     423.9
-``sf_cfg``         36,369    4,178   1,279.6     175.9      1,473.2     none
-=================  ========  ======  ==========  =========  ==========  ==========
+=================  =======  =======  ======  ==========  =========  ==========  =========
+Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  In-to-out
+=================  =======  =======  ======  ==========  =========  ==========  =========
+``sf_thread_sel``  adc27bd  114,336  5,263   -1,786.0    -1,978.3   1,409.3     684.2
+``sf_rat``         adc27bd  158,484  4,120   963.3       329.3      219.2       -419.2
+``sf_iq``          adc27bd  432,318  22,030  344.6       -239.2     440.0       287.0
+``sf_iq``          040c6f6  446,922  22,020  827.5       220.8      444.1       252.3
+``sf_replay``      ff10b72  3,857    248     1,286.5     638.1      1,083.8     423.9
+``sf_cfg``         ff10b72  36,369   4,178   1,279.6     175.9      1,473.2     none
+=================  =======  =======  ======  ==========  =========  ==========  =========
 
 The table below names the target and the RTL revision of each figure above,
 with the wall-clock time of the synthesis step and of timing on the shared
@@ -158,6 +159,7 @@ Unit               Target                     Commit   Synthesis  Timing
 ``sf_thread_sel``  ``make synth-thread_sel``  adc27bd  1,867 s    549 s
 ``sf_rat``         ``make synth-rat``         adc27bd  2,097 s    254 s
 ``sf_iq``          ``make synth-iq``          adc27bd  5,554 s    981 s
+``sf_iq``          ``make synth-iq``          040c6f6  3,884 s    493 s
 ``sf_replay``      ``make synth-replay``      ff10b72  68 s       26 s
 ``sf_cfg``         ``make synth-cfg``         ff10b72  362 s      24 s
 =================  =========================  =======  =========  =======
@@ -174,10 +176,17 @@ The only miss of ``sf_rat`` is the feedthrough from ``kill_seq`` to
 ``ckpt_snap_map``, 32 cells against the 1,000 ps that the I/O delays leave
 it.
 
-The only miss of ``sf_iq`` is the path from the dispatch thread
-(``iq_ds_tid``) through the lane allocation of a queue to its free-entry
-count (``g_queue[3].u_queue.free_cnt``), 45 cells deep. The worst reg-to-reg
-path also ends at a free-entry count.
+At revision adc27bd the only miss of ``sf_iq`` was the path from the
+dispatch thread (``iq_ds_tid``) through the lane allocation of a queue to its
+free-entry count (``g_queue[3].u_queue.free_cnt``), 45 cells deep. Revision
+040c6f6 counts the dispatch slots sent to each queue instead of the lanes
+written, and adds a spare pick to the picker of each port. Every path group
+of the unit then meets 400 MHz. The worst in-to-reg path runs from
+``iq_ds_tid`` through the lane allocation of the first queue into its source
+record (``u_src.shadow_q``), 32 cells deep with 9 buffers (396 ps). The worst
+reg-to-reg path runs from the entry state of the floating-point queue
+(``valid_q``) through its free-entry search (``u_lane.u_free``) into the same
+kind of record, 33 cells deep.
 
 The synthesis step drives high-fanout nets through chains of ``BUFx2``
 cells. The floorplan step of the layout flow repairs setup timing by removing
@@ -188,26 +197,27 @@ path is not changed by that step.
 6 Wakeup-Select Loop
 ====================
 
-The wakeup-select loop of ``sf_iq`` closes at 400 MHz with 1,416.9 ps of
-slack (``make synth-iq``, revision adc27bd). Its worst path starts at a ready
+The wakeup-select loop of ``sf_iq`` closes at 400 MHz with 1,255.8 ps of
+slack (``make synth-iq``, revision 040c6f6). Its worst path starts at a ready
 flop of the first integer queue, goes through the picker of its first port
-and the grant, and ends at a ready flop of the floating-point queue through
-the producer-entry record. It is 23 cells deep with an arrival of 1,063.7 ps,
-and six of its cells are buffers (305 ps). The same grant reaches the entry
-state of its queue (``issued_q``) with 1,599.2 ps of slack.
+and the grant, and ends at a ready flop of the second queue through the
+producer-entry record. It is 25 cells deep with an arrival of 1,224.8 ps, and
+five of its cells are buffers (271 ps). The same grant reaches the entry state
+of its queue (``valid_q``) with 1,412.9 ps of slack. At revision adc27bd,
+before the spare pick, the loop had 1,416.9 ps of slack with 23 cells.
 
-The table below gives the worst loop path into the ready flops of each
-queue.
+The table below gives the worst loop path into the ready flops of each queue
+at both revisions.
 
-==========================  ==========
-Queue ending the loop       Slack (ps)
-==========================  ==========
-``g_queue[0]``              1,443.2
-``g_queue[1]``              1,433.9
-``g_queue[2]``              1,476.1
-``g_queue[3]``              1,487.7
-``g_queue[4]``              1,416.9
-==========================  ==========
+==========================  ===============  ===============
+Queue ending the loop       adc27bd (ps)     040c6f6 (ps)
+==========================  ===============  ===============
+``g_queue[0]``              1,443.2          1,275.4
+``g_queue[1]``              1,433.9          1,255.8
+``g_queue[2]``              1,476.1          1,284.6
+``g_queue[3]``              1,487.7          1,376.9
+``g_queue[4]``              1,416.9          1,277.4
+==========================  ===============  ===============
 
 A run of one integer queue with its own grants fed back through the
 producer-entry records (``make synth-iq_loop``, wrapper
