@@ -38,10 +38,6 @@ SYN_HIERARCHICAL ?= 1
 # stopped by it fails and leaves its flow log for inspection.
 SYN_TIME_LIMIT ?=
 
-# Time-stamped Yosys log, so that the flow log shows the time of every pass
-# even for a run that is stopped
-SYN_YOSYS_FLAGS := -v 3 -t
-
 .PHONY: synth synth-unit syn-time pnr $(addprefix synth-,$(SYN_UNITS)) syn-check-flow
 
 syn-check-flow:
@@ -74,7 +70,7 @@ SYN_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
   SF_SOURCES="$(addprefix $(CURDIR)/,$(SYN_SRC))" \
   SDC_FILE=$(CURDIR)/$(SYN_SDC) \
   SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
-  YOSYS_FLAGS="$(SYN_YOSYS_FLAGS)" WORK_HOME=$(SYN_WORK)
+  WORK_HOME=$(SYN_WORK)
 
 SYN_LIMIT_CMD = $(if $(strip $(SYN_TIME_LIMIT)),timeout -k 60 $(SYN_TIME_LIMIT))
 
@@ -91,10 +87,10 @@ synth-unit: syn-check-flow $(SYN_LIBS)
 	  > $(SYN_WORK)/flow.log 2>&1 || status=$$?; \
 	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
 	  echo "synth: $(UNIT) stopped at the limit of $(SYN_TIME_LIMIT) s, see $(SYN_WORK)/flow.log" >&2; \
-	  grep -E '^\[[0-9. ]+\] [0-9.]+ (Executing|Extracting)' $(SYN_WORK)/flow.log | tail -1 >&2; exit 1; fi; \
+	  grep -E '^[0-9.]+ (Executing|Extracting)' $(SYN_WORK)/flow.log | tail -1 >&2; exit 1; fi; \
 	if [ $$status -ne 0 ]; then \
 	  echo "synth: flow synthesis failed, see $(SYN_WORK)/flow.log" >&2; \
-	  grep -m5 -iE '^(\[[0-9. ]+\] )?(error|.*error:)' $(SYN_WORK)/flow.log >&2; exit 1; fi; \
+	  grep -m5 -iE '^(error|.*error:)' $(SYN_WORK)/flow.log >&2; exit 1; fi; \
 	echo $$(( $$(date +%s) - start )) > $(SYN_WORK)/synth_seconds
 	@test -s $(SYN_NET) || { echo "synth: no netlist $(SYN_NET)" >&2; exit 1; }
 	@stat=$(SYN_WORK)/reports/$(SYN_BASE)/synth_stat.txt; \
