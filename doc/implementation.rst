@@ -40,7 +40,6 @@ Setting                     Value        Reason
 ``ADDER_MAP_FILE``          empty        adders are mapped by ``abc``
 ``CORNER``                  ``WC``       slow corner for mapping and timing
 ``NUM_CORES``               2            shared machine
-``YOSYS_FLAGS``             ``-v 3 -t``  time stamp on every log line
 ==========================  ===========  ===================================
 
 The flow reads the clock period for ``abc`` from the ``clk_period`` variable
@@ -50,9 +49,10 @@ Hierarchical mapping hands every kept module to ``abc`` as one call, and the
 time of a call grows faster than the size of the module. A unit whose logic
 sits in one large module therefore maps slowly whatever the size threshold,
 because the threshold only decides which small modules are flattened into
-their parents. The time stamps in ``build/syn/<unit>/flow.log`` show when each
-pass started, also for a run that was stopped, and the Yosys summary at the
-end of a finished log gives the time spent in each pass.
+their parents. The Yosys summary at the end of a finished flow log
+(``build/syn/<unit>/flow.log``) gives the time spent in each pass. The Yosys
+log is left without time stamps, because the flow reads module names back
+from it when it sizes the hierarchy and a stamped name is not found.
 
 3 Constraints
 =============
