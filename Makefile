@@ -10,6 +10,28 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 
+# -----------------------------------------------------------------------------
+# Simulator builds
+# -----------------------------------------------------------------------------
+# Verilator writes each simulator's C++ and makefile, and the recipe compiles
+# them with a recursive make, so that every build shares this make's job slots.
+VL_SIM     := --main --exe --timing
+
+# A dry run (make -n) still runs every line that calls make, but a simulator's
+# makefile only exists once Verilator has run, so there the compile is skipped.
+VL_DRY     := $(if $(findstring n,$(firstword -$(MAKEFLAGS))),: ,)
+VL_LOG      = $(if $(VL_DRY),,>> $(1) 2>&1 || { tail -40 $(1); exit 1; })
+
+# One compiler cache serves every build, the mutant copies included. It only
+# saves time, so a machine without ccache builds the same objects anyway.
+OBJCACHE   ?= $(shell command -v ccache)
+export OBJCACHE
+ifneq ($(OBJCACHE),)
+export CCACHE_DIR      ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_MAXSIZE  ?= 4G
+export CCACHE_NOHASHDIR = true
+endif
+
 .PHONY: all lint elab test model synth pnr mutants programs clean
 all: lint test elab
 
@@ -54,11 +76,15 @@ clean:
 # -----------------------------------------------------------------------------
 # Continuous integration: the README's test command
 # -----------------------------------------------------------------------------
-.PHONY: ci
-CI_JOBS := $(shell n=$$(( $(NPROC) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+# Lint, elaboration and every test run under one make, sized from nproc, with
+# the longest jobs named first so that they start first. Each top-level suite
+# runs half as many tests at once as there are processors.
+.PHONY: ci ci-checks
+CI_JOBS  := $(NPROC)
+TOP_HALF := $(shell n=$$(( $(NPROC) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
 
 ci:
-	$(MAKE) lint
-	TOP_JOBS=$(CI_JOBS) $(MAKE) -j$(CI_JOBS) --output-sync=target test
-	$(MAKE) -j2 --output-sync=target elab
+	TOP_JOBS=$(TOP_HALF) $(MAKE) -j$(CI_JOBS) -k --output-sync=target ci-checks
 	$(MAKE) mutants-ci
+
+ci-checks: elab-main top-sim-main top-sim-edge elab-edge lint test

@@ -5,7 +5,6 @@
 include dv/tb/programs.mk
 
 TB_DIR       := $(BUILD_DIR)/dv
-TB_JOBS      := 2
 TB_SV        := dv/tb/sf_tb_if.sv dv/tb/sf_tb_pkg.sv dv/tb/tb_top.sv
 TB_SVH       := $(wildcard dv/tb/*.svh)
 TB_C         := dv/model/sf_model.c dv/model/sf_rv.c dv/model/sf_regs_dpi.c
@@ -16,11 +15,12 @@ TB_LISTS      = $(sort $(wildcard dv/tb/tests*.list))
 # Bound checkers are picked up as they land
 TB_CHECKERS   = $(wildcard rtl/chk/*.sv) $(wildcard dv/bind/*.sv)
 
-# The generated C++ of the whole engine is large, so it is compiled without
-# optimisation. That builds in minutes where -Os takes far longer.
-TB_VFLAGS    := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                --top-module tb_top +incdir+dv/tb --build-jobs $(TB_JOBS) -O2 \
-                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+# The generated C++ of the whole engine is large. Its fast path is built at
+# -O1, which runs the suites about seven times faster than -O0 for a third
+# more compile time, and the rest at -O0 because -Os takes far longer.
+TB_VFLAGS    := $(VL_SIM) --assert -Wno-fatal -Wno-lint -Wno-style \
+                --top-module tb_top +incdir+dv/tb -O2
+TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0
 
 .PHONY: test-top-main test-top-edge top-sim-main top-sim-edge
 TOP_TESTS += test-top-main test-top-edge
@@ -42,11 +42,12 @@ $(TB_DIR)/libsfm.a: $(TB_C) $(TB_H)
 # -----------------------------------------------------------------------------
 TB_RTL        = $(wildcard rtl/*/*.sv rtl/*.f dv/bind/*.sv)
 
-$(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL)
+$(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL) dv/tb/top.mk
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) -f rtl/sf_$*.f $(TB_CHECKERS) $(TB_SV) \
 	  $(abspath $(TB_DIR)/libsfm.a) -LDFLAGS -lm > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
+	$(VL_DRY)$(MAKE) -C $(@D) -f Vtb_top.mk $(TB_OPT) $(call VL_LOG,$(@D)/build.log)
 
 top-sim-main: $(TB_DIR)/top_main/Vtb_top
 top-sim-edge: $(TB_DIR)/top_edge/Vtb_top

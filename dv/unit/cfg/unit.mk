@@ -5,7 +5,8 @@
 UNIT_TESTS += test-cfg
 
 # The test runs for seconds, so its C++ is compiled without optimization.
-CFG_VFLAGS := --binary --assert -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+CFG_VFLAGS := $(VL_SIM) --assert
+CFG_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 CFG_UNIT_SRC := rtl/if/*.sv rtl/units/sf_cfg_apb.sv rtl/units/sf_cfg_thread.sv \
                 rtl/units/sf_cfg_limits.sv rtl/units/sf_cfg_counters.sv rtl/units/sf_cfg.sv \
@@ -21,4 +22,6 @@ test-cfg-main test-cfg-edge: test-cfg-%:
 	  rtl/lint/verilator.vlt rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv $(CFG_UNIT_SRC) \
 	  --top-module tb_cfg -o Vtb_cfg > $(BUILD_DIR)/unit/cfg/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD_DIR)/unit/cfg/$*/build.log; exit 1; }
+	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/cfg/$* -f Vtb_cfg.mk $(CFG_OPT) \
+	  $(call VL_LOG,$(BUILD_DIR)/unit/cfg/$*/build.log)
 	$(BUILD_DIR)/unit/cfg/$*/Vtb_cfg +seed=1

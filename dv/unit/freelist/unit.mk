@@ -4,7 +4,6 @@
 
 UNIT_TESTS += test-freelist
 
-UNIT_JOBS     ?= 2
 FREELIST_SEED ?= 1234
 FREELIST_SRC  := rtl/units/sf_freelist_file.sv \
                  rtl/units/sf_freelist.sv \
@@ -13,16 +12,18 @@ FREELIST_SRC  := rtl/units/sf_freelist_file.sv \
                  dv/unit/freelist/tb_freelist.sv
 
 # Light C++ optimization keeps the build and the run each well under a minute.
-FREELIST_VFLAGS := --binary --assert --timescale 1ns/1ps --unroll-count 4 \
-                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+FREELIST_VFLAGS := $(VL_SIM) --assert --timescale 1ns/1ps --unroll-count 4
+FREELIST_OPT    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: test-freelist
 test-freelist: $(addprefix test-freelist-,$(BUILDS))
 
 test-freelist-%:
 	@mkdir -p $(BUILD_DIR)/unit/freelist/$*
-	$(VERILATOR) $(FREELIST_VFLAGS) -j $(UNIT_JOBS) --top-module tb_freelist \
+	$(VERILATOR) $(FREELIST_VFLAGS) --top-module tb_freelist \
 	  -Mdir $(BUILD_DIR)/unit/freelist/$* -o tb_freelist \
 	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/if/*.sv $(FREELIST_SRC) \
 	  > $(BUILD_DIR)/unit/freelist/$*/build.log
+	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/freelist/$* -f Vtb_freelist.mk $(FREELIST_OPT) \
+	  $(call VL_LOG,$(BUILD_DIR)/unit/freelist/$*/build.log)
 	$(BUILD_DIR)/unit/freelist/$*/tb_freelist +seed=$(FREELIST_SEED) +cycles=12000

@@ -11,16 +11,18 @@ IQ_DV    := rtl/chk/sf_iq_chk.sv dv/bind/sf_iq_bind.sv dv/unit/iq/sf_iq_model_pk
 # The model and the unit need -O1 to simulate fast, but the constructors and
 # the simulator's own runtime gain nothing from it and take a quarter of the
 # compile, so they are built without optimisation.
-IQ_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
-            --output-split-cfuncs 300 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-            --top-module tb_iq
+IQ_FLAGS := $(VL_SIM) --assert -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
+            --output-split-cfuncs 300 --top-module tb_iq
+IQ_OPT   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: test-iq test-iq-main test-iq-edge
 test-iq: test-iq-main test-iq-edge
 
 test-iq-main test-iq-edge: test-iq-%:
 	@mkdir -p $(BUILD_DIR)/unit/iq
-	$(VERILATOR) $(IQ_FLAGS) -j 2 -Mdir $(BUILD_DIR)/unit/iq/$* -o Vtb_iq \
+	$(VERILATOR) $(IQ_FLAGS) -Mdir $(BUILD_DIR)/unit/iq/$* -o Vtb_iq \
 	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/if/*.sv $(IQ_RTL) $(IQ_DV) \
 	  > $(BUILD_DIR)/unit/iq/$*.build.log 2>&1 || (tail -40 $(BUILD_DIR)/unit/iq/$*.build.log; exit 1)
+	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/iq/$* -f Vtb_iq.mk $(IQ_OPT) \
+	  $(call VL_LOG,$(BUILD_DIR)/unit/iq/$*.build.log)
 	$(BUILD_DIR)/unit/iq/$*/Vtb_iq

@@ -17,6 +17,10 @@ ROB_UNIT_SRC := rtl/if/*.sv \
                 dv/unit/rob/rob_tb_pkg.sv \
                 dv/unit/rob/tb_rob.sv
 
+# The runs take seconds, so the simulator is built with light optimization.
+ROB_VFLAGS := $(VL_SIM) --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style
+ROB_OPT    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
 # test:seed:cycles
 ROB_UNIT_RUNS := random:1:15000 random:2:15000 r3:1:0 r4:1:0 r10:1:0 exc_irq:1:0
 
@@ -25,12 +29,13 @@ test-rob: test-rob-main test-rob-edge
 
 test-rob-main test-rob-edge: test-rob-%:
 	@mkdir -p $(BUILD_DIR)/unit/rob/$*
-	$(VERILATOR) --binary --assert --timing --timescale 1ns/1ps -j 2 \
-	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_rob \
+	$(VERILATOR) $(ROB_VFLAGS) --top-module tb_rob \
 	  -Mdir $(BUILD_DIR)/unit/rob/$* -o Vtb_rob \
 	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv $(ROB_UNIT_SRC) \
 	  > $(BUILD_DIR)/unit/rob/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD_DIR)/unit/rob/$*/build.log; exit 1; }
+	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/rob/$* -f Vtb_rob.mk $(ROB_OPT) \
+	  $(call VL_LOG,$(BUILD_DIR)/unit/rob/$*/build.log)
 	@fails=0; for run in $(ROB_UNIT_RUNS); do \
 	  IFS=: read -r name seed cycles <<< "$$run"; \
 	  log=$(BUILD_DIR)/unit/rob/$*/$$name.$$seed.log; \

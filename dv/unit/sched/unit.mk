@@ -8,9 +8,10 @@ SCHED_RTL   := rtl/units/sf_busy_table.sv rtl/units/sf_busy_port.sv rtl/units/sf
                rtl/units/sf_busy_slots.sv rtl/units/sf_busy.sv rtl/units/sf_replay.sv
 SCHED_DV    := rtl/chk/sf_busy_chk.sv rtl/chk/sf_replay_chk.sv dv/bind/sf_busy_bind.sv \
                dv/bind/sf_replay_bind.sv dv/unit/sched/sched_ref_pkg.sv dv/unit/sched/tb_sched.sv
-SCHED_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -j 2 \
+SCHED_FLAGS := $(VL_SIM) --assert -Wno-fatal -Wno-lint -Wno-style \
                +incdir+dv/unit/sched --top-module tb_sched -o Vtb_sched \
-               --output-split-cfuncs 500 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+               --output-split-cfuncs 500
+SCHED_OPT   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: test-sched test-sched-main test-sched-edge
 test-sched: test-sched-main test-sched-edge
@@ -24,4 +25,6 @@ test-sched-main test-sched-edge: test-sched-%:
 	  rtl/lint/verilator.vlt rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/if/*.sv \
 	  $(SCHED_RTL) $(SCHED_DV) > $(BUILD_DIR)/unit/sched/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD_DIR)/unit/sched/$*/build.log; exit 1; }
+	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/sched/$* -f Vtb_sched.mk $(SCHED_OPT) \
+	  $(call VL_LOG,$(BUILD_DIR)/unit/sched/$*/build.log)
 	$(BUILD_DIR)/unit/sched/$*/Vtb_sched +replay_free_packets

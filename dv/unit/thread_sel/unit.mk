@@ -13,6 +13,10 @@ THREAD_SEL_SRC := rtl/if/*.sv \
                   dv/bind/sf_thread_sel_bind.sv dv/bind/sf_dispatch_bind.sv \
                   dv/unit/thread_sel/tb_thread_sel.sv
 
+# The runs take seconds, so the simulator is built with no optimization.
+THREAD_SEL_VFLAGS := $(VL_SIM) --assert -Wno-fatal
+THREAD_SEL_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
 THREAD_SEL_TESTS := random_fair random_shared case1_new_reserve case2_move_pin \
                     case4_guard_band case6_limit_sum r6_kill_giveback r7_credit_return \
                     branch_cap serial_ops starve_bound
@@ -22,10 +26,12 @@ test-thread_sel: test-thread_sel-main test-thread_sel-edge
 
 test-thread_sel-main test-thread_sel-edge: test-thread_sel-%:
 	@mkdir -p $(BUILD_DIR)/unit/thread_sel/$*
-	$(VERILATOR) --binary --assert -j 2 -Wno-fatal -Mdir $(BUILD_DIR)/unit/thread_sel/$* \
+	$(VERILATOR) $(THREAD_SEL_VFLAGS) -Mdir $(BUILD_DIR)/unit/thread_sel/$* \
 	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv $(THREAD_SEL_SRC) \
 	  --top-module tb_thread_sel -o Vtb_thread_sel > $(BUILD_DIR)/unit/thread_sel/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD_DIR)/unit/thread_sel/$*/build.log; exit 1; }
+	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/thread_sel/$* -f Vtb_thread_sel.mk $(THREAD_SEL_OPT) \
+	  $(call VL_LOG,$(BUILD_DIR)/unit/thread_sel/$*/build.log)
 	@failed=""; \
 	for t in $(THREAD_SEL_TESTS); do \
 	  if $(BUILD_DIR)/unit/thread_sel/$*/Vtb_thread_sel +test=$$t +seed=1 \
