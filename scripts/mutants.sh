@@ -10,8 +10,10 @@ table=${2:-dv/mutants/mutants.tsv}
 count=${3:-30}
 seed=dv/mutants/seed
 work=${MUTANT_DIR:-build/mutants}
-# Wall-clock limit of one test run, in seconds
-timeout_s=${MUTANT_TIMEOUT:-300}
+# Wall-clock limit of one row, build and test together, in seconds. A row
+# that hits it is undecided, never killed, so the limit leaves room for a
+# cold build on a loaded machine.
+timeout_s=${MUTANT_TIMEOUT:-900}
 
 # Rows of these units only, named sf_iq or iq
 units=${MUTANT_UNITS:-}
@@ -68,7 +70,8 @@ draw() {
   local next=1
   if [ -f "$table" ]; then
     awk -F'\t' '!/^#/ && $1 != "id" {print $2 "\t" $3}' "$table" > "$scratch/taken"
-    next=$(awk -F'\t' '!/^#/ && $1 != "id" {n++} END {print n + 1}' "$table")
+    # Rows that left the table keep their ids, so new ids follow the highest
+    next=$(awk -F'\t' '!/^#/ && $1 != "id" {id = substr($1, 2) + 0; if (id > n) n = id} END {print n + 1}' "$table")
   else
     : > "$scratch/taken"
   fi
@@ -165,8 +168,14 @@ run() {
   local tests
   tests=$(awk -F'\t' -v list=" ${rows[*]} " '!/^#/ && $1 != "id" && index(list, " " $1 " ") {print $7}' "$table" | sort -u)
   copy_repo "$work/base"
+  local running=0
   for test in $tests; do
     run_test "$work/base" "$test$suffix" "$work/base-$test.log" > "$work/base-$test.result" &
+    running=$((running + 1))
+    if [ "$running" -ge "$jobs" ]; then
+      wait -n || true
+      running=$((running - 1))
+    fi
   done
   wait
   for test in $tests; do
@@ -215,7 +224,7 @@ PY
     echo "$result" > "$work/$id.result"
   }
 
-  local running=0
+  running=0
   while IFS=$'\t' read -r id file line old new unit test waiver; do
     [[ " ${rows[*]} " == *" $id "* ]] || continue
     run_row "$id" "$file" "$line" "$old" "$new" "$test$suffix" &
