@@ -17,7 +17,7 @@ mutants-draw:
 
 # Units whose own tests pass; their rows run in CI on the main build
 MUTANT_CI_UNITS ?= sf_cfg sf_ckpt sf_rat sf_freelist sf_iq sf_rob sf_busy sf_replay sf_thread_sel sf_dispatch
-MUTANT_CI_JOBS  ?= $(shell nproc)
+MUTANT_CI_JOBS  ?= $(NPROC)
 
 .PHONY: mutants-ci
 mutants-ci:
