@@ -88,12 +88,17 @@ increments of the same group and of the group in DS. The later increment
 costs no rename slot and no recovery cycle. Releases from ``sf_release_if``
 subtract one.
 Every change to one register in one cycle is merged into one update, and a
-register whose count reaches zero is pushed in the next cycle.
+register whose count reaches zero is pushed in the next cycle. The updates
+are formed in banks of 32 registers (``sf_freelist_count``), and the slot
+writes and read ports of the list are separate modules (``sf_freelist_slots``
+and ``sf_freelist_read``), so that hierarchical synthesis maps each of them
+on its own.
 
 ``sf_regcnt_if.int_occ`` counts the registers allocated by a thread's ops
 that are past RN2 and neither retired nor walked. ``occ_valid`` on the
 release lanes subtracts one, either when such an op retires or when the
-walker releases it.
+walker releases it. A release lowers the occupancy in the next cycle and
+raises ``int_free`` one cycle after that, because the push is registered.
 
 2.5 Checkpoints
 ---------------

@@ -33,14 +33,17 @@ module sf_freelist_file
 
   localparam int DEPTH = PREGS - 1;
   localparam int PTR_W = $clog2(DEPTH);
-  localparam int SUM_W = 5;
   localparam int RC_W = 3;
   localparam int INDEX_W = $clog2(PREGS);
+  localparam int BANK = 32;
+  localparam int BANKS = (PREGS + BANK - 1) / BANK;
+  localparam int PADDED = BANKS * BANK;
+  localparam int SLOT_BANKS = (DEPTH + BANK - 1) / BANK;
+  localparam int SLOT_PADDED = SLOT_BANKS * BANK;
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [SLOT_W:0] lanes_t;
   typedef logic [RC_W-1:0] rc_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
 
   function automatic ptr_t ptr_add(ptr_t ptr, lanes_t step);
     logic [PTR_W:0] sum;
@@ -67,12 +70,19 @@ module sf_freelist_file
   // Heads
   // ---------------------------------------------------------------------------
   // Each head lane keeps its own pointer, so the read is a plain mux.
-  always_comb begin
-    for (int i = 0; i < WIDTH; i++) begin
-      head[i] = fifo_q[head_ptr_q[i]];
-    end
-    avail = (free_q >= cnt_t'(WIDTH)) ? lanes_t'(WIDTH) : lanes_t'(free_q);
+  for (genvar i = 0; i < WIDTH; i++) begin : g_head
+    sf_freelist_read #(
+        .ENTRIES(DEPTH),
+        .DATA_W (PREG_W),
+        .INDEX_W(PTR_W)
+    ) u_head (
+        .data (fifo_q),
+        .index(head_ptr_q[i]),
+        .value(head[i])
+    );
   end
+
+  assign avail = (free_q >= cnt_t'(WIDTH)) ? lanes_t'(WIDTH) : lanes_t'(free_q);
 
   // ---------------------------------------------------------------------------
   // Pops and pushes
@@ -99,47 +109,63 @@ module sf_freelist_file
   // Reference counts
   // ---------------------------------------------------------------------------
   // Every change to one register in a cycle lands in one sum, so a set, its
-  // increments and several releases never overwrite each other.
-  logic [PREGS-1:0] count_zeroed;
-  rc_t  [PREGS-1:0] count_d;
+  // increments and several releases never overwrite each other. The lanes
+  // are decoded once here and the sums are formed in banks of registers,
+  // which keeps each bank a separate module in synthesis.
+  logic [ PREGS-1:0]            count_zeroed;
+  rc_t  [ PREGS-1:0]            count_d;
+  logic [PADDED-1:0][WIDTH-1:0] set_hit;
+  logic [PADDED-1:0][WIDTH-1:0] inc_hit;
+  logic [PADDED-1:0][WIDTH-1:0] rel_hit;
+  rc_t  [PADDED-1:0]            count_pad;
+  rc_t  [PADDED-1:0]            count_sum;
+  logic [PADDED-1:0]            zeroed_pad;
 
   always_comb begin
-    count_zeroed = '0;
-    count_d      = count_q;
-    for (int r = 1; r < PREGS; r++) begin
-      logic set;
-      logic released;
-      sum_t sum;
-      set      = 1'b0;
-      released = 1'b0;
-      sum      = sum_t'(count_q[r]);
-      for (int i = 0; i < WIDTH; i++) begin
-        if (popped[i] && head[i] == preg_t'(r)) begin
-          set = 1'b1;
-        end
-      end
-      if (set) begin
-        sum = sum_t'(1);
-      end
-      for (int i = 0; i < WIDTH; i++) begin
-        if (inc_valid[i] && inc_preg[i] == preg_t'(r)) begin
-          sum = sum + sum_t'(1);
-        end
-        if (rel_valid[i] && rel_preg[i] == preg_t'(r)) begin
-          sum      = sum - sum_t'(1);
-          released = 1'b1;
-        end
-      end
-      count_zeroed[r] = released && sum == '0;
-      count_d[r]      = sum[RC_W-1:0];
+    set_hit = '0;
+    inc_hit = '0;
+    rel_hit = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (popped[i]) set_hit[head[i][INDEX_W-1:0]][i] = 1'b1;
+      if (inc_valid[i]) inc_hit[inc_preg[i][INDEX_W-1:0]][i] = 1'b1;
+      if (rel_valid[i]) rel_hit[rel_preg[i][INDEX_W-1:0]][i] = 1'b1;
     end
-    count_d[0] = '0;
+    count_pad            = '0;
+    count_pad[PREGS-1:0] = count_q;
   end
 
+  for (genvar b = 0; b < BANKS; b++) begin : g_count
+    sf_freelist_count #(
+        .REGS(BANK),
+        .RC_W(RC_W)
+    ) u_count (
+        .count_q(count_pad[b*BANK+:BANK]),
+        .set    (set_hit[b*BANK+:BANK]),
+        .inc    (inc_hit[b*BANK+:BANK]),
+        .rel    (rel_hit[b*BANK+:BANK]),
+        .count_d(count_sum[b*BANK+:BANK]),
+        .zeroed (zeroed_pad[b*BANK+:BANK])
+    );
+  end
+
+  // p0 is never counted
   always_comb begin
-    for (int i = 0; i < WIDTH; i++) begin
-      rc_count[i] = count_q[rc_preg[i][INDEX_W-1:0]];
-    end
+    count_d         = count_sum[PREGS-1:0];
+    count_zeroed    = zeroed_pad[PREGS-1:0];
+    count_d[0]      = '0;
+    count_zeroed[0] = 1'b0;
+  end
+
+  for (genvar i = 0; i < WIDTH; i++) begin : g_rc
+    sf_freelist_read #(
+        .ENTRIES(PREGS),
+        .DATA_W (RC_W),
+        .INDEX_W(INDEX_W)
+    ) u_rc (
+        .data (count_q),
+        .index(rc_preg[i][INDEX_W-1:0]),
+        .value(rc_count[i])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -179,6 +205,31 @@ module sf_freelist_file
   end
 
   // ---------------------------------------------------------------------------
+  // Slot writes
+  // ---------------------------------------------------------------------------
+  logic  [SLOT_PADDED-1:0][WIDTH-1:0] slot_hit;
+  logic  [SLOT_PADDED-1:0]            slot_write;
+  preg_t [SLOT_PADDED-1:0]            slot_data;
+
+  always_comb begin
+    slot_hit = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (push_valid_q[i]) slot_hit[push_ptr[i]][i] = 1'b1;
+    end
+  end
+
+  for (genvar b = 0; b < SLOT_BANKS; b++) begin : g_slots
+    sf_freelist_slots #(
+        .SLOTS(BANK)
+    ) u_slots (
+        .hit      (slot_hit[b*BANK+:BANK]),
+        .push_preg(push_preg_q),
+        .write    (slot_write[b*BANK+:BANK]),
+        .data     (slot_data[b*BANK+:BANK])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
   // The list comes out of reset full, holding p1 upwards in order.
@@ -189,11 +240,7 @@ module sf_freelist_file
       end
     end else begin
       for (int s = 0; s < DEPTH; s++) begin
-        for (int i = 0; i < WIDTH; i++) begin
-          if (push_valid_q[i] && push_ptr[i] == ptr_t'(s)) begin
-            fifo_q[s] <= push_preg_q[i];
-          end
-        end
+        if (slot_write[s]) fifo_q[s] <= slot_data[s];
       end
     end
   end

@@ -6,7 +6,10 @@ UNIT_TESTS += test-freelist
 
 UNIT_JOBS     ?= 2
 FREELIST_SEED ?= 1234
-FREELIST_SRC  := rtl/units/sf_freelist_file.sv \
+FREELIST_SRC  := rtl/units/sf_freelist_read.sv \
+                 rtl/units/sf_freelist_count.sv \
+                 rtl/units/sf_freelist_slots.sv \
+                 rtl/units/sf_freelist_file.sv \
                  rtl/units/sf_freelist.sv \
                  rtl/chk/sf_freelist_chk.sv \
                  dv/bind/sf_freelist_bind.sv \
