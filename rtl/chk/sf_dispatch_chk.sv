@@ -26,6 +26,24 @@ module sf_dispatch_chk
     // ---------------------------------------------------------------------------
     // Credits and allowances
     // ---------------------------------------------------------------------------
+    input logic        [      WIDTH-1:0]                  rn1_valid,
+    input tid_t        [      WIDTH-1:0]                  rn1_tid,
+    input seq_t        [      WIDTH-1:0]                  rn1_seq,
+    input uop_t        [      WIDTH-1:0]                  rn1_uop,
+    input logic        [      WIDTH-1:0]                  rn2_valid,
+    input logic        [      WIDTH-1:0]                  rn2_live,
+    input tid_t        [      WIDTH-1:0]                  rn2_tid,
+    input logic        [      WIDTH-1:0][    NUM_RES-1:0] rn2_takes,
+    input logic        [      WIDTH-1:0]                  ds_stage_valid,
+    input tid_t        [      WIDTH-1:0]                  ds_tid,
+    input seq_t        [      WIDTH-1:0]                  ds_seq,
+    input logic        [      WIDTH-1:0][    NUM_RES-1:0] ds_takes,
+    input logic        [      WIDTH-1:0]                  rob_valid,
+    input tid_t        [      WIDTH-1:0]                  rob_tid,
+    input seq_t        [      WIDTH-1:0]                  rob_seq,
+    input op_class_e   [      WIDTH-1:0]                  rob_cls,
+    input logic        [NUM_THREADS-1:0]                  kill_valid,
+    input seq_t        [NUM_THREADS-1:0]                  kill_seq,
     input logic signed [      SUM_W-1:0]                  ld_total,
     input logic signed [      SUM_W-1:0]                  st_total,
     input cnt_t        [    NUM_RES-1:0][NUM_THREADS-1:0] occ,
@@ -90,6 +108,99 @@ module sf_dispatch_chk
   a_st_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
     !st_total[SUM_W-1] && st_total <= (SUM_W)'(ST_CREDITS));
+
+  // ===========================================================================
+  // Credits of each thread through the rename pipeline
+  // ===========================================================================
+  // Every load or store credit that a thread takes as its op enters RN1 alive
+  // leaves exactly once: given back by a kill in RN2 or DS, or held by the op
+  // written live into the ROB. The credits still between the two are those
+  // of the RN2 and DS registers.
+  localparam int FLOW_W = 16;
+
+  typedef logic [FLOW_W-1:0] flow_t;
+
+  function automatic logic is_ld(op_class_e c);
+    return (c == OC_LOAD) || (c == OC_AMO);
+  endfunction
+
+  function automatic logic is_st(op_class_e c);
+    return (c == OC_STORE) || (c == OC_STA) || (c == OC_STD) || (c == OC_AMO);
+  endfunction
+
+  function automatic logic hit(tid_t tid, seq_t seq);
+    return kill_valid[tid] && seq_at_or_after(seq, kill_seq[tid]);
+  endfunction
+
+  flow_t [NUM_THREADS-1:0] ld_in_q;
+  flow_t [NUM_THREADS-1:0] ld_out_q;
+  flow_t [NUM_THREADS-1:0] st_in_q;
+  flow_t [NUM_THREADS-1:0] st_out_q;
+  flow_t [NUM_THREADS-1:0] ld_between;
+  flow_t [NUM_THREADS-1:0] st_between;
+
+  always_comb begin
+    ld_between = '0;
+    st_between = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (rn2_valid[i]) begin
+        ld_between[rn2_tid[i]] = ld_between[rn2_tid[i]] + flow_t'(rn2_takes[i][RES_LDC]);
+        st_between[rn2_tid[i]] = st_between[rn2_tid[i]] + flow_t'(rn2_takes[i][RES_STC]);
+      end
+      if (ds_stage_valid[i]) begin
+        ld_between[ds_tid[i]] = ld_between[ds_tid[i]] + flow_t'(ds_takes[i][RES_LDC]);
+        st_between[ds_tid[i]] = st_between[ds_tid[i]] + flow_t'(ds_takes[i][RES_STC]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ld_in_q  <= '0;
+      ld_out_q <= '0;
+      st_in_q  <= '0;
+      st_out_q <= '0;
+    end else begin
+      flow_t [NUM_THREADS-1:0] ld_in;
+      flow_t [NUM_THREADS-1:0] ld_out;
+      flow_t [NUM_THREADS-1:0] st_in;
+      flow_t [NUM_THREADS-1:0] st_out;
+      ld_in  = ld_in_q;
+      ld_out = ld_out_q;
+      st_in  = st_in_q;
+      st_out = st_out_q;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (rn1_valid[i] && !hit(rn1_tid[i], rn1_seq[i])) begin
+          ld_in[rn1_tid[i]] = ld_in[rn1_tid[i]] + flow_t'(is_ld(rn1_uop[i].cls));
+          st_in[rn1_tid[i]] = st_in[rn1_tid[i]] + flow_t'(is_st(rn1_uop[i].cls));
+        end
+        if (rn2_valid[i] && !rn2_live[i]) begin
+          ld_out[rn2_tid[i]] = ld_out[rn2_tid[i]] + flow_t'(rn2_takes[i][RES_LDC]);
+          st_out[rn2_tid[i]] = st_out[rn2_tid[i]] + flow_t'(rn2_takes[i][RES_STC]);
+        end
+        if (ds_stage_valid[i] && hit(ds_tid[i], ds_seq[i])) begin
+          ld_out[ds_tid[i]] = ld_out[ds_tid[i]] + flow_t'(ds_takes[i][RES_LDC]);
+          st_out[ds_tid[i]] = st_out[ds_tid[i]] + flow_t'(ds_takes[i][RES_STC]);
+        end
+        if (rob_valid[i] && !hit(rob_tid[i], rob_seq[i])) begin
+          ld_out[rob_tid[i]] = ld_out[rob_tid[i]] + flow_t'(is_ld(rob_cls[i]));
+          st_out[rob_tid[i]] = st_out[rob_tid[i]] + flow_t'(is_st(rob_cls[i]));
+        end
+      end
+      ld_in_q  <= ld_in;
+      ld_out_q <= ld_out;
+      st_in_q  <= st_in;
+      st_out_q <= st_out;
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_flow
+    a_ld_credit_flow :
+    assert property (@(posedge clk) disable iff (!rst_n) ld_in_q[t] - ld_out_q[t] == ld_between[t]);
+
+    a_st_credit_flow :
+    assert property (@(posedge clk) disable iff (!rst_n) st_in_q[t] - st_out_q[t] == st_between[t]);
+  end
 
   // ===========================================================================
   // Allowances never pass the limit
