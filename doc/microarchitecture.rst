@@ -274,3 +274,71 @@ closed through the producer records
 
 The one-queue view reaches 64 sources from each grant bit, against 272 in
 the whole unit, so the whole unit adds about one buffer level to step 4.
+
+4 Thread Select
+===============
+
+4.1 Slot Assignment
+-------------------
+
+Each thread offers its window, the ``WIDTH`` oldest ops of its staging
+buffer. In the first pass every window is checked as if its thread were
+first in the group. A thread is eligible when the first op of its window
+passes and the thread is active, not held and not killed. The eligible
+thread first in the thread order of section 4.3 takes rank 0 and fills slots
+from slot 0. The next eligible thread takes rank 1 and follows it in a second
+pass, against the room that the rank 0 thread leaves, so a group holds at most
+two threads. A thread takes the longest prefix of its window whose ops all
+pass.
+
+4.2 Stall Reasons
+-----------------
+
+For each thread and cycle, thread select reports the first reason for which
+the thread received fewer slots than it had ops staged. A thread that is not
+active reports thread state when it has ops staged. A thread held or killed
+reports recovery, and one with nothing staged reports no ops staged. A thread
+that took every staged op reports none. Otherwise the reason is that of the
+first op not taken, in the pass that decided the thread's picks (the first
+pass for a thread without a rank), and a thread that was eligible but got no
+rank reports slots. The checks of an op are ordered as in the table below, and
+the first that fails gives the reason.
+
+=====  ==================  ====================================================
+Order  Reason              The op fails when
+=====  ==================  ====================================================
+1      serialization       it is serializing and not alone with nothing in
+                           flight, or it follows a serializing op
+2      branch cap          it passes the cap of 32 ops after an open branch
+                           without a checkpoint, or needs a second such branch
+3      slots               the group has no slot, lane or checkpoint left
+4      ROB                 the thread's ROB room is used up
+5      integer registers   it writes an integer register beyond the room
+6      FP registers        it writes an FP register beyond the room
+7      issue queue         one of its queue entries is beyond the room
+8      load credits        it needs a load credit beyond the room
+9      store credits       it needs a store credit beyond the room
+=====  ==================  ====================================================
+
+The unit test ``stall_reasons`` of ``make test-thread_sel`` closes resources
+of each thread by zero limits while one thread runs free, and compares every
+thread's reason with this order.
+
+4.3 Thread Order and Starvation
+-------------------------------
+
+The thread order for a group is formed in the cycle before from registered
+counts. A starving thread goes ahead of every other, the longest wait first.
+Then threads go by in-flight count times weight, then round robin. A thread
+counts a cycle of waiting when it is active, has ops staged, is not held, its
+oldest op is not held by serialization or its branch cap, and it gets no
+slot. It is starving when its wait reaches the bound in force less the thread
+count, so that it gets a slot within the bound even behind every other
+starving thread.
+
+The thread select checker asserts the bound in every test that binds it. It
+counts a thread as ready when, in addition, its oldest op fits both its own
+allowance and the free pools after the group ahead, because a pool held empty
+outside the engine (load and store credits not yet granted) is no wait of
+thread select. A bound below the thread count is checked as the thread count,
+because every thread may fill a group in turn.

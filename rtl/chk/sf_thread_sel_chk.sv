@@ -31,14 +31,25 @@ module sf_thread_sel_chk
     input logic [NUM_THREADS-1:0]                          in_ready,
     input logic [NUM_THREADS-1:0][$clog2(STG_DEPTH+1)-1:0] staged,
     input logic [  NUM_PORTS-1:0]                          fence,
+    input logic [            5:0]                          starve_bound,
+
+    // ---------------------------------------------------------------------------
+    // Oldest ops of each thread
+    // ---------------------------------------------------------------------------
+    input logic    [NUM_THREADS-1:0][WIDTH-1:0] win_valid,
+    input op_dec_t [NUM_THREADS-1:0][WIDTH-1:0] win_dec,
+    input logic    [NUM_THREADS-1:0]            fb_open,
+    input num_t    [NUM_THREADS-1:0]            br_room,
 
     // ---------------------------------------------------------------------------
     // Allowances and the group ahead
     // ---------------------------------------------------------------------------
     input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow,
     input cnt_t [    NUM_RES-1:0]              pool,
-    input num_t [NUM_THREADS-1:0][NUM_RES-1:0] lag,
-    input num_t [    NUM_RES-1:0]              lag_all
+    input num_t  [NUM_THREADS-1:0][NUM_RES-1:0] lag,
+    input num_t  [    NUM_RES-1:0]              lag_all,
+    input num_t                                 lag_segs,
+    input room_t [NUM_THREADS-1:0]              tail
 );
 
   typedef logic [NUM_RES-1:0] takes_t;
@@ -164,6 +175,81 @@ module sf_thread_sel_chk
     a_within_pool :
     assert property (@(posedge clk) disable iff (!rst_n)
       total[r] == '0 || (cnt_t'(total[r]) + cnt_t'(lag_all[r]) <= pool[r]));
+  end
+
+  // ===========================================================================
+  // Starvation bound
+  // ===========================================================================
+  // A thread is ready when it is active, not held or killed, and its oldest
+  // op is not held by its own serialization or branch cap and fits both its
+  // allowance and the free pools after the group ahead. A pool held empty
+  // outside the engine (credits not yet granted) is no wait of thread select.
+  // A bound below the thread count is met as the thread count, because every
+  // thread may fill a group in turn.
+  logic [NUM_THREADS-1:0]      ready;
+  logic [NUM_THREADS-1:0]      served;
+  logic [NUM_THREADS-1:0][6:0] wait_q;
+  logic [            6:0]      bound;
+
+  assign bound = (int'(starve_bound) < NUM_THREADS) ? 7'(NUM_THREADS) : 7'(starve_bound);
+
+  function automatic logic room_for(int t, int r);
+    return (cnt_t'(lag[t][r]) < allow[t][r]) && (cnt_t'(lag_all[r]) < pool[r]);
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      op_dec_t d;
+      takes_t  need;
+      logic    fits;
+      d    = win_dec[t][0];
+      need = op_takes(d, 1'b0, op_queue(d, 1'b0));
+      fits = 1'b1;
+
+      // ROB entry in the tail segment or in a new one
+      if (cnt_t'(lag[t][RES_ROB]) >= allow[t][RES_ROB]) fits = 1'b0;
+      if (tail[t] == '0 && cnt_t'(lag_segs) >= pool[RES_ROB]) fits = 1'b0;
+
+      for (int r = RES_IREG; r < NUM_RES; r++) begin
+        if (r != RES_CKPT && r != RES_Q0 + Q_INT_A && r != RES_Q0 + Q_INT_B && need[r] &&
+            !room_for(t, r)) begin
+          fits = 1'b0;
+        end
+      end
+
+      // an ALU op takes either integer queue
+      if (d.alu) begin
+        if (!room_for(t, RES_Q0 + Q_INT_A) && !room_for(t, RES_Q0 + Q_INT_B)) fits = 1'b0;
+      end else if (d.int_a || d.int_b) begin
+        if (!room_for(t, RES_Q0 + (d.int_a ? Q_INT_A : Q_INT_B))) fits = 1'b0;
+      end
+
+      // a branch without a checkpoint waits while another is open
+      if (d.cbr && fb_open[t] && !room_for(t, RES_CKPT)) fits = 1'b0;
+
+      ready[t] = active[t] && !hold[t] && !kill_valid[t] && win_valid[t][0] && fits &&
+                 !(d.serial && !idle[t]) && !(fb_open[t] && br_room[t] == '0);
+      served[t] = 1'b0;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (g_valid[i] && g_tid[i] == tid_t'(t)) served[t] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!ready[t] || served[t]) wait_q[t] <= '0;
+        else if (wait_q[t] != '1) wait_q[t] <= wait_q[t] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_starve
+    a_starvation_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q[t] <= bound);
   end
 
 endmodule

@@ -309,13 +309,21 @@ module tb_thread_sel;
   logic [NUM_PORTS-1:0] s_fence;
   int   s_taken   [NT][NUM_RES];
   int   s_limit   [NT][NUM_RES];
+  int   limit_seen [NT][NUM_RES];
   bit   s_ready   [NT];
+  stall_e stall_want   [NT];
+  stall_e s_stall_want [NT];
+  int   stall_hits;
   int   s_staged  [NT];
   int   renamed_stat [NT];
   int   s_segs_before [NT];
 
   // counters of what happened
   int   n_picked;
+  int   n_window;
+  int   group_hist [W+1];
+  int   lost_lanes;
+  int   lost_threads;
   int   n_fallback;
   int   n_fallback_stat;
   int   n_kills;
@@ -598,9 +606,20 @@ module tb_thread_sel;
       o.areg = int'(o.uop.dst.idx);
       rn1[i] = o;
       n_picked++;
+      if (cyc > warmup && cyc <= run_cycles) n_window++;
     end
 
     if (ckpts > GROUP_CK) tb_error("more than two checkpoints in a group");
+    if ($test$plusargs("group_stats")) begin
+      int n;
+      n = 0;
+      for (int t = 0; t < NT; t++) n += thread_n[t];
+      group_hist[n]++;
+      if (n < W) begin
+        lost_lanes += (lanes >= W - 1);
+        lost_threads += (switches == 1);
+      end
+    end
     if (lanes > W) tb_error("group needs more queue lanes than slots");
     if (switches > 1) tb_error("group splits a thread's run");
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -639,6 +658,11 @@ module tb_thread_sel;
         if (got != STALL_NONE) tb_error($sformatf("thread %0d got every op but stall reason %0d", t, got));
       end else if (got == STALL_NONE || got == STALL_EMPTY || got == STALL_RECOV || got == STALL_STATE) begin
         tb_error($sformatf("thread %0d got %0d of %0d ops but stall reason %0d", t, thread_n[t], s_staged[t], got));
+      end else if (s_stall_want[t] != STALL_NONE && thread_n[t] == 0) begin
+        stall_hits++;
+        if (got != s_stall_want[t]) begin
+          tb_error($sformatf("thread %0d stalled by reason %0d, expected %0d", t, got, s_stall_want[t]));
+        end
       end
     end
 
@@ -696,9 +720,12 @@ module tb_thread_sel;
       s_kill[t]     = kill_v[t];
       s_active[t]   = (c_state[t] == TS_ACTIVE);
       s_staged[t]   = staged[t].size();
+      s_stall_want[t] = stall_want[t];
+      // the allowances of this cycle were formed from the previous limits
       for (int r = 0; r < NUM_RES; r++) begin
         s_taken[t][r] = taken[t][r];
-        s_limit[t][r] = c_limit[t][r];
+        s_limit[t][r] = limit_seen[t][r];
+        limit_seen[t][r] = c_limit[t][r];
       end
       s_segs_before[t] = segs_of(head_ent[t], tail_ent[t] + pipe_ops(t) + rn1_count(t));
 
@@ -1572,6 +1599,7 @@ module tb_thread_sel;
       fe_pm[t]      = 900;
       fe_full[t]    = 1'b0;
       starve_chk[t] = 1'b1;
+      stall_want[t] = STALL_NONE;
       for (int k = 0; k < MIX_N; k++) mix[t][k] = 0;
       mix[t][OC_ALU]    = 40;
       mix[t][OC_BRANCH] = 12;
@@ -1634,6 +1662,9 @@ module tb_thread_sel;
   // Directed scenarios
   // ===========================================================================
   localparam int NEW  = NT - 1;
+  localparam int STALL_CASES = 9;
+  localparam int STALL_PHASE = 300;
+  int   rate_threads;
   int   phase_at [4];
   int   ins_mark [NUM_QUEUES][NT];
   int   min_free;
@@ -1686,6 +1717,95 @@ module tb_thread_sel;
         end
         if (cyc == phase_at[3] && ins_by[Q_INT_A][NEW] == 0) begin
           tb_error("arriving thread never renamed into its reserve");
+        end
+      end
+
+      // Each thread has its own resources closed by zero limits, with ops
+      // that need them, and one thread runs free. The expected reason is the
+      // first closed resource in the order ROB, integer registers, FP
+      // registers, issue queue, load credits, store credits.
+      "stall_reasons": begin
+        int ph;
+        int at;
+        ph = (cyc - 1) / STALL_PHASE;
+        at = (cyc - 1) % STALL_PHASE;
+        for (int t = 0; t < NT; t++) begin
+          int sc;
+          sc = (ph + t * ((STALL_CASES + 1) / NT)) % (STALL_CASES + 1);
+          if (ph < STALL_CASES + 1 && at == 0) begin
+            for (int r = 0; r < NUM_RES; r++) c_limit[t][r] = pool_cap(r);
+            for (int k = 0; k < MIX_N; k++) mix[t][k] = 0;
+            case (sc)
+              0, 2, 8: mix[t][OC_MUL] = 1;
+              1, 7:    mix[t][OC_FPU] = 1;
+              3, 6:    mix[t][OC_LOAD] = 1;
+              4:       mix[t][OC_STORE] = 1;
+              5:       mix[t][OC_ALU] = 1;
+              default: begin
+                mix[t][OC_ALU]    = 50;
+                mix[t][OC_BRANCH] = 10;
+                mix[t][OC_LOAD]   = 20;
+                mix[t][OC_STORE]  = 10;
+                mix[t][OC_FPU]    = 10;
+              end
+            endcase
+          end
+          if (ph < STALL_CASES + 1 && at == 60) begin
+            case (sc)
+              0: c_limit[t][RES_IREG] = 0;
+              1: c_limit[t][RES_FREG] = 0;
+              2: c_limit[t][RES_Q0+Q_INT_A] = 0;
+              3: c_limit[t][RES_LDC] = 0;
+              4: c_limit[t][RES_STC] = 0;
+              5: c_limit[t][RES_ROB] = 0;
+              6: begin
+                c_limit[t][RES_LDC]      = 0;
+                c_limit[t][RES_Q0+Q_MEM] = 0;
+              end
+              7: begin
+                c_limit[t][RES_Q0+Q_FP] = 0;
+                c_limit[t][RES_FREG]    = 0;
+              end
+              8: c_limit[t][RES_ROB] = 0;
+              default: ;
+            endcase
+          end
+          // the tail segment fills first, or the register limit would stop it
+          if (ph < STALL_CASES + 1 && at == 100 && sc == 8) c_limit[t][RES_IREG] = 0;
+          case (sc)
+            0:       stall_want[t] = STALL_IREG;
+            1:       stall_want[t] = STALL_FREG;
+            2:       stall_want[t] = STALL_IQ;
+            3:       stall_want[t] = STALL_LDQ;
+            4:       stall_want[t] = STALL_STQ;
+            5:       stall_want[t] = STALL_ROB;
+            6:       stall_want[t] = STALL_IQ;
+            7:       stall_want[t] = STALL_FREG;
+            8:       stall_want[t] = STALL_ROB;
+            default: stall_want[t] = STALL_NONE;
+          endcase
+          if (!(ph < STALL_CASES + 1 && at >= 150)) stall_want[t] = STALL_NONE;
+        end
+        // open every resource again so that the model drains
+        if (cyc == run_cycles) begin
+          for (int t = 0; t < NT; t++) begin
+            for (int r = 0; r < NUM_RES; r++) c_limit[t][r] = pool_cap(r);
+          end
+          if (stall_hits < 300 * NT) begin
+            tb_error($sformatf("setup: only %0d cycles checked the stall reason", stall_hits));
+          end
+        end
+      end
+
+      // the specification's rename rates, with every front end full
+      "rename_rate": begin
+        if (cyc == run_cycles) begin
+          real rate;
+          real target;
+          rate   = real'(n_window) / real'(run_cycles - warmup);
+          target = (NT == 4) ? 5.4 : 3.6;
+          $display("rename rate %0.2f ops per cycle", rate);
+          if (rate_threads == NT && rate < target) tb_error($sformatf("rename rate %0.2f below %0.1f", rate, target));
         end
       end
 
@@ -1788,6 +1908,50 @@ module tb_thread_sel;
         hold_pm       = 0;
         warmup        = 600;
         run_cycles    = 3000;
+      end
+
+      "stall_reasons": begin
+        for (int t = 0; t < NT; t++) begin
+          fe_full[t]    = 1'b1;
+          stall_want[t] = STALL_NONE;
+        end
+        kill_pm       = 0;
+        kill_young_pm = 0;
+        mispredict_pm = 0;
+        hold_pm       = 0;
+        run_cycles    = (STALL_CASES + 1) * STALL_PHASE + 10;
+      end
+
+      // every thread keeps its staging full of an integer kernel's mix, with
+      // limits that an apply accepts, so that no pool is oversubscribed
+      "rename_rate": begin
+        if (!$value$plusargs("threads=%d", rate_threads)) rate_threads = NT;
+        if (rate_threads > 1) config_fair();
+        for (int q = 0; q < NUM_QUEUES; q++) issue_pm[q] = 1000;
+        for (int t = 0; t < NT; t++) begin
+          for (int k = 0; k < MIX_N; k++) mix[t][k] = 0;
+          mix[t][OC_ALU]    = 50;
+          mix[t][OC_BRANCH] = 12;
+          mix[t][OC_MUL]    = 2;
+          mix[t][OC_LOAD]   = 22;
+          mix[t][OC_STORE]  = 10;
+          mix[t][MIX_ZERO]  = 2;
+          mix[t][MIX_MOVE]  = 2;
+          fe_full[t]        = 1'b1;
+          lat_lo[t]         = 1;
+          lat_hi[t]         = 4;
+          if (t >= rate_threads) begin
+            c_state[t] = TS_OFFLINE;
+            fe_pm[t]   = 0;
+            fe_full[t] = 1'b0;
+          end
+        end
+        check_starve  = 1'b1;
+        kill_pm       = 0;
+        kill_young_pm = 0;
+        mispredict_pm = 0;
+        hold_pm       = 0;
+        run_cycles    = 4000;
       end
 
       // a light thread stays behind heavy ones that always fill the group
@@ -1915,6 +2079,9 @@ module tb_thread_sel;
     fallback_pulses = 0;
     init_model();
     configure();
+    for (int t = 0; t < NT; t++) begin
+      for (int r = 0; r < NUM_RES; r++) limit_seen[t][r] = c_limit[t][r];
+    end
     if (nokill) begin
       kill_pm       = 0;
       kill_young_pm = 0;
@@ -1953,6 +2120,10 @@ module tb_thread_sel;
 
     $display("test %s seed %0d: %0d cycles, %0d ops picked, %0d kills, %0d fallbacks, longest wait %0d",
              test_name, seed, cyc, n_picked, n_kills, n_fallback, max_wait_all());
+    if ($test$plusargs("group_stats")) begin
+      for (int n = 0; n <= W; n++) $display("groups of %0d: %0d", n, group_hist[n]);
+      $display("short groups at the lane limit %0d, with two threads %0d", lost_lanes, lost_threads);
+    end
     if (errors != 0) begin
       $display("FAIL %s: %0d errors", test_name, errors);
       $fatal(1, "test failed");

@@ -15,7 +15,11 @@ THREAD_SEL_SRC := rtl/if/*.sv \
 
 THREAD_SEL_TESTS := random_fair random_shared case1_new_reserve case2_move_pin \
                     case4_guard_band case6_limit_sum r6_kill_giveback r7_credit_return \
-                    branch_cap serial_ops starve_bound
+                    branch_cap serial_ops starve_bound stall_reasons rename_rate
+
+# Failing tests with their causes, as build:test. A listed test that fails
+# is reported as KNOWN and does not fail the run.
+THREAD_SEL_KNOWN :=
 
 .PHONY: test-thread_sel test-thread_sel-main test-thread_sel-edge
 test-thread_sel: test-thread_sel-main test-thread_sel-edge
@@ -26,14 +30,20 @@ test-thread_sel-main test-thread_sel-edge: test-thread_sel-%:
 	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv $(THREAD_SEL_SRC) \
 	  --top-module tb_thread_sel -o Vtb_thread_sel > $(BUILD_DIR)/unit/thread_sel/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD_DIR)/unit/thread_sel/$*/build.log; exit 1; }
-	@failed=""; \
+	@failed=""; known=""; \
 	for t in $(THREAD_SEL_TESTS); do \
 	  if $(BUILD_DIR)/unit/thread_sel/$*/Vtb_thread_sel +test=$$t +seed=1 \
 	       > $(BUILD_DIR)/unit/thread_sel/$*/$$t.log 2>&1; then \
-	    grep -h "^test " $(BUILD_DIR)/unit/thread_sel/$*/$$t.log; \
+	    grep -h "^test \|^rename rate" $(BUILD_DIR)/unit/thread_sel/$*/$$t.log; \
 	  else \
-	    tail -25 $(BUILD_DIR)/unit/thread_sel/$*/$$t.log; failed="$$failed $$t"; \
+	    if echo " $(THREAD_SEL_KNOWN) " | grep -q " $*:$$t "; then \
+	      grep -h "^test \|ERROR" $(BUILD_DIR)/unit/thread_sel/$*/$$t.log | head -5; \
+	      echo "KNOWN $$t ($*)"; known="$$known $$t"; \
+	    else \
+	      tail -25 $(BUILD_DIR)/unit/thread_sel/$*/$$t.log; failed="$$failed $$t"; \
+	    fi; \
 	  fi; \
 	done; \
 	if [ -n "$$failed" ]; then echo "thread_sel $*: failed:$$failed"; exit 1; fi; \
-	echo "thread_sel $*: all tests passed"
+	if [ -n "$$known" ]; then echo "thread_sel $*: passed, known failures:$$known"; \
+	else echo "thread_sel $*: all tests passed"; fi
