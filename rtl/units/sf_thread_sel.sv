@@ -36,6 +36,7 @@ module sf_thread_sel
   num_t    [NUM_THREADS-1:0]               br_room;
   logic    [NUM_THREADS-1:0]               active;
   num_t    [NUM_THREADS-1:0]               take_n;
+  logic    [NUM_THREADS-1:0][   WIDTH-1:0] take_f;
   logic    [NUM_THREADS-1:0]               fb_set;
   seq_t    [NUM_THREADS-1:0]               fb_set_seq;
 
@@ -58,7 +59,7 @@ module sf_thread_sel
         .res_valid (recov.res_valid),
         .res_tid   (recov.res_tid),
         .res_seq   (recov.res_seq),
-        .take_n    (take_n[t]),
+        .take      (take_f[t]),
         .fb_set    (fb_set[t]),
         .fb_set_seq(fb_set_seq[t]),
         .win_valid (win_valid[t]),
@@ -114,37 +115,52 @@ module sf_thread_sel
   // ===========================================================================
   // Allowances cover every group up to the one ahead. Each thread's own take
   // in that group comes off its allowance, and the whole group's take comes
-  // off the free pools, so the pools are never over-committed.
-  room_t [NUM_THREADS-1:0][NUM_RES-1:0] own;
-  room_t [    NUM_RES-1:0]              pool;
-  room_t                                pool_segs;
-  room_t [NUM_THREADS-1:0]              tail;
-  logic  [NUM_THREADS-1:0]              pref_b;
-  logic  [NUM_THREADS-1:0]              go;
+  // off the free pools, so the pools are never over-committed. Room reaches
+  // the slot runs as thermometers, so that taking the lagging takes off and
+  // the minimum of two rooms are a compare with a registered count and an
+  // AND. The pools reach twice the window, because the second pass shifts
+  // them by the use of the first thread.
+  localparam int SPAN = 2 * WIDTH;
+
+  typedef logic [SPAN-1:0] span_t;
+
+  therm_t [NUM_THREADS-1:0][NUM_RES-1:0] own;
+  span_t  [    NUM_RES-1:0]              pool;
+  logic   [            1:0]              pool_segs;
+  room_t  [NUM_THREADS-1:0]              tail;
+  therm_t [NUM_THREADS-1:0]              tail_above;
+  logic   [NUM_THREADS-1:0]              pref_b;
+  logic   [NUM_THREADS-1:0]              go;
+
+  // saturated room less the lagging take exceeds v
+  function automatic logic room_above(cnt_t room, num_t lagging, int v);
+    return int'(room_sat(room)) > int'(lagging) + v;
+  endfunction
 
   always_comb begin
     for (int r = 0; r < NUM_RES; r++) begin
-      pool[r] = room_sub(room_sat(allow.pool[r]), room_t'(lag_all[r]));
+      for (int i = 0; i < SPAN; i++) pool[r][i] = room_above(allow.pool[r], lag_all[r], i);
     end
-    pool_segs = room_sub(room_sat(allow.pool[RES_ROB]), room_t'(lag_segs));
+    for (int s = 0; s < 2; s++) pool_segs[s] = room_above(allow.pool[RES_ROB], lag_segs, s);
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       room_t tr;
       room_t lr;
       for (int r = 0; r < NUM_RES; r++) begin
-        own[t][r] = room_sub(room_sat(allow.allow[t][r]), room_t'(lag[t][r]));
+        for (int v = 0; v < WIDTH; v++) own[t][r][v] = room_above(allow.allow[t][r], lag[t][r], v);
       end
 
       // tail segment room after the thread's ops in the group ahead
       tr = room_t'(allow.tail_room[t]);
       lr = room_t'(lag[t][RES_ROB]);
       tail[t] = (lr <= tr) ? tr - lr : tr + room_t'(SEG_ENTRIES) - lr;
+      for (int v = 0; v < WIDTH; v++) tail_above[t][v] = int'(tail[t]) > v;
 
       // less occupied integer queue, unless the thread has no room in it
       if (allow.int_b_first) begin
-        pref_b[t] = (own[t][RES_Q0+Q_INT_B] != '0) || (own[t][RES_Q0+Q_INT_A] == '0);
+        pref_b[t] = own[t][RES_Q0+Q_INT_B][0] || !own[t][RES_Q0+Q_INT_A][0];
       end else begin
-        pref_b[t] = (own[t][RES_Q0+Q_INT_A] == '0) && (own[t][RES_Q0+Q_INT_B] != '0);
+        pref_b[t] = !own[t][RES_Q0+Q_INT_A][0] && own[t][RES_Q0+Q_INT_B][0];
       end
 
       go[t] = active[t] && !recov.hold[t] && !kill.valid[t];
@@ -168,40 +184,45 @@ module sf_thread_sel
   stall_e [NUM_THREADS-1:0]              why1;
   logic   [NUM_THREADS-1:0]              eligible;
 
-  function automatic room_t rob_cap(room_t own_rob, room_t tail_room, room_t segs);
-    room_t reach;
-    // A whole tail segment plus a new one passes the room width, so saturate
-    reach = (segs != '0) ? room_sat(cnt_t'(tail_room) + cnt_t'(SEG_ENTRIES)) : tail_room;
-    return room_min(own_rob, reach);
+  function automatic therm_t below(int limit);
+    therm_t t;
+    for (int v = 0; v < WIDTH; v++) t[v] = v < limit;
+    return t;
   endfunction
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_first
-    room_t [NUM_QUEUES-1:0] cap_q;
+    therm_t [NUM_QUEUES-1:0] cap_q;
+    therm_t                  cap_rob;
+    therm_t                  br_above;
 
     always_comb begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        cap_q[q] = room_min(room_min(own[t][RES_Q0+q], pool[RES_Q0+q]), room_t'(INS_MAX));
+        cap_q[q] = own[t][RES_Q0+q] & pool[RES_Q0+q][WIDTH-1:0] & below(INS_MAX);
+      end
+      for (int v = 0; v < WIDTH; v++) begin
+        cap_rob[v]  = own[t][RES_ROB][v] && (pool_segs[0] || tail_above[t][v]);
+        br_above[v] = v < int'(br_room[t]);
       end
     end
 
     sf_thread_sel_run u_run (
         .op_valid  (win_valid[t] & {WIDTH{go[t]}}),
         .op_dec    (win_dec[t]),
-        .slots     (num_t'(WIDTH)),
-        .lanes     (room_t'(WIDTH)),
-        .cap_rob   (rob_cap(own[t][RES_ROB], tail[t], pool_segs)),
-        .cap_ireg  (room_min(own[t][RES_IREG], pool[RES_IREG])),
-        .cap_freg  (room_min(own[t][RES_FREG], pool[RES_FREG])),
-        .cap_ldc   (room_min(own[t][RES_LDC], pool[RES_LDC])),
-        .cap_stc   (room_min(own[t][RES_STC], pool[RES_STC])),
+        .slots     ('1),
+        .lanes     ('1),
+        .cap_rob   (cap_rob),
+        .cap_ireg  (own[t][RES_IREG] & pool[RES_IREG][WIDTH-1:0]),
+        .cap_freg  (own[t][RES_FREG] & pool[RES_FREG][WIDTH-1:0]),
+        .cap_ldc   (own[t][RES_LDC] & pool[RES_LDC][WIDTH-1:0]),
+        .cap_stc   (own[t][RES_STC] & pool[RES_STC][WIDTH-1:0]),
         .cap_q     (cap_q),
-        .ckpt_own  (room_min(own[t][RES_CKPT], pool[RES_CKPT])),
-        .ckpt_group(room_t'(CKPT_GROUP)),
+        .ckpt_own  (own[t][RES_CKPT] & pool[RES_CKPT][WIDTH-1:0]),
+        .ckpt_group(below(CKPT_GROUP)),
         .pref_b    (pref_b[t]),
         .first     (1'b1),
         .idle      (idle[t]),
         .fb_free   (!fb_open[t]),
-        .br_room   (br_room[t]),
+        .br_room   (br_above),
         .take      (take1[t]),
         .to_b      (to_b1[t]),
         .ckpt      (ckpt1[t]),
@@ -265,30 +286,39 @@ module sf_thread_sel
   logic   [NUM_THREADS-1:0][WIDTH-1:0] fb2;
   stall_e [NUM_THREADS-1:0]            why2;
 
-  room_t  [    NUM_RES-1:0]            pool2;
-  room_t                               pool2_segs;
-  num_t                                slots2;
+  therm_t [    NUM_RES-1:0]            pool2;
+  logic                                pool2_segs;
+  therm_t                              slots2;
+  therm_t                              lanes2;
+  therm_t [ NUM_QUEUES-1:0]            ins2;
+  therm_t                              ckpt_group2;
 
+  // the pools shifted down by the first thread's use
   always_comb begin
-    for (int r = 0; r < NUM_RES; r++) pool2[r] = room_sub(pool[r], room_t'(used0[r]));
-    pool2_segs = room_sub(pool_segs, room_t'(seg0));
-    slots2     = serial0 ? '0 : num_t'(WIDTH) - used0[RES_ROB];
+    for (int r = 0; r < NUM_RES; r++) begin
+      for (int v = 0; v < WIDTH; v++) pool2[r][v] = pool[r][int'(used0[r])+v];
+    end
+    pool2_segs = seg0 ? pool_segs[1] : pool_segs[0];
+    for (int v = 0; v < WIDTH; v++) begin
+      slots2[v]      = !serial0 && (int'(used0[RES_ROB]) + v < WIDTH);
+      lanes2[v]      = int'(lanes0) + v < WIDTH;
+      ckpt_group2[v] = int'(used0[RES_CKPT]) + v < CKPT_GROUP;
+      for (int q = 0; q < NUM_QUEUES; q++) ins2[q][v] = int'(used0[RES_Q0+q]) + v < INS_MAX;
+    end
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_second
-    room_t [NUM_QUEUES-1:0] cap_q;
-    num_t  [   NUM_RES-1:0] used;
-    room_t                  lanes_used;
+    therm_t [NUM_QUEUES-1:0] cap_q;
+    therm_t                  cap_rob;
+    therm_t                  br_above;
+    num_t   [   NUM_RES-1:0] used;
+    room_t                   lanes_used;
 
     always_comb begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        cap_q[q] = room_min(
-          room_min(
-            own[t][RES_Q0+q], pool2[RES_Q0+q]
-          ),
-          room_sub(
-            room_t'(INS_MAX), room_t'(used0[RES_Q0+q]))
-        );
+      for (int q = 0; q < NUM_QUEUES; q++) cap_q[q] = own[t][RES_Q0+q] & pool2[RES_Q0+q] & ins2[q];
+      for (int v = 0; v < WIDTH; v++) begin
+        cap_rob[v]  = own[t][RES_ROB][v] && (pool2_segs || tail_above[t][v]);
+        br_above[v] = v < int'(br_room[t]);
       end
     end
 
@@ -296,20 +326,20 @@ module sf_thread_sel
         .op_valid  (win_valid[t] & {WIDTH{go[t]}}),
         .op_dec    (win_dec[t]),
         .slots     (slots2),
-        .lanes     (room_sub(room_t'(WIDTH), lanes0)),
-        .cap_rob   (rob_cap(own[t][RES_ROB], tail[t], pool2_segs)),
-        .cap_ireg  (room_min(own[t][RES_IREG], pool2[RES_IREG])),
-        .cap_freg  (room_min(own[t][RES_FREG], pool2[RES_FREG])),
-        .cap_ldc   (room_min(own[t][RES_LDC], pool2[RES_LDC])),
-        .cap_stc   (room_min(own[t][RES_STC], pool2[RES_STC])),
+        .lanes     (lanes2),
+        .cap_rob   (cap_rob),
+        .cap_ireg  (own[t][RES_IREG] & pool2[RES_IREG]),
+        .cap_freg  (own[t][RES_FREG] & pool2[RES_FREG]),
+        .cap_ldc   (own[t][RES_LDC] & pool2[RES_LDC]),
+        .cap_stc   (own[t][RES_STC] & pool2[RES_STC]),
         .cap_q     (cap_q),
-        .ckpt_own  (room_min(own[t][RES_CKPT], pool2[RES_CKPT])),
-        .ckpt_group(room_sub(room_t'(CKPT_GROUP), room_t'(used0[RES_CKPT]))),
+        .ckpt_own  (own[t][RES_CKPT] & pool2[RES_CKPT]),
+        .ckpt_group(ckpt_group2),
         .pref_b    (pref_b[t]),
         .first     (used0[RES_ROB] == '0),
         .idle      (idle[t]),
         .fb_free   (!fb_open[t]),
-        .br_room   (br_room[t]),
+        .br_room   (br_above),
         .take      (take2[t]),
         .to_b      (to_b2[t]),
         .ckpt      (ckpt2[t]),
@@ -323,7 +353,6 @@ module sf_thread_sel
   // ===========================================================================
   // Picks per thread
   // ===========================================================================
-  logic [NUM_THREADS-1:0][WIDTH-1:0] take_f;
   logic [NUM_THREADS-1:0][WIDTH-1:0] to_b_f;
   logic [NUM_THREADS-1:0][WIDTH-1:0] ckpt_f;
   logic [NUM_THREADS-1:0][WIDTH-1:0] fb_f;
@@ -482,9 +511,14 @@ module sf_thread_sel
     return r;
   endfunction
 
+  // A slot's port alternates with every op ahead of it in the group. The
+  // valid slots are a prefix, so the ops ahead are counted whether or not
+  // they are valid, and only the next state waits for the valid bits.
   always_comb begin
     logic [ALTS-1:0] flip;
+    logic [ALTS-1:0] kept;
     flip = '0;
+    kept = '0;
     for (int i = 0; i < WIDTH; i++) begin
       op_class_e            c;
       logic      [ALTS-1:0] turn;
@@ -512,9 +546,10 @@ module sf_thread_sel
       else p = PORT_A + port_t'(PAIR_A && turn[ALT_A]);
       g_port[i] = unfenced(p, ctl.fence);
 
-      if (g_valid[i]) flip = flip ^ alt_of[i];
+      flip = flip ^ alt_of[i];
+      if (g_valid[i]) kept = kept ^ alt_of[i];
     end
-    alt_d = alt_q ^ flip;
+    alt_d = alt_q ^ kept;
   end
 
   // ===========================================================================
@@ -562,7 +597,7 @@ module sf_thread_sel
     for (int t = 0; t < NUM_THREADS; t++) begin
       waiting[t] = go[t] && win_valid[t][0] && !(win_dec[t][0].serial && !idle[t]) &&
                    !(fb_open[t] && br_room[t] == '0);
-      served[t] = take_n[t] != '0;
+      served[t] = take_f[t][0];
     end
   end
 

@@ -25,6 +25,9 @@ package sf_thread_sel_pkg;
   typedef logic [ROOM_W-1:0] room_t;
   typedef logic [NUM_W-1:0] num_t;
 
+  // Room as a thermometer, bit v set while the room exceeds v
+  typedef logic [WIDTH-1:0] therm_t;
+
   // ---------------------------------------------------------------------------
   // Decoded op, written with the op into staging
   // ---------------------------------------------------------------------------

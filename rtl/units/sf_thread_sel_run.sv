@@ -9,23 +9,23 @@ module sf_thread_sel_run
     input op_dec_t [WIDTH-1:0] op_dec,
 
     // ---------------------------------------------------------------------------
-    // Room for this thread in this group
+    // Room for this thread in this group, bit v set while the room exceeds v
     // ---------------------------------------------------------------------------
-    input num_t                   slots,
-    input room_t                  lanes,
-    input room_t                  cap_rob,
-    input room_t                  cap_ireg,
-    input room_t                  cap_freg,
-    input room_t                  cap_ldc,
-    input room_t                  cap_stc,
-    input room_t [NUM_QUEUES-1:0] cap_q,
-    input room_t                  ckpt_own,
-    input room_t                  ckpt_group,
-    input logic                   pref_b,
-    input logic                   first,
-    input logic                   idle,
-    input logic                   fb_free,
-    input num_t                   br_room,
+    input therm_t                   slots,
+    input therm_t                   lanes,
+    input therm_t                   cap_rob,
+    input therm_t                   cap_ireg,
+    input therm_t                   cap_freg,
+    input therm_t                   cap_ldc,
+    input therm_t                   cap_stc,
+    input therm_t [NUM_QUEUES-1:0] cap_q,
+    input therm_t                   ckpt_own,
+    input therm_t                   ckpt_group,
+    input logic                     pref_b,
+    input logic                     first,
+    input logic                     idle,
+    input logic                     fb_free,
+    input therm_t                   br_room,
 
     // ---------------------------------------------------------------------------
     // Accepted prefix
@@ -39,43 +39,133 @@ module sf_thread_sel_run
     output stall_e               reason
 );
 
+  typedef num_t [WIDTH:0] pre_t;
+
+  // ---------------------------------------------------------------------------
+  // Counts of the ops ahead of each op
+  // ---------------------------------------------------------------------------
+  // Every count depends on the window alone, so all are formed in parallel
+  // and each check of an op is one bit of a room thermometer picked by its
+  // count. Position WIDTH holds the count over the whole window.
+  pre_t                          n_pref;
+  pre_t                          n_other;
+  pre_t                          n_ireg;
+  pre_t                          n_freg;
+  pre_t                          n_ldc;
+  pre_t                          n_stc;
+  pre_t                          n_cbr;
+  pre_t [NUM_QUEUES-1:0]         n_q;
+  room_t [WIDTH:0]               n_lanes;
+  logic [WIDTH-1:0][1:0]         op_lanes;
+  logic [WIDTH-1:0]              bound_pref;
+  logic [WIDTH-1:0]              bound_other;
+  // ALU ops ahead that find the preferred queue's room used up, for every
+  // room m of that queue
+  pre_t [WIDTH:0]                n_spill;
+
+  always_comb begin
+    for (int k = 0; k < WIDTH; k++) begin
+      bound_pref[k]  = pref_b ? op_dec[k].int_b : op_dec[k].int_a;
+      bound_other[k] = pref_b ? op_dec[k].int_a : op_dec[k].int_b;
+      op_lanes[k]    = op_dec[k].zero ? 2'd0 : (op_dec[k].split ? 2'd2 : 2'd1);
+    end
+
+    n_pref  = '0;
+    n_other = '0;
+    n_ireg  = '0;
+    n_freg  = '0;
+    n_ldc   = '0;
+    n_stc   = '0;
+    n_cbr   = '0;
+    n_q     = '0;
+    n_lanes = '0;
+    n_spill = '0;
+    for (int k = 1; k <= WIDTH; k++) begin
+      n_pref[k]  = n_pref[k-1] + num_t'(bound_pref[k-1] || op_dec[k-1].alu);
+      n_other[k] = n_other[k-1] + num_t'(bound_other[k-1]);
+      n_ireg[k]  = n_ireg[k-1] + num_t'(op_dec[k-1].ireg);
+      n_freg[k]  = n_freg[k-1] + num_t'(op_dec[k-1].freg);
+      n_ldc[k]   = n_ldc[k-1] + num_t'(op_dec[k-1].ldc);
+      n_stc[k]   = n_stc[k-1] + num_t'(op_dec[k-1].stc);
+      n_cbr[k]   = n_cbr[k-1] + num_t'(op_dec[k-1].cbr);
+      n_lanes[k] = n_lanes[k-1] + room_t'(op_lanes[k-1]);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic in_q;
+        in_q = (q == Q_MEM && op_dec[k-1].mem) || (q == Q_FP && op_dec[k-1].fp) ||
+               (HAS_STD && q == Q_STD && op_dec[k-1].split);
+        n_q[q][k] = n_q[q][k-1] + num_t'(in_q);
+      end
+      for (int m = 0; m <= WIDTH; m++) begin
+        n_spill[m][k] = n_spill[m][k-1] + num_t'(op_dec[k-1].alu && int'(n_pref[k-1]) >= m);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Room thermometers read at a count
+  // ---------------------------------------------------------------------------
+  function automatic logic above(therm_t room, num_t n);
+    logic a;
+    a = 1'b0;
+    for (int v = 0; v < WIDTH; v++) begin
+      if (n == num_t'(v)) a = room[v];
+    end
+    return a;
+  endfunction
+
+  // room equals n exactly
+  function automatic logic equal(therm_t room, num_t n);
+    logic a;
+    a = (n == '0);
+    for (int v = 1; v <= WIDTH; v++) begin
+      if (n == num_t'(v)) a = room[v-1];
+    end
+    return a && !above(room, n);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Integer queue steering
+  // ---------------------------------------------------------------------------
+  // An ALU op goes to the preferred integer queue while the ops ahead of it
+  // that can go there stay below that queue's room, and to the other queue
+  // after. An op bound to the preferred queue fails on that room alone. The
+  // other queue holds its bound ops plus the ALU ops that spilled over, whose
+  // count depends on the preferred room m, so it is formed for every m and
+  // the room picks one.
+  therm_t             cap_pref;
+  therm_t             cap_other;
+  logic   [WIDTH:0]   pref_is;
+  logic   [WIDTH-1:0] go_pref;
+  logic   [WIDTH-1:0] f_pref;
+  logic   [WIDTH-1:0] f_other;
+
+  always_comb begin
+    cap_pref  = pref_b ? cap_q[Q_INT_B] : cap_q[Q_INT_A];
+    cap_other = pref_b ? cap_q[Q_INT_A] : cap_q[Q_INT_B];
+    for (int m = 0; m <= WIDTH; m++) pref_is[m] = equal(cap_pref, num_t'(m));
+    for (int k = 0; k < WIDTH; k++) begin
+      logic spill;
+      go_pref[k] = above(cap_pref, n_pref[k]);
+      to_b[k]    = op_dec[k].alu && (pref_b ? go_pref[k] : !go_pref[k]);
+      f_pref[k]  = bound_pref[k] && !go_pref[k];
+      spill      = 1'b0;
+      for (int m = 0; m <= WIDTH; m++) begin
+        if (pref_is[m] && !above(cap_other, n_other[k] + n_spill[m][k])) spill = 1'b1;
+      end
+      f_other[k] = (bound_other[k] || (op_dec[k].alu && !go_pref[k])) && spill;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-op checks
+  // ---------------------------------------------------------------------------
   logic   [WIDTH-1:0]                 ok;
   logic   [WIDTH-1:0][NUM_QUEUES-1:0] ins;
-  logic   [WIDTH-1:0][           1:0] op_lanes;
   stall_e [WIDTH-1:0]                 why;
 
-  // ---------------------------------------------------------------------------
-  // Per-op checks against running totals
-  // ---------------------------------------------------------------------------
-  // An ALU op goes to the preferred integer queue until that queue's room is
-  // used up by earlier ALU ops and ops bound to it, then to the other queue.
-  // Within an accepted prefix this is the same as comparing the count of
-  // earlier ops that could go to the preferred queue with its room.
   always_comb begin
-    room_t cap_pref;
-    num_t n_pref;
-    num_t n_ireg;
-    num_t n_freg;
-    num_t n_ldc;
-    num_t n_stc;
-    num_t n_cbr;
-    room_t n_lanes;
-    num_t [NUM_QUEUES-1:0] n_q;
-
-    cap_pref = pref_b ? cap_q[Q_INT_B] : cap_q[Q_INT_A];
-    n_pref   = '0;
-    n_ireg   = '0;
-    n_freg   = '0;
-    n_ldc    = '0;
-    n_stc    = '0;
-    n_cbr    = '0;
-    n_lanes  = '0;
-    n_q      = '0;
-
     for (int k = 0; k < WIDTH; k++) begin
-      op_dec_t d;
-      logic    go_pref;
-      logic    bound_pref;
+      logic    ck_room;
       logic    f_serial;
       logic    f_branch;
       logic    f_slots;
@@ -85,42 +175,40 @@ module sf_thread_sel_run
       logic    f_queue;
       logic    f_ldc;
       logic    f_stc;
-      logic    ck_room;
-
-      d               = op_dec[k];
-      bound_pref      = pref_b ? d.int_b : d.int_a;
-      go_pref         = d.alu && (room_t'(n_pref) < cap_pref);
-      to_b[k]         = d.alu && (pref_b ? go_pref : !go_pref);
+      room_t   lanes_to;
 
       ins[k]          = '0;
-      ins[k][Q_INT_A] = d.int_a || (d.alu && !to_b[k]);
-      ins[k][Q_INT_B] = d.int_b || (d.alu && to_b[k]);
-      ins[k][Q_MEM]   = d.mem;
-      ins[k][Q_FP]    = d.fp;
-      if (HAS_STD) ins[k][Q_STD] = d.split;
-      op_lanes[k] = d.zero ? 2'd0 : (d.split ? 2'd2 : 2'd1);
+      ins[k][Q_INT_A] = op_dec[k].int_a || (op_dec[k].alu && !to_b[k]);
+      ins[k][Q_INT_B] = op_dec[k].int_b || (op_dec[k].alu && to_b[k]);
+      ins[k][Q_MEM]   = op_dec[k].mem;
+      ins[k][Q_FP]    = op_dec[k].fp;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (HAS_STD && q == Q_STD) ins[k][q] = op_dec[k].split;
+      end
 
       // checkpoint within the thread's allowance and the group's two
-      ck_room = room_t'(n_cbr) < ckpt_own;
-      ckpt[k] = d.cbr && ck_room && (room_t'(n_cbr) < ckpt_group);
-      fallback[k] = d.cbr && !ck_room;
+      ck_room     = above(ckpt_own, n_cbr[k]);
+      ckpt[k]     = op_dec[k].cbr && ck_room && above(ckpt_group, n_cbr[k]);
+      fallback[k] = op_dec[k].cbr && !ck_room;
 
       // A serializing op goes alone, first in the group, with nothing of its
       // thread in flight.
-      f_serial = (d.serial && !(k == 0 && first && idle)) || (k > 0 && op_dec[0].serial);
-      f_branch = (num_t'(k) >= br_room) ||
-                 (d.cbr && !ck_room && !(room_t'(n_cbr) == ckpt_own && fb_free));
-      f_slots  = (num_t'(k) >= slots) ||
-                 (n_lanes + room_t'(op_lanes[k]) > lanes) ||
-                 (d.cbr && ck_room && room_t'(n_cbr) >= ckpt_group);
-      f_rob = room_t'(k) >= cap_rob;
-      f_ireg = d.ireg && room_t'(n_ireg) >= cap_ireg;
-      f_freg = d.freg && room_t'(n_freg) >= cap_freg;
-      f_ldc = d.ldc && room_t'(n_ldc) >= cap_ldc;
-      f_stc = d.stc && room_t'(n_stc) >= cap_stc;
-      f_queue = 1'b0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (ins[k][q] && room_t'(n_q[q]) >= cap_q[q]) f_queue = 1'b1;
+      f_serial = (op_dec[k].serial && !(k == 0 && first && idle)) || (k > 0 && op_dec[0].serial);
+      f_branch = !br_room[k] ||
+                 (op_dec[k].cbr && !ck_room && !(equal(ckpt_own, n_cbr[k]) && fb_free));
+      lanes_to = n_lanes[k] + room_t'(op_lanes[k]);
+      f_slots  = !slots[k] ||
+                 ((lanes_to != '0) && !above(lanes, num_t'(lanes_to - 1'b1))) ||
+                 (int'(lanes_to) > WIDTH) ||
+                 (op_dec[k].cbr && ck_room && !above(ckpt_group, n_cbr[k]));
+      f_rob    = !cap_rob[k];
+      f_ireg   = op_dec[k].ireg && !above(cap_ireg, n_ireg[k]);
+      f_freg   = op_dec[k].freg && !above(cap_freg, n_freg[k]);
+      f_ldc    = op_dec[k].ldc && !above(cap_ldc, n_ldc[k]);
+      f_stc    = op_dec[k].stc && !above(cap_stc, n_stc[k]);
+      f_queue  = f_pref[k] || f_other[k];
+      for (int q = Q_MEM; q < NUM_QUEUES; q++) begin
+        if (ins[k][q] && !above(cap_q[q], n_q[q][k])) f_queue = 1'b1;
       end
 
       ok[k] = op_valid[k] && !f_serial && !f_branch && !f_slots && !f_rob && !f_ireg &&
@@ -137,47 +225,52 @@ module sf_thread_sel_run
       else if (f_ldc) why[k] = STALL_LDQ;
       else if (f_stc) why[k] = STALL_STQ;
       else why[k] = STALL_NONE;
-
-      n_pref  = n_pref + num_t'(bound_pref || d.alu);
-      n_ireg  = n_ireg + num_t'(d.ireg);
-      n_freg  = n_freg + num_t'(d.freg);
-      n_ldc   = n_ldc + num_t'(d.ldc);
-      n_stc   = n_stc + num_t'(d.stc);
-      n_cbr   = n_cbr + num_t'(d.cbr);
-      n_lanes = n_lanes + room_t'(op_lanes[k]);
-      for (int q = 0; q < NUM_QUEUES; q++) n_q[q] = n_q[q] + num_t'(ins[k][q]);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Prefix, stop reason and use
   // ---------------------------------------------------------------------------
+  // The prefix is a thermometer, so its end is one-hot and selects the use
+  // from the counts at that position.
+  logic [WIDTH:0] stop;
+
   always_comb begin
     logic run;
-    run    = 1'b1;
-    reason = STALL_NONE;
+    run = 1'b1;
     for (int k = 0; k < WIDTH; k++) begin
-      if (run && !ok[k]) reason = why[k];
       run     = run && ok[k];
       take[k] = run;
+    end
+    stop[0] = !take[0];
+    for (int e = 1; e < WIDTH; e++) stop[e] = take[e-1] && !take[e];
+    stop[WIDTH] = take[WIDTH-1];
+
+    reason = STALL_NONE;
+    for (int k = 0; k < WIDTH; k++) begin
+      if (stop[k]) reason = stall_e'(reason | why[k]);
     end
   end
 
   always_comb begin
     used       = '0;
     lanes_used = '0;
+    for (int e = 0; e <= WIDTH; e++) begin
+      if (stop[e]) begin
+        used[RES_ROB]     = used[RES_ROB] | num_t'(e);
+        used[RES_IREG]    = used[RES_IREG] | n_ireg[e];
+        used[RES_FREG]    = used[RES_FREG] | n_freg[e];
+        used[RES_LDC]     = used[RES_LDC] | n_ldc[e];
+        used[RES_STC]     = used[RES_STC] | n_stc[e];
+        for (int q = Q_MEM; q < NUM_QUEUES; q++) used[RES_Q0+q] = used[RES_Q0+q] | n_q[q][e];
+        lanes_used        = lanes_used | n_lanes[e];
+      end
+    end
     for (int k = 0; k < WIDTH; k++) begin
       if (take[k]) begin
-        used[RES_ROB]  = used[RES_ROB] + 1'b1;
-        used[RES_IREG] = used[RES_IREG] + num_t'(op_dec[k].ireg);
-        used[RES_FREG] = used[RES_FREG] + num_t'(op_dec[k].freg);
-        used[RES_CKPT] = used[RES_CKPT] + num_t'(ckpt[k]);
-        used[RES_LDC]  = used[RES_LDC] + num_t'(op_dec[k].ldc);
-        used[RES_STC]  = used[RES_STC] + num_t'(op_dec[k].stc);
-        for (int q = 0; q < NUM_QUEUES; q++) begin
-          used[RES_Q0+q] = used[RES_Q0+q] + num_t'(ins[k][q]);
-        end
-        lanes_used = lanes_used + room_t'(op_lanes[k]);
+        used[RES_CKPT]      = used[RES_CKPT] + num_t'(ckpt[k]);
+        used[RES_Q0+Q_INT_A] = used[RES_Q0+Q_INT_A] + num_t'(ins[k][Q_INT_A]);
+        used[RES_Q0+Q_INT_B] = used[RES_Q0+Q_INT_B] + num_t'(ins[k][Q_INT_B]);
       end
     end
   end

@@ -32,7 +32,7 @@ module sf_thread_sel_stage
     // ---------------------------------------------------------------------------
     // Picks
     // ---------------------------------------------------------------------------
-    input num_t take_n,
+    input logic [WIDTH-1:0] take,
     input logic fb_set,
     input seq_t fb_set_seq,
 
@@ -125,6 +125,24 @@ module sf_thread_sel_stage
   // renames nothing, so its staged ops are dropped.
   seq_t   kill_dist;
   count_t kept;
+  ptr_t   head_next;
+  seq_t   seq_next;
+  count_t count_next;
+
+  // The picks arrive late as a prefix of the window, so every outcome is
+  // formed ahead and the end of the prefix selects one.
+  always_comb begin
+    head_next  = head_q;
+    seq_next   = head_seq_q;
+    count_next = count_q + count_t'(accept_n);
+    for (int k = 1; k <= WIDTH; k++) begin
+      if (take[k-1]) begin
+        head_next  = wrap(int'(head_q) + k);
+        seq_next   = head_seq_q + seq_t'(k);
+        count_next = count_q + count_t'(accept_n) - count_t'(k);
+      end
+    end
+  end
 
   assign kill_dist = kill_seq - head_seq_q;
 
@@ -153,9 +171,9 @@ module sf_thread_sel_stage
       end else if (!active) begin
         count_q <= '0;
       end else begin
-        head_q     <= wrap(int'(head_q) + int'(take_n));
-        head_seq_q <= head_seq_q + seq_t'(take_n);
-        count_q    <= count_q - count_t'(take_n) + count_t'(accept_n);
+        head_q     <= head_next;
+        head_seq_q <= seq_next;
+        count_q    <= count_next;
       end
     end
   end
