@@ -180,9 +180,12 @@ module sf_thread_sel
   logic   [NUM_THREADS-1:0][  WIDTH-1:0] ckpt1;
   logic   [NUM_THREADS-1:0][  WIDTH-1:0] fb1;
   num_t   [NUM_THREADS-1:0][NUM_RES-1:0] used1;
-  room_t  [NUM_THREADS-1:0]              lanes1;
   stall_e [NUM_THREADS-1:0]              why1;
   logic   [NUM_THREADS-1:0]              eligible;
+
+  num_t   [NUM_THREADS-1:0][WIDTH:0][NUM_RES-1:0] pre1;
+  room_t  [NUM_THREADS-1:0][WIDTH:0]              pre_lanes1;
+  logic   [NUM_THREADS-1:0][WIDTH:0]              stop1;
 
   function automatic therm_t below(int limit);
     therm_t t;
@@ -194,6 +197,7 @@ module sf_thread_sel
     therm_t [NUM_QUEUES-1:0] cap_q;
     therm_t                  cap_rob;
     therm_t                  br_above;
+    room_t                   lanes_used;
 
     always_comb begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -228,8 +232,11 @@ module sf_thread_sel
         .ckpt      (ckpt1[t]),
         .fallback  (fb1[t]),
         .used      (used1[t]),
-        .lanes_used(lanes1[t]),
-        .reason    (why1[t])
+        .lanes_used(lanes_used),
+        .reason    (why1[t]),
+        .pre_used  (pre1[t]),
+        .pre_lanes (pre_lanes1[t]),
+        .stop      (stop1[t])
     );
 
     assign eligible[t] = take1[t][0];
@@ -260,22 +267,16 @@ module sf_thread_sel
   // ===========================================================================
   // Second pass: room left after the first thread
   // ===========================================================================
-  num_t  [NUM_RES-1:0] used0;
-  room_t               lanes0;
-  logic                serial0;
-  logic                seg0;
+  num_t [NUM_RES-1:0] used0;
+  logic               serial0;
 
   always_comb begin
     used0   = '0;
-    lanes0  = '0;
     serial0 = 1'b0;
-    seg0    = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (rank0[t]) begin
         used0   = used0 | used1[t];
-        lanes0  = lanes0 | lanes1[t];
         serial0 = serial0 | win_dec[t][0].serial;
-        seg0    = seg0 | (room_t'(used1[t][RES_ROB]) > tail[t]);
       end
     end
   end
@@ -286,25 +287,76 @@ module sf_thread_sel
   logic   [NUM_THREADS-1:0][WIDTH-1:0] fb2;
   stall_e [NUM_THREADS-1:0]            why2;
 
+  // The room behind every thread that can take rank 0 is formed for every
+  // length of its pick, from counts ready before the pick ends, and the end
+  // of the pick and the rank select it. The pools are shifted down by the
+  // use of the first thread.
+  therm_t [NUM_THREADS-1:0][   NUM_RES-1:0] pool_after;
+  therm_t [NUM_THREADS-1:0]                 slots_after;
+  therm_t [NUM_THREADS-1:0]                 lanes_after;
+  therm_t [NUM_THREADS-1:0][NUM_QUEUES-1:0] ins_after;
+  therm_t [NUM_THREADS-1:0]                 ckpt_after;
+  logic   [NUM_THREADS-1:0]                 seg_after;
+  logic   [NUM_THREADS-1:0]                 first_after;
+
+  always_comb begin
+    pool_after  = '0;
+    slots_after = '0;
+    lanes_after = '0;
+    ins_after   = '0;
+    ckpt_after  = '0;
+    seg_after   = '0;
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      first_after[u] = stop1[u][0];
+      for (int e = 0; e <= WIDTH; e++) begin
+        if (stop1[u][e]) begin
+          for (int v = 0; v < WIDTH; v++) begin
+            for (int r = 0; r < NUM_RES; r++) begin
+              pool_after[u][r][v] = pool_after[u][r][v] | pool[r][int'(pre1[u][e][r])+v];
+            end
+            slots_after[u][v] = slots_after[u][v] | (e + v < WIDTH);
+            lanes_after[u][v] = lanes_after[u][v] | (int'(pre_lanes1[u][e]) + v < WIDTH);
+            ckpt_after[u][v]  = ckpt_after[u][v] | (int'(pre1[u][e][RES_CKPT]) + v < CKPT_GROUP);
+            for (int q = 0; q < NUM_QUEUES; q++) begin
+              ins_after[u][q][v] = ins_after[u][q][v] | (int'(pre1[u][e][RES_Q0+q]) + v < INS_MAX);
+            end
+          end
+          seg_after[u] = seg_after[u] | (e > int'(tail[u]));
+        end
+      end
+    end
+  end
+
   therm_t [    NUM_RES-1:0]            pool2;
   logic                                pool2_segs;
   therm_t                              slots2;
   therm_t                              lanes2;
   therm_t [ NUM_QUEUES-1:0]            ins2;
   therm_t                              ckpt_group2;
+  logic                                first2;
 
-  // the pools shifted down by the first thread's use
   always_comb begin
-    for (int r = 0; r < NUM_RES; r++) begin
-      for (int v = 0; v < WIDTH; v++) pool2[r][v] = pool[r][int'(used0[r])+v];
+    logic seg0;
+    pool2       = '0;
+    slots2      = '0;
+    lanes2      = '0;
+    ins2        = '0;
+    ckpt_group2 = '0;
+    first2      = 1'b0;
+    seg0        = 1'b0;
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      if (rank0[u]) begin
+        pool2       = pool2 | pool_after[u];
+        slots2      = slots2 | slots_after[u];
+        lanes2      = lanes2 | lanes_after[u];
+        ins2        = ins2 | ins_after[u];
+        ckpt_group2 = ckpt_group2 | ckpt_after[u];
+        first2      = first2 | first_after[u];
+        seg0        = seg0 | seg_after[u];
+      end
     end
+    if (serial0) slots2 = '0;
     pool2_segs = seg0 ? pool_segs[1] : pool_segs[0];
-    for (int v = 0; v < WIDTH; v++) begin
-      slots2[v]      = !serial0 && (int'(used0[RES_ROB]) + v < WIDTH);
-      lanes2[v]      = int'(lanes0) + v < WIDTH;
-      ckpt_group2[v] = int'(used0[RES_CKPT]) + v < CKPT_GROUP;
-      for (int q = 0; q < NUM_QUEUES; q++) ins2[q][v] = int'(used0[RES_Q0+q]) + v < INS_MAX;
-    end
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_second
@@ -313,6 +365,11 @@ module sf_thread_sel
     therm_t                  br_above;
     num_t   [   NUM_RES-1:0] used;
     room_t                   lanes_used;
+    // verilator lint_off UNUSEDSIGNAL
+    num_t   [WIDTH:0][NUM_RES-1:0] used_pre;
+    room_t  [WIDTH:0]              lanes_pre;
+    logic   [WIDTH:0]              stop;
+    // verilator lint_on UNUSEDSIGNAL
 
     always_comb begin
       for (int q = 0; q < NUM_QUEUES; q++) cap_q[q] = own[t][RES_Q0+q] & pool2[RES_Q0+q] & ins2[q];
@@ -336,7 +393,7 @@ module sf_thread_sel
         .ckpt_own  (own[t][RES_CKPT] & pool2[RES_CKPT]),
         .ckpt_group(ckpt_group2),
         .pref_b    (pref_b[t]),
-        .first     (used0[RES_ROB] == '0),
+        .first     (first2),
         .idle      (idle[t]),
         .fb_free   (!fb_open[t]),
         .br_room   (br_above),
@@ -346,7 +403,10 @@ module sf_thread_sel
         .fallback  (fb2[t]),
         .used      (used),
         .lanes_used(lanes_used),
-        .reason    (why2[t])
+        .reason    (why2[t]),
+        .pre_used  (used_pre),
+        .pre_lanes (lanes_pre),
+        .stop      (stop)
     );
   end
 

@@ -36,7 +36,14 @@ module sf_thread_sel_run
     output logic   [  WIDTH-1:0] fallback,
     output num_t   [NUM_RES-1:0] used,
     output room_t                lanes_used,
-    output stall_e               reason
+    output stall_e               reason,
+
+    // ---------------------------------------------------------------------------
+    // Use of every prefix length, and the length taken as a one-hot
+    // ---------------------------------------------------------------------------
+    output num_t   [WIDTH:0][NUM_RES-1:0] pre_used,
+    output room_t  [WIDTH:0]              pre_lanes,
+    output logic   [WIDTH:0]              stop
 );
 
   typedef num_t [WIDTH:0] pre_t;
@@ -232,9 +239,8 @@ module sf_thread_sel_run
   // Prefix, stop reason and use
   // ---------------------------------------------------------------------------
   // The prefix is a thermometer, so its end is one-hot and selects the use
-  // from the counts at that position.
-  logic [WIDTH:0] stop;
-
+  // from the counts at that position. Only the checkpoints and the integer
+  // queues depend on the room, and their counts are ready before the prefix.
   always_comb begin
     logic run;
     run = 1'b1;
@@ -253,24 +259,30 @@ module sf_thread_sel_run
   end
 
   always_comb begin
+    pre_used  = '0;
+    pre_lanes = n_lanes;
+    for (int e = 0; e <= WIDTH; e++) begin
+      pre_used[e][RES_ROB]  = num_t'(e);
+      pre_used[e][RES_IREG] = n_ireg[e];
+      pre_used[e][RES_FREG] = n_freg[e];
+      pre_used[e][RES_LDC]  = n_ldc[e];
+      pre_used[e][RES_STC]  = n_stc[e];
+      for (int q = Q_MEM; q < NUM_QUEUES; q++) pre_used[e][RES_Q0+q] = n_q[q][e];
+    end
+    for (int e = 1; e <= WIDTH; e++) begin
+      pre_used[e][RES_CKPT]       = pre_used[e-1][RES_CKPT] + num_t'(ckpt[e-1]);
+      pre_used[e][RES_Q0+Q_INT_A] = pre_used[e-1][RES_Q0+Q_INT_A] + num_t'(ins[e-1][Q_INT_A]);
+      pre_used[e][RES_Q0+Q_INT_B] = pre_used[e-1][RES_Q0+Q_INT_B] + num_t'(ins[e-1][Q_INT_B]);
+    end
+  end
+
+  always_comb begin
     used       = '0;
     lanes_used = '0;
     for (int e = 0; e <= WIDTH; e++) begin
       if (stop[e]) begin
-        used[RES_ROB]     = used[RES_ROB] | num_t'(e);
-        used[RES_IREG]    = used[RES_IREG] | n_ireg[e];
-        used[RES_FREG]    = used[RES_FREG] | n_freg[e];
-        used[RES_LDC]     = used[RES_LDC] | n_ldc[e];
-        used[RES_STC]     = used[RES_STC] | n_stc[e];
-        for (int q = Q_MEM; q < NUM_QUEUES; q++) used[RES_Q0+q] = used[RES_Q0+q] | n_q[q][e];
-        lanes_used        = lanes_used | n_lanes[e];
-      end
-    end
-    for (int k = 0; k < WIDTH; k++) begin
-      if (take[k]) begin
-        used[RES_CKPT]      = used[RES_CKPT] + num_t'(ckpt[k]);
-        used[RES_Q0+Q_INT_A] = used[RES_Q0+Q_INT_A] + num_t'(ins[k][Q_INT_A]);
-        used[RES_Q0+Q_INT_B] = used[RES_Q0+Q_INT_B] + num_t'(ins[k][Q_INT_B]);
+        used       = used | pre_used[e];
+        lanes_used = lanes_used | pre_lanes[e];
       end
     end
   end
