@@ -125,7 +125,7 @@ module sf_dispatch_chk
   endfunction
 
   function automatic logic is_st(op_class_e c);
-    return (c == OC_STORE) || (c == OC_STA) || (c == OC_STD) || (c == OC_AMO);
+    return (c == OC_STORE) || (c == OC_STA) || (c == OC_STD);
   endfunction
 
   function automatic logic hit(tid_t tid, seq_t seq);

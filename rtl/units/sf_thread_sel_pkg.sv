@@ -64,7 +64,7 @@ package sf_thread_sel_pkg;
     d.cbr    = uop_is_cond_branch(u);
     d.serial = uop_is_serial(u);
     d.ldc    = (u.cls == OC_LOAD) || amo;
-    d.stc    = store || amo;
+    d.stc    = store;
     d.split  = HAS_STD && (store || amo);
     d.int_a  = (u.cls == OC_MUL) || (u.cls == OC_DIV) || (u.cls == OC_SYS);
     d.int_b  = (u.cls == OC_BRANCH);

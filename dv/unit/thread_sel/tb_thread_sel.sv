@@ -216,7 +216,7 @@ module tb_thread_sel;
     o.takes[RES_FREG] = int'(uop_writes_fp(o.uop));
     o.takes[RES_CKPT] = int'(o.ckpt);
     o.takes[RES_LDC]  = int'(o.uop.cls == OC_LOAD || o.uop.cls == OC_AMO);
-    o.takes[RES_STC]  = int'(is_store(o.uop.cls) || o.uop.cls == OC_AMO);
+    o.takes[RES_STC]  = int'(is_store(o.uop.cls));
     if (!z) o.takes[RES_Q0+o.queue] = 1;
     if (splits(o.uop.cls)) o.takes[RES_Q0+Q_STD] = 1;
   endfunction
@@ -1017,7 +1017,7 @@ module tb_thread_sel;
           if (e.op.tid != t || !e.op.killed) continue;
           if (!e.half && !e.op.mem_left) begin
             if (e.op.uop.cls == OC_LOAD || e.op.uop.cls == OC_AMO) ld_ret_pend++;
-            if (is_store(e.op.uop.cls) || e.op.uop.cls == OC_AMO) st_ret_pend++;
+            if (is_store(e.op.uop.cls)) st_ret_pend++;
           end
           iq_used[q][e.idx] = 1'b0;
           iq_occ[q][t]--;
@@ -1087,7 +1087,7 @@ module tb_thread_sel;
           else ld_open--;
           o.ld_slot = 1'b1;
         end
-        if (!e.half && (is_store(o.uop.cls) || o.uop.cls == OC_AMO)) begin
+        if (!e.half && is_store(o.uop.cls)) begin
           if (st_open == 0) tb_error("store packet left with no store slot granted");
           else st_open--;
           o.st_slot = 1'b1;
