@@ -291,6 +291,29 @@ pass, against the room that the rank 0 thread leaves, so a group holds at most
 two threads. A thread takes the longest prefix of its window whose ops all
 pass.
 
+Every check of an op compares a count of the ops ahead of it in the window
+with a room. The counts (ops, registers, credits, checkpoints, queue entries
+and lanes ahead of each op) depend on the window alone and are formed in
+parallel. Each room reaches the checks as a thermometer, whose bit ``v`` is
+set while the room exceeds ``v``, so a check is one bit picked by its count.
+The allowance less the thread's take in the group ahead is a compare of the
+allowance with that take plus ``v``, and the smaller of two rooms is an AND
+of their thermometers. The room of the second pass is formed behind every
+thread that can take rank 0 and for every length of its pick, with the pool
+thermometers shifted down by the use of that length. The end of the pick
+and the rank then select one, so no count is added after the first pass.
+
+An ALU op goes to the preferred integer queue while the ops ahead of it that
+can go there stay below that queue's room. The other queue then holds its
+bound ops and the ALU ops that spilled over, and the number that spilled
+over is formed for every room of the preferred queue and picked by it. The
+staging buffer forms its next head, count and sequence number for every
+length of the pick, and the end of the pick selects one.
+
+These forms give the same picks as a serial count of the window in every
+cycle. ``make test-thread_sel`` reports the same number of ops picked in
+every test before and after them.
+
 4.2 Stall Reasons
 -----------------
 
@@ -342,3 +365,32 @@ allowance and the free pools after the group ahead, because a pool held empty
 outside the engine (load and store credits not yet granted) is no wait of
 thread select. A bound below the thread count is checked as the thread count,
 because every thread may fill a group in turn.
+
+4.4 Timing
+----------
+
+The table below gives the worst setup slack of ``sf_thread_sel`` alone at the
+slow corner after synthesis, before placement, with the unit constraints of
+400 MHz and a 750 ps input and output budget, from ``make synth-thread_sel``.
+The first column names the design state measured.
+
+==================================  ============  ============  ========  ==========
+State                               In to reg     Reg to reg    Cells     Worst
+==================================  ============  ============  ========  ==========
+Serial counts of the window         -1,978 ps     not recorded  over 40k  -1,978 ps
+Thermometers, shift after rank      -1,246 ps     -1,110 ps     120,073   -1,246 ps
+Room formed for every pick length   not measured  not measured
+==================================  ============  ============  ========  ==========
+
+The worst path with the pool shift after the rank starts at an allowance
+input and passes the first-pass run of thread 0, the rank logic, a chain of
+ten buffers that drives the shift of every pool thermometer by the use of
+the rank 0 thread, the second-pass run of thread 3 and the count of the
+pick, and ends at the registered stall reason. The buffer chain alone takes
+about 500 ps. The flow buffers a net of high fanout as a chain rather than a
+tree, so a late select of many room bits costs about 50 ps for every ten
+loads. Forming the second-pass room for every length of the first thread's
+pick (section 4.1) removes the shift from the path but not the fanout of the
+rank select. The thermometers and the counts formed for every room of the
+preferred integer queue also triple the cell count, which layout must allow
+for.
