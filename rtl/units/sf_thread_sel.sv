@@ -36,6 +36,7 @@ module sf_thread_sel
   num_t    [NUM_THREADS-1:0]               br_room;
   logic    [NUM_THREADS-1:0]               active;
   num_t    [NUM_THREADS-1:0]               take_n;
+  logic    [NUM_THREADS-1:0][   WIDTH-1:0] take_f;
   logic    [NUM_THREADS-1:0]               fb_set;
   seq_t    [NUM_THREADS-1:0]               fb_set_seq;
 
@@ -58,7 +59,7 @@ module sf_thread_sel
         .res_valid (recov.res_valid),
         .res_tid   (recov.res_tid),
         .res_seq   (recov.res_seq),
-        .take_n    (take_n[t]),
+        .take      (take_f[t]),
         .fb_set    (fb_set[t]),
         .fb_set_seq(fb_set_seq[t]),
         .win_valid (win_valid[t]),
@@ -114,37 +115,52 @@ module sf_thread_sel
   // ===========================================================================
   // Allowances cover every group up to the one ahead. Each thread's own take
   // in that group comes off its allowance, and the whole group's take comes
-  // off the free pools, so the pools are never over-committed.
-  room_t [NUM_THREADS-1:0][NUM_RES-1:0] own;
-  room_t [    NUM_RES-1:0]              pool;
-  room_t                                pool_segs;
-  room_t [NUM_THREADS-1:0]              tail;
-  logic  [NUM_THREADS-1:0]              pref_b;
-  logic  [NUM_THREADS-1:0]              go;
+  // off the free pools, so the pools are never over-committed. Room reaches
+  // the slot runs as thermometers, so that taking the lagging takes off and
+  // the minimum of two rooms are a compare with a registered count and an
+  // AND. The pools reach twice the window, because the second pass shifts
+  // them by the use of the first thread.
+  localparam int SPAN = 2 * WIDTH;
+
+  typedef logic [SPAN-1:0] span_t;
+
+  therm_t [NUM_THREADS-1:0][NUM_RES-1:0] own;
+  span_t  [    NUM_RES-1:0]              pool;
+  logic   [            1:0]              pool_segs;
+  room_t  [NUM_THREADS-1:0]              tail;
+  therm_t [NUM_THREADS-1:0]              tail_above;
+  logic   [NUM_THREADS-1:0]              pref_b;
+  logic   [NUM_THREADS-1:0]              go;
+
+  // saturated room less the lagging take exceeds v
+  function automatic logic room_above(cnt_t room, num_t lagging, int v);
+    return int'(room_sat(room)) > int'(lagging) + v;
+  endfunction
 
   always_comb begin
     for (int r = 0; r < NUM_RES; r++) begin
-      pool[r] = room_sub(room_sat(allow.pool[r]), room_t'(lag_all[r]));
+      for (int i = 0; i < SPAN; i++) pool[r][i] = room_above(allow.pool[r], lag_all[r], i);
     end
-    pool_segs = room_sub(room_sat(allow.pool[RES_ROB]), room_t'(lag_segs));
+    for (int s = 0; s < 2; s++) pool_segs[s] = room_above(allow.pool[RES_ROB], lag_segs, s);
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       room_t tr;
       room_t lr;
       for (int r = 0; r < NUM_RES; r++) begin
-        own[t][r] = room_sub(room_sat(allow.allow[t][r]), room_t'(lag[t][r]));
+        for (int v = 0; v < WIDTH; v++) own[t][r][v] = room_above(allow.allow[t][r], lag[t][r], v);
       end
 
       // tail segment room after the thread's ops in the group ahead
       tr = room_t'(allow.tail_room[t]);
       lr = room_t'(lag[t][RES_ROB]);
       tail[t] = (lr <= tr) ? tr - lr : tr + room_t'(SEG_ENTRIES) - lr;
+      for (int v = 0; v < WIDTH; v++) tail_above[t][v] = int'(tail[t]) > v;
 
       // less occupied integer queue, unless the thread has no room in it
       if (allow.int_b_first) begin
-        pref_b[t] = (own[t][RES_Q0+Q_INT_B] != '0) || (own[t][RES_Q0+Q_INT_A] == '0);
+        pref_b[t] = own[t][RES_Q0+Q_INT_B][0] || !own[t][RES_Q0+Q_INT_A][0];
       end else begin
-        pref_b[t] = (own[t][RES_Q0+Q_INT_A] == '0) && (own[t][RES_Q0+Q_INT_B] != '0);
+        pref_b[t] = !own[t][RES_Q0+Q_INT_A][0] && own[t][RES_Q0+Q_INT_B][0];
       end
 
       go[t] = active[t] && !recov.hold[t] && !kill.valid[t];
@@ -164,51 +180,63 @@ module sf_thread_sel
   logic   [NUM_THREADS-1:0][  WIDTH-1:0] ckpt1;
   logic   [NUM_THREADS-1:0][  WIDTH-1:0] fb1;
   num_t   [NUM_THREADS-1:0][NUM_RES-1:0] used1;
-  room_t  [NUM_THREADS-1:0]              lanes1;
   stall_e [NUM_THREADS-1:0]              why1;
   logic   [NUM_THREADS-1:0]              eligible;
 
-  function automatic room_t rob_cap(room_t own_rob, room_t tail_room, room_t segs);
-    room_t reach;
-    // A whole tail segment plus a new one passes the room width, so saturate
-    reach = (segs != '0) ? room_sat(cnt_t'(tail_room) + cnt_t'(SEG_ENTRIES)) : tail_room;
-    return room_min(own_rob, reach);
+  num_t   [NUM_THREADS-1:0][WIDTH:0][NUM_RES-1:0] pre1;
+  room_t  [NUM_THREADS-1:0][WIDTH:0]              pre_lanes1;
+  logic   [NUM_THREADS-1:0][WIDTH:0]              stop1;
+
+  function automatic therm_t below(int limit);
+    therm_t t;
+    for (int v = 0; v < WIDTH; v++) t[v] = v < limit;
+    return t;
   endfunction
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_first
-    room_t [NUM_QUEUES-1:0] cap_q;
+    therm_t [NUM_QUEUES-1:0] cap_q;
+    therm_t                  cap_rob;
+    therm_t                  br_above;
+    room_t                   lanes_used;
 
     always_comb begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        cap_q[q] = room_min(room_min(own[t][RES_Q0+q], pool[RES_Q0+q]), room_t'(INS_MAX));
+        cap_q[q] = own[t][RES_Q0+q] & pool[RES_Q0+q][WIDTH-1:0] & below(INS_MAX);
+      end
+      for (int v = 0; v < WIDTH; v++) begin
+        cap_rob[v]  = own[t][RES_ROB][v] && (pool_segs[0] || tail_above[t][v]);
+        br_above[v] = v < int'(br_room[t]);
       end
     end
 
     sf_thread_sel_run u_run (
         .op_valid  (win_valid[t] & {WIDTH{go[t]}}),
         .op_dec    (win_dec[t]),
-        .slots     (num_t'(WIDTH)),
-        .lanes     (room_t'(WIDTH)),
-        .cap_rob   (rob_cap(own[t][RES_ROB], tail[t], pool_segs)),
-        .cap_ireg  (room_min(own[t][RES_IREG], pool[RES_IREG])),
-        .cap_freg  (room_min(own[t][RES_FREG], pool[RES_FREG])),
-        .cap_ldc   (room_min(own[t][RES_LDC], pool[RES_LDC])),
-        .cap_stc   (room_min(own[t][RES_STC], pool[RES_STC])),
+        .slots     ('1),
+        .lanes     ('1),
+        .cap_rob   (cap_rob),
+        .cap_ireg  (own[t][RES_IREG] & pool[RES_IREG][WIDTH-1:0]),
+        .cap_freg  (own[t][RES_FREG] & pool[RES_FREG][WIDTH-1:0]),
+        .cap_ldc   (own[t][RES_LDC] & pool[RES_LDC][WIDTH-1:0]),
+        .cap_stc   (own[t][RES_STC] & pool[RES_STC][WIDTH-1:0]),
         .cap_q     (cap_q),
-        .ckpt_own  (room_min(own[t][RES_CKPT], pool[RES_CKPT])),
-        .ckpt_group(room_t'(CKPT_GROUP)),
+        .ckpt_own  (own[t][RES_CKPT] & pool[RES_CKPT][WIDTH-1:0]),
+        .ckpt_group(below(CKPT_GROUP)),
         .pref_b    (pref_b[t]),
         .first     (1'b1),
         .idle      (idle[t]),
         .fb_free   (!fb_open[t]),
-        .br_room   (br_room[t]),
+        .br_room   (br_above),
         .take      (take1[t]),
         .to_b      (to_b1[t]),
         .ckpt      (ckpt1[t]),
         .fallback  (fb1[t]),
         .used      (used1[t]),
-        .lanes_used(lanes1[t]),
-        .reason    (why1[t])
+        .lanes_used(lanes_used),
+        .reason    (why1[t]),
+        .pre_used  (pre1[t]),
+        .pre_lanes (pre_lanes1[t]),
+        .stop      (stop1[t])
     );
 
     assign eligible[t] = take1[t][0];
@@ -239,22 +267,16 @@ module sf_thread_sel
   // ===========================================================================
   // Second pass: room left after the first thread
   // ===========================================================================
-  num_t  [NUM_RES-1:0] used0;
-  room_t               lanes0;
-  logic                serial0;
-  logic                seg0;
+  num_t [NUM_RES-1:0] used0;
+  logic               serial0;
 
   always_comb begin
     used0   = '0;
-    lanes0  = '0;
     serial0 = 1'b0;
-    seg0    = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (rank0[t]) begin
         used0   = used0 | used1[t];
-        lanes0  = lanes0 | lanes1[t];
         serial0 = serial0 | win_dec[t][0].serial;
-        seg0    = seg0 | (room_t'(used1[t][RES_ROB]) > tail[t]);
       end
     end
   end
@@ -265,30 +287,95 @@ module sf_thread_sel
   logic   [NUM_THREADS-1:0][WIDTH-1:0] fb2;
   stall_e [NUM_THREADS-1:0]            why2;
 
-  room_t  [    NUM_RES-1:0]            pool2;
-  room_t                               pool2_segs;
-  num_t                                slots2;
+  // The room behind every thread that can take rank 0 is formed for every
+  // length of its pick, from counts ready before the pick ends, and the end
+  // of the pick and the rank select it. The pools are shifted down by the
+  // use of the first thread.
+  therm_t [NUM_THREADS-1:0][   NUM_RES-1:0] pool_after;
+  therm_t [NUM_THREADS-1:0]                 slots_after;
+  therm_t [NUM_THREADS-1:0]                 lanes_after;
+  therm_t [NUM_THREADS-1:0][NUM_QUEUES-1:0] ins_after;
+  therm_t [NUM_THREADS-1:0]                 ckpt_after;
+  logic   [NUM_THREADS-1:0]                 seg_after;
+  logic   [NUM_THREADS-1:0]                 first_after;
 
   always_comb begin
-    for (int r = 0; r < NUM_RES; r++) pool2[r] = room_sub(pool[r], room_t'(used0[r]));
-    pool2_segs = room_sub(pool_segs, room_t'(seg0));
-    slots2     = serial0 ? '0 : num_t'(WIDTH) - used0[RES_ROB];
+    pool_after  = '0;
+    slots_after = '0;
+    lanes_after = '0;
+    ins_after   = '0;
+    ckpt_after  = '0;
+    seg_after   = '0;
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      first_after[u] = stop1[u][0];
+      for (int e = 0; e <= WIDTH; e++) begin
+        if (stop1[u][e]) begin
+          for (int v = 0; v < WIDTH; v++) begin
+            for (int r = 0; r < NUM_RES; r++) begin
+              pool_after[u][r][v] = pool_after[u][r][v] | pool[r][int'(pre1[u][e][r])+v];
+            end
+            slots_after[u][v] = slots_after[u][v] | (e + v < WIDTH);
+            lanes_after[u][v] = lanes_after[u][v] | (int'(pre_lanes1[u][e]) + v < WIDTH);
+            ckpt_after[u][v]  = ckpt_after[u][v] | (int'(pre1[u][e][RES_CKPT]) + v < CKPT_GROUP);
+            for (int q = 0; q < NUM_QUEUES; q++) begin
+              ins_after[u][q][v] = ins_after[u][q][v] | (int'(pre1[u][e][RES_Q0+q]) + v < INS_MAX);
+            end
+          end
+          seg_after[u] = seg_after[u] | (e > int'(tail[u]));
+        end
+      end
+    end
+  end
+
+  therm_t [    NUM_RES-1:0]            pool2;
+  logic                                pool2_segs;
+  therm_t                              slots2;
+  therm_t                              lanes2;
+  therm_t [ NUM_QUEUES-1:0]            ins2;
+  therm_t                              ckpt_group2;
+  logic                                first2;
+
+  always_comb begin
+    logic seg0;
+    pool2       = '0;
+    slots2      = '0;
+    lanes2      = '0;
+    ins2        = '0;
+    ckpt_group2 = '0;
+    first2      = 1'b0;
+    seg0        = 1'b0;
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      if (rank0[u]) begin
+        pool2       = pool2 | pool_after[u];
+        slots2      = slots2 | slots_after[u];
+        lanes2      = lanes2 | lanes_after[u];
+        ins2        = ins2 | ins_after[u];
+        ckpt_group2 = ckpt_group2 | ckpt_after[u];
+        first2      = first2 | first_after[u];
+        seg0        = seg0 | seg_after[u];
+      end
+    end
+    if (serial0) slots2 = '0;
+    pool2_segs = seg0 ? pool_segs[1] : pool_segs[0];
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_second
-    room_t [NUM_QUEUES-1:0] cap_q;
-    num_t  [   NUM_RES-1:0] used;
-    room_t                  lanes_used;
+    therm_t [NUM_QUEUES-1:0] cap_q;
+    therm_t                  cap_rob;
+    therm_t                  br_above;
+    num_t   [   NUM_RES-1:0] used;
+    room_t                   lanes_used;
+    // verilator lint_off UNUSEDSIGNAL
+    num_t   [WIDTH:0][NUM_RES-1:0] used_pre;
+    room_t  [WIDTH:0]              lanes_pre;
+    logic   [WIDTH:0]              stop;
+    // verilator lint_on UNUSEDSIGNAL
 
     always_comb begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        cap_q[q] = room_min(
-          room_min(
-            own[t][RES_Q0+q], pool2[RES_Q0+q]
-          ),
-          room_sub(
-            room_t'(INS_MAX), room_t'(used0[RES_Q0+q]))
-        );
+      for (int q = 0; q < NUM_QUEUES; q++) cap_q[q] = own[t][RES_Q0+q] & pool2[RES_Q0+q] & ins2[q];
+      for (int v = 0; v < WIDTH; v++) begin
+        cap_rob[v]  = own[t][RES_ROB][v] && (pool2_segs || tail_above[t][v]);
+        br_above[v] = v < int'(br_room[t]);
       end
     end
 
@@ -296,34 +383,36 @@ module sf_thread_sel
         .op_valid  (win_valid[t] & {WIDTH{go[t]}}),
         .op_dec    (win_dec[t]),
         .slots     (slots2),
-        .lanes     (room_sub(room_t'(WIDTH), lanes0)),
-        .cap_rob   (rob_cap(own[t][RES_ROB], tail[t], pool2_segs)),
-        .cap_ireg  (room_min(own[t][RES_IREG], pool2[RES_IREG])),
-        .cap_freg  (room_min(own[t][RES_FREG], pool2[RES_FREG])),
-        .cap_ldc   (room_min(own[t][RES_LDC], pool2[RES_LDC])),
-        .cap_stc   (room_min(own[t][RES_STC], pool2[RES_STC])),
+        .lanes     (lanes2),
+        .cap_rob   (cap_rob),
+        .cap_ireg  (own[t][RES_IREG] & pool2[RES_IREG]),
+        .cap_freg  (own[t][RES_FREG] & pool2[RES_FREG]),
+        .cap_ldc   (own[t][RES_LDC] & pool2[RES_LDC]),
+        .cap_stc   (own[t][RES_STC] & pool2[RES_STC]),
         .cap_q     (cap_q),
-        .ckpt_own  (room_min(own[t][RES_CKPT], pool2[RES_CKPT])),
-        .ckpt_group(room_sub(room_t'(CKPT_GROUP), room_t'(used0[RES_CKPT]))),
+        .ckpt_own  (own[t][RES_CKPT] & pool2[RES_CKPT]),
+        .ckpt_group(ckpt_group2),
         .pref_b    (pref_b[t]),
-        .first     (used0[RES_ROB] == '0),
+        .first     (first2),
         .idle      (idle[t]),
         .fb_free   (!fb_open[t]),
-        .br_room   (br_room[t]),
+        .br_room   (br_above),
         .take      (take2[t]),
         .to_b      (to_b2[t]),
         .ckpt      (ckpt2[t]),
         .fallback  (fb2[t]),
         .used      (used),
         .lanes_used(lanes_used),
-        .reason    (why2[t])
+        .reason    (why2[t]),
+        .pre_used  (used_pre),
+        .pre_lanes (lanes_pre),
+        .stop      (stop)
     );
   end
 
   // ===========================================================================
   // Picks per thread
   // ===========================================================================
-  logic [NUM_THREADS-1:0][WIDTH-1:0] take_f;
   logic [NUM_THREADS-1:0][WIDTH-1:0] to_b_f;
   logic [NUM_THREADS-1:0][WIDTH-1:0] ckpt_f;
   logic [NUM_THREADS-1:0][WIDTH-1:0] fb_f;
@@ -482,9 +571,14 @@ module sf_thread_sel
     return r;
   endfunction
 
+  // A slot's port alternates with every op ahead of it in the group. The
+  // valid slots are a prefix, so the ops ahead are counted whether or not
+  // they are valid, and only the next state waits for the valid bits.
   always_comb begin
     logic [ALTS-1:0] flip;
+    logic [ALTS-1:0] kept;
     flip = '0;
+    kept = '0;
     for (int i = 0; i < WIDTH; i++) begin
       op_class_e            c;
       logic      [ALTS-1:0] turn;
@@ -512,9 +606,10 @@ module sf_thread_sel
       else p = PORT_A + port_t'(PAIR_A && turn[ALT_A]);
       g_port[i] = unfenced(p, ctl.fence);
 
-      if (g_valid[i]) flip = flip ^ alt_of[i];
+      flip = flip ^ alt_of[i];
+      if (g_valid[i]) kept = kept ^ alt_of[i];
     end
-    alt_d = alt_q ^ flip;
+    alt_d = alt_q ^ kept;
   end
 
   // ===========================================================================
@@ -562,7 +657,7 @@ module sf_thread_sel
     for (int t = 0; t < NUM_THREADS; t++) begin
       waiting[t] = go[t] && win_valid[t][0] && !(win_dec[t][0].serial && !idle[t]) &&
                    !(fb_open[t] && br_room[t] == '0);
-      served[t] = take_n[t] != '0;
+      served[t] = take_f[t][0];
     end
   end
 

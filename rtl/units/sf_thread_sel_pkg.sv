@@ -25,6 +25,9 @@ package sf_thread_sel_pkg;
   typedef logic [ROOM_W-1:0] room_t;
   typedef logic [NUM_W-1:0] num_t;
 
+  // Room as a thermometer, bit v set while the room exceeds v
+  typedef logic [WIDTH-1:0] therm_t;
+
   // ---------------------------------------------------------------------------
   // Decoded op, written with the op into staging
   // ---------------------------------------------------------------------------
@@ -61,7 +64,7 @@ package sf_thread_sel_pkg;
     d.cbr    = uop_is_cond_branch(u);
     d.serial = uop_is_serial(u);
     d.ldc    = (u.cls == OC_LOAD) || amo;
-    d.stc    = store || amo;
+    d.stc    = store;
     d.split  = HAS_STD && (store || amo);
     d.int_a  = (u.cls == OC_MUL) || (u.cls == OC_DIV) || (u.cls == OC_SYS);
     d.int_b  = (u.cls == OC_BRANCH);
