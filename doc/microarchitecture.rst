@@ -142,6 +142,15 @@ readiness, shadow mask and producer entry with the wakeups, hit clears and
 cancels of the same cycle applied. ``sf_dispatch`` overrides these for a
 source produced by an older slot of the same group.
 
+Each queue registers ``occ`` and ``free_cnt`` at the end of the cycle from
+its valid entries and the slots of the DS group sent to it. A slot counts
+whether or not it is killed in DS, and an entry freed in a cycle is dropped
+from the counts only one cycle later. Both differences leave the counts at or
+above the true occupancy for one cycle, which keeps the allowances on the safe
+side. The counts do not depend on the kill compare, the slot's thread or the
+free-entry search, so the dispatch thread number stays off the path into
+``free_cnt``.
+
 2.8 Wakeup and Replay
 ---------------------
 
@@ -223,7 +232,23 @@ past the kill point. An exception at the oldest op retires nothing, so the
 exception goes first without a retire in between, and the interrupt is taken
 at the next boundary.
 
-2.12 Outputs in Reset
+2.12 Issue Port Binding
+-----------------------
+
+Thread select binds each op to one port of its queue, alternating between
+the two ports of INT_A, INT_B, the load ports and the FP ports, and the
+binding travels with the entry. A port picks the oldest ready op bound to
+it, or to its sibling while the sibling is fenced. A port with no such
+request takes a spare pick instead: the youngest ready op bound to its
+sibling that it can run, provided an older op that the sibling requests is
+also ready. The sibling grants its oldest request, so the two grants of a
+queue never name the same entry, and a lone ready op always stays with the
+port it is bound to. An op of a class that only one port runs (multiply,
+divide, system, store address) is never taken by the other port. The port
+that issues an op holds it while it waits for a response, whatever its
+binding.
+
+2.13 Outputs in Reset
 ---------------------
 
 Reset is synchronous, so the output registers keep their old values during
@@ -250,7 +275,8 @@ Step   Logic                                       Module
 2      request: every source ready, entry          ``sf_iq_queue``
        waiting, port and class free
 3      oldest request: AND-OR of the request       ``sf_iq_pick``
-       vector with the entry's age-matrix row
+       vector with the entry's age-matrix row,
+       or the spare pick when the port has none
 4      grant fanout to every queued source         ``sf_iq``
 5      one-of-32 select of the grant by the        ``sf_iq_src``
        recorded producer entry, OR over the

@@ -314,6 +314,8 @@ module sf_iq_queue
   logic [ENTRIES-1:0][ENTRIES-1:0] elder;
   logic [  PORTS-1:0][  CLS_N-1:0] stop;
   logic [  PORTS-1:0][ENTRIES-1:0] req;
+  logic [  PORTS-1:0][ENTRIES-1:0] spare_req;
+  logic [  PORTS-1:0][ENTRIES-1:0] sibling_req;
   logic [  PORTS-1:0][ENTRIES-1:0] port_grant;
 
   // A class the port cannot execute, or one blocked this cycle, stops it.
@@ -341,6 +343,18 @@ module sf_iq_queue
     end
   end
 
+  // ops bound to the sibling that this port can run
+  always_comb begin
+    for (int l = 0; l < PORTS; l++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        spare_req[l][e] = HAS_SIBLING[l] && valid_q[e] && !issued_q[e] && all_ready[e] &&
+            bind_q[e] == bind_t'(SIBLING[l] - PORT0) && !fence[PORT0+l] &&
+            !(|(cls_onehot[e] & stop[l]));
+      end
+      sibling_req[l] = HAS_SIBLING[l] ? req[SIBLING[l]-PORT0] : '0;
+    end
+  end
+
   sf_iq_age #(
       .ENTRIES(ENTRIES),
       .LANES  (LANES)
@@ -357,9 +371,11 @@ module sf_iq_queue
     sf_iq_pick #(
         .ENTRIES(ENTRIES)
     ) u_pick (
-        .req  (req[l]),
-        .elder(elder),
-        .grant(port_grant[l])
+        .req        (req[l]),
+        .spare_req  (spare_req[l]),
+        .sibling_req(sibling_req[l]),
+        .elder      (elder),
+        .grant      (port_grant[l])
     );
 
     always_comb begin
@@ -584,23 +600,25 @@ module sf_iq_queue
   // Counts
   // ---------------------------------------------------------------------------
   // Occupancy counts this cycle's writes but drops this cycle's frees only a
-  // cycle later, which keeps the allowances on the safe side.
+  // cycle later, which keeps the allowances on the safe side. Writes are
+  // counted by the slots sent to the queue, before the kill compare and the
+  // free-entry search, so that the dispatch thread number stays off the path
+  // into the counts. A killed slot is counted for that one cycle.
   logic [    ENTRIES-1:0] kill_ld_q;
   logic [    ENTRIES-1:0] kill_st_q;
   cnt_t [NUM_THREADS-1:0] occ_d;
   cnt_t                   used_d;
 
   always_comb begin
-    used_d = '0;
+    used_d = cnt_t'($countones(valid_q)) + cnt_t'($countones(ds_valid));
     for (int t = 0; t < NUM_THREADS; t++) begin
       occ_d[t] = '0;
       for (int e = 0; e < ENTRIES; e++) begin
         if (valid_q[e] && tid_q[e] == tid_t'(t)) occ_d[t] += 1'b1;
       end
-      for (int k = 0; k < LANES; k++) begin
-        if (lane_we[k] && lane_tid[k] == tid_t'(t)) occ_d[t] += 1'b1;
+      for (int s = 0; s < WIDTH; s++) begin
+        if (ds_valid[s] && ds_tid[s] == tid_t'(t)) occ_d[t] += 1'b1;
       end
-      used_d += occ_d[t];
     end
   end
 

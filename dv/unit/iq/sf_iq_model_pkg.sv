@@ -252,6 +252,17 @@ package sf_iq_model_pkg;
       return 1;
     endfunction
 
+    // waiting and ready, bound to the sibling and runnable here
+    function bit spare_requests(in_t in, int q, int e, int p, int sib);
+      if (!ent[q][e].valid || ent[q][e].issued) return 0;
+      for (int i = 0; i < NSRC; i++) begin
+        if (ent[q][e].src[i].tag.valid && !ent[q][e].src[i].ready) return 0;
+      end
+      if (ent[q][e].port != sib || in.fence[p]) return 0;
+      if (!runs_on(p, ent[q][e].cls) || class_blocked(in, p, ent[q][e].cls)) return 0;
+      return 1;
+    endfunction
+
     function pkt_t packet(int q, int e, shadow_t clear);
       pkt_t k;
       k            = '0;
@@ -309,12 +320,39 @@ package sf_iq_model_pkg;
             grant[p] = e;
           end
         end
+      end
+
+      // a port with no request takes the youngest op of its sibling that has
+      // an older request of the sibling ahead of it
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int q;
+        int sib;
+        int cand;
+        q    = PORT_QUEUE[p];
+        sib  = PORT_SIBLING[p];
+        cand = -1;
+        if (grant[p] >= 0 || sib < 0) continue;
+        for (int e = 0; e < Q_ENTRIES[q]; e++) begin
+          if (!spare_requests(in, q, e, p, sib)) continue;
+          if (cand < 0 || ent[q][e].age > ent[q][cand].age) cand = e;
+        end
+        if (cand < 0) continue;
+        for (int e = 0; e < Q_ENTRIES[q]; e++) begin
+          if (requests(in, q, e, sib) && ent[q][e].age < ent[q][cand].age) grant[p] = cand;
+        end
+        if (grant[p] >= 0) hit("spare_pick");
+        else hit("spare_held");
+      end
+
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int q;
+        q = PORT_QUEUE[p];
         // a killed or cancelled winner loses its packet, the port idles
         pick[p] = grant[p] >= 0 && !killed[q][grant[p]] && !cancelled(q, grant[p], in.cancel_mask);
         pkt[p]  = (grant[p] >= 0) ? packet(q, grant[p], in.clear_mask) : '0;
         if (grant[p] >= 0 && killed[q][grant[p]]) hit("killed_grant");
         if (grant[p] >= 0 && !killed[q][grant[p]] && !pick[p]) hit("cancelled_grant");
-        if (pick[p] && ent[q][grant[p]].port != p) hit("fence_takeover");
+        if (pick[p] && ent[q][grant[p]].port != p && in.fence[ent[q][grant[p]].port]) hit("fence_takeover");
         if (pick[p] && (is_load(ent[q][grant[p]].cls) || is_divide(ent[q][grant[p]].cls))) begin
           picks.push_back('{p, ent[q][grant[p]].cls,
                           load_port_index(p) * SHADOW_SLOTS + int'(in.slot_now), cycle});
@@ -523,6 +561,8 @@ package sf_iq_model_pkg;
         for (int k = 0; k < lane_slot[q].size() && k < MAX_LANES; k++) begin
           int s;
           s = lane_slot[q][k];
+          // a slot sent to the queue counts for one cycle, killed or not
+          occ[q][in.ds_tid[s]]++;
           if (k < free_list.size()) idx[s] = free_list[k];
           if (k < free_list.size() && !hits(in, in.ds_tid[s], in.ds_seq[s])) begin
             ment_t w;
@@ -569,7 +609,6 @@ package sf_iq_model_pkg;
               w.src[i].ready = 1;
             end
             nxt[q][e] = w;
-            occ[q][w.tid]++;
             if (!tids[w.tid]) nthreads++;
             tids[w.tid] = 1;
           end

@@ -246,14 +246,18 @@ module tb_iq;
       stim.cycle(in);
       expect_quiet(PORT_B0, "blocked port");
     end
+    // the sibling is blocked, so it takes no spare pick
     in = stim.idle();
+    in.block[PORT_B1][OC_ALU] = 1'b1;
     stim.cycle(in);
     expect_issue(PORT_B0, 0, s[1], "oldest ready");
     in = stim.idle();
+    in.block[PORT_B1][OC_ALU] = 1'b1;
     stim.wake(in, 0, 1, '0);
     stim.cycle(in);
     expect_issue(PORT_B0, 0, s[2], "next oldest ready");
     in = stim.idle();
+    in.block[PORT_B1][OC_ALU] = 1'b1;
     stim.cycle(in);
     expect_issue(PORT_B0, 0, s[0], "woken oldest");
     in = stim.idle();
@@ -308,6 +312,7 @@ module tb_iq;
     for (int g = 0; g < 2; g++) begin
       for (int k = 0; k < 4; k++) begin
         in = stim.idle();
+        in.block[PORT_B1][OC_ALU] = 1'b1;
         stim.cycle(in);
         expect_issue(PORT_B0, tid[g][order[g][k]], s[g][order[g][k]], $sformatf(
                      "group %0d position %0d", g, k));
@@ -467,6 +472,49 @@ module tb_iq;
     stim.cycle(in);
     checks++;
     if (iq_ds.st_credit_ret != 1) fail("store credit of a dropped packet not returned");
+  endtask
+
+  // a port with nothing of its own takes the youngest of its sibling's ops
+  task automatic test_spare();
+    in_t  in;
+    seq_t s  [3];
+    seq_t m  [2];
+    start("spare pick");
+    in = stim.idle();
+    in.block[PORT_B0][OC_ALU] = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      s[k] = stim.add_op(in, k, PORT_B0, 1, OC_ALU);
+      stim.set_src(in, k, 0, 2, 1'b1, '0);
+    end
+    stim.cycle(in);
+    expect_quiet(PORT_B1, "no sibling request to pass");
+    in = stim.idle();
+    stim.cycle(in);
+    expect_issue(PORT_B0, 1, s[0], "owner takes the oldest");
+    expect_issue(PORT_B1, 1, s[2], "sibling takes the youngest");
+    in = stim.idle();
+    stim.cycle(in);
+    expect_issue(PORT_B0, 1, s[1], "owner takes the last");
+    expect_quiet(PORT_B1, "a lone op stays with its owner");
+    in = stim.idle();
+    stim.cycle(in);
+    expect_free(Q_INT_B, Q_ENTRIES[Q_INT_B], "spare picks freed");
+
+    // a class the sibling cannot run stays with its owner
+    in = stim.idle();
+    in.block[P_MUL][OC_MUL] = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      m[k] = stim.add_op(in, k, P_MUL, 1, OC_MUL);
+      stim.set_src(in, k, 0, 2, 1'b1, '0);
+    end
+    stim.cycle(in);
+    in = stim.idle();
+    stim.cycle(in);
+    expect_issue(P_MUL, 1, m[0], "multiply on its port");
+    expect_quiet(PORT_A0 + 1, "no multiply on the sibling");
+    in = stim.idle();
+    stim.cycle(in);
+    expect_issue(P_MUL, 1, m[1], "second multiply on its port");
   endtask
 
   // a fenced port's entries go to its sibling
@@ -673,6 +721,7 @@ module tb_iq;
     test_producer_wakeup();
     test_cancel_rearm();
     test_kill();
+    test_spare();
     test_fence();
     test_divide();
     test_load();
@@ -704,6 +753,8 @@ module tb_iq;
         "credit_st",
         "same_cycle_threads",
         "fence_takeover",
+        "spare_pick",
+        "spare_held",
         "write_cycle_cancel",
         "write_cycle_clear",
         "write_in_grant_cycle",
