@@ -381,6 +381,20 @@ module sf_dispatch
     end
   end
 
+  // Integer queue with fewer entries in use per port, INT_A on a tie. The
+  // queues have one or two ports, so the cross products are shifts.
+  sum_t int_a_used;
+  sum_t int_b_used;
+  logic int_b_first;
+
+  always_comb begin
+    int_a_used  = (sum_t'(Q_ENTRIES[Q_INT_A]) - sum_t'(free[RES_Q0+Q_INT_A])) *
+        sum_t'(Q_PORTS[Q_INT_B]);
+    int_b_used  = (sum_t'(Q_ENTRIES[Q_INT_B]) - sum_t'(free[RES_Q0+Q_INT_B])) *
+        sum_t'(Q_PORTS[Q_INT_A]);
+    int_b_first = int_b_used < int_a_used;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       allow_q       <= '0;
@@ -392,7 +406,7 @@ module sf_dispatch
       allow_q       <= allow_d;
       tail_q        <= tail_room;
       pool_q        <= free;
-      int_b_first_q <= free[RES_Q0+Q_INT_B] > free[RES_Q0+Q_INT_A];
+      int_b_first_q <= int_b_first;
       for (int t = 0; t < NUM_THREADS; t++) begin
         for (int r = 0; r < NUM_RES; r++) occ_q[t][r] <= occ[r][t];
       end
