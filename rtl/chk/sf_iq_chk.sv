@@ -126,6 +126,15 @@ module sf_iq_chk
     else $error("port %0d: picked a killed op", PORT0 + l);
   end
 
+  // a spare pick never takes the entry its sibling grants
+  for (genvar l = 0; l < PORTS; l++) begin : g_pair
+    for (genvar m = l + 1; m < PORTS; m++) begin : g_other
+      a_grants_apart :
+      assert property (@(posedge clk) disable iff (!rst_n) (port_grant[l] & port_grant[m]) == '0)
+      else $error("ports %0d and %0d: both granted one entry", PORT0 + l, PORT0 + m);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
