@@ -383,3 +383,37 @@ The stall reasons are numbered as follows: 1 no ops staged, 2 ROB, 3
 integer registers, 4 FP registers, 5 issue queue, 6 load credits, 7 store
 credits, 8 serialization, 9 recovery, 10 branch cap, 11 slots, 12 thread
 state. Other indices are unmapped.
+
+A thread counts at most one stall reason per cycle, the first reason for
+which it received fewer rename slots than it had ops staged. The rules
+below are applied in order:
+
+* a thread that is not ACTIVE and has ops staged counts reason 12;
+* a thread that is held for recovery or killed counts reason 9;
+* a thread with nothing staged counts reason 1;
+* a thread that took every op it had staged counts nothing;
+* otherwise the reason is that of the first staged op not taken, in the
+  selection pass that decided the thread's picks (the first pass for a
+  thread without a rank), and a thread that could take slots but was given
+  no rank counts reason 11.
+
+The checks of one op are made in the order below, and the first that fails
+gives the reason.
+
+=====  ======  ===================  ==============================================
+Order  Reason  Name                 The op fails when
+=====  ======  ===================  ==============================================
+1      8       serialization        it is serializing and not alone with nothing
+                                    in flight, or it follows a serializing op
+2      10      branch cap           it passes the cap of 32 ops after an open
+                                    branch without a checkpoint, or needs a
+                                    second such branch
+3      11      slots                the group has no slot, lane or checkpoint
+                                    left
+4      2       ROB                  the thread's ROB room is used up
+5      3       integer registers    it writes an integer register beyond the room
+6      4       FP registers         it writes an FP register beyond the room
+7      5       issue queue          one of its queue entries is beyond the room
+8      6       load credits         it needs a load credit beyond the room
+9      7       store credits        it needs a store credit beyond the room
+=====  ======  ===================  ==============================================
