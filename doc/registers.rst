@@ -150,7 +150,7 @@ Bit     Field           Set by
 5       RESERVE_LIMIT   An apply with a shadow reserve above its shadow limit
 6       RESERVE_POOL    An apply or a mode change whose reserves exceed a pool
 7       FLOOR           An apply with a shadow reserve below its floor
-8       LIMIT_POOL      An apply whose limits exceed a pool
+8       LIMIT_POOL      An apply or a mode change whose limits exceed a pool
 9       RANGE           An apply with a zero weight or a starvation bound outside 1 to 32
 ======  ==============  =================================================================
 
@@ -274,8 +274,9 @@ threads are those below the current ``MODE``, whatever their state.
 * A shadow weight is zero, or the shadow starvation bound is zero or above 32
   (RANGE).
 
-The limit rule means that in modes 2 and 4 the limits must be lowered from
-their reset values before an apply can pass. The occupancy registers show
+The limit rule means that the limits must be lowered from their reset
+values, and applied in mode 1, before ``MODE`` can be raised, and that in
+modes 2 and 4 an apply passes only with limits that share the pools. The occupancy registers show
 the per-thread counts that the allocating units report, without delay. A
 thread with no op in flight holds none of any resource, except that it can
 keep the ROB segment in which its last retired op lay, because a segment
@@ -294,9 +295,11 @@ the second cycle after its access phase.
 
 The sequence is as follows.
 
-* An OFFLINE thread that wants to be online spends one cycle in OFFLINE with
-  ``ctl.init`` high, then becomes ACTIVE. At reset thread 0 is ACTIVE with no
-  init pulse and the other threads are OFFLINE.
+* An OFFLINE thread that wants to be online waits for room, which is there
+  in the cycle after one in which the occupancy of every thread is at or
+  below its limit in force for every resource. It then spends one cycle in
+  OFFLINE with ``ctl.init`` high and becomes ACTIVE. At reset thread 0 is
+  ACTIVE with no init pulse and the other threads are OFFLINE.
 * An ACTIVE thread that no longer wants to be online, or whose ``park_req``
   is high, enters STOPPING and takes no new ops.
 * In drain mode (``CTRL.FLUSH`` clear) a stopping thread raises
@@ -316,10 +319,15 @@ The sequence is as follows.
 * A RELEASING thread holds ``thr.release_req`` high up to and including the
   cycle in which ``thr.release_done`` is high, then becomes OFFLINE.
 
-``park_ack`` is high in the cycle after each PARKED cycle. ``offline_ack`` is
-high in the cycle after each cycle in which the thread is OFFLINE, outside
-its init pulse, with its registered ``offline_req`` high. A thread that is
-offline because of the mode alone therefore has no ``offline_ack``.
+``park_ack`` is high in every PARKED cycle. ``offline_ack`` is high in the
+cycle after each cycle in which the thread is OFFLINE, outside its init
+pulse, with its registered ``offline_req`` high. A thread that is offline
+because of the mode alone therefore has no ``offline_ack``.
+
+The limits of the threads that a mode allows fit the pools (section 6), so
+a thread that comes online finds at least its limit, and so its reserve, of
+every resource free. A thread that holds more than a limit that an apply has
+lowered keeps the other threads offline until it has retired the excess.
 
 6 Mode Changes
 ==============
@@ -331,9 +339,10 @@ An apply completes at once and never sets ``STATUS.BUSY``.
 
 A ``MODE`` write is refused with the MODE error when the value is not a
 supported mode. It is refused with the RESERVE_POOL error when the reserves
-in force of the threads that the new mode allows sum past a pool. Otherwise
-``MODE`` changes at the end of the access phase and ``STATUS.MODE_CHANGE``
-is set. The change completes when every thread is settled: ACTIVE and
+in force of the threads that the new mode allows sum past a pool, and with
+the LIMIT_POOL error when their limits in force do. One write can set both
+bits. Otherwise ``MODE`` changes at the end of the access phase and
+``STATUS.MODE_CHANGE`` is set. The change completes when every thread is settled: ACTIVE and
 wanting to be online with ``park_req`` low, PARKED and wanting to be online
 with ``park_req`` high, or OFFLINE and not wanting to be online. In the
 cycle after, ``STATUS.MODE_CHANGE`` clears and ``IRQ_STATUS.DONE`` is set.

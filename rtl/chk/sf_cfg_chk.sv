@@ -157,9 +157,7 @@ module sf_cfg_chk
       release_req[t] && !release_done[t] |=> release_req[t]);
 
     a_park_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) park_ack[t] |-> $past(
-        state[t] == TS_PARKED
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) park_ack[t] == (state[t] == TS_PARKED));
 
     // recovery answers only a pending request
     a_flush_ack_requested :

@@ -70,6 +70,7 @@ module sf_cfg
   localparam int ERR_FENCE         = 4;
   localparam int ERR_RESERVE_LIMIT = 5;
   localparam int ERR_RESERVE_POOL  = 6;
+  localparam int ERR_LIMIT_POOL    = 8;
 
   localparam int         BOUND_W             = 16;
   localparam int         FENCE_SETTLE        = 3;
@@ -186,11 +187,34 @@ module sf_cfg
   logic                   fence_pending_q;
   logic [            1:0] fence_settle_q;
   logic                   irq_q;
-  logic [NUM_THREADS-1:0] park_ack_q;
   logic [NUM_THREADS-1:0] offline_ack_q;
   logic                   busy;
 
   assign busy = mode_pending_q || fence_pending_q;
+
+  // ---------------------------------------------------------------------------
+  // Room for a thread to come online
+  // ---------------------------------------------------------------------------
+  // A thread comes online only while every thread holds no more than its
+  // limits in force. The limits of the active threads fit the pools, so the
+  // new thread then finds its reserves free, and its change waits until the
+  // others have drained their excess after a lowered limit.
+  logic room_q;
+  logic room;
+
+  always_comb begin
+    room = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (stat.occ[t][r] > ctl.limit[t][r]) room = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) room_q <= 1'b0;
+    else room_q <= room;
+  end
 
   // ---------------------------------------------------------------------------
   // Thread machines
@@ -208,6 +232,7 @@ module sf_cfg
         .clk         (clk),
         .rst_n       (rst_n),
         .mode_allows (3'(t) < mode_q),
+        .room        (room_q),
         .park_req    (park_req_q[t]),
         .offline_req (offline_req_q[t]),
         .flush_mode  (flush_mode_q),
@@ -222,6 +247,14 @@ module sf_cfg
         .init        (thread_init[t]),
         .stable      (thread_stable[t])
     );
+  end
+
+  // The park acknowledge follows the thread state without a register stage,
+  // so it falls in the cycle the thread turns active and in_ready can rise.
+  logic [NUM_THREADS-1:0] parked;
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_parked
+    assign parked[t] = thread_state[t] == TS_PARKED;
   end
 
   // ---------------------------------------------------------------------------
@@ -240,7 +273,8 @@ module sf_cfg
   logic    [           31:0]      merged;
   logic    [      ERR_W-1:0]      refuse;
   logic    [            4:0]      apply_fail;
-  logic    [  NUM_THREADS:0]      mode_fail;
+  logic    [  NUM_THREADS:0]      mode_reserve_fail;
+  logic    [  NUM_THREADS:0]      mode_limit_fail;
   cnt_t                           limit_view;
   logic    [NUM_THREADS-1:0][3:0] shadow_weight;
   logic    [            5:0]      shadow_starve;
@@ -257,32 +291,33 @@ module sf_cfg
   assign apply        = global_write && write_word == W_APPLY && write_data[0];
 
   sf_cfg_limits u_limits (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wr_valid       (write_fire && write_region == REGION_SHADOW),
-      .wr_thread      (write_addr[8:7]),
-      .wr_reserve     (write_addr[6]),
-      .wr_res         (write_addr[5:2]),
-      .wr_value       (write_data[CNT_W-1:0]),
-      .wr_weight_valid(global_write && write_word == W_WEIGHT),
-      .wr_weight      (write_data[4*NUM_THREADS-1:0]),
-      .wr_starve_valid(global_write && write_word == W_STARVE_BOUND),
-      .wr_starve      (write_data[5:0]),
-      .apply          (apply),
-      .mode           (mode_q),
-      .apply_fail     (apply_fail),
-      .mode_fail      (mode_fail),
-      .rd_live        (bus_target.region == REGION_LIVE),
-      .rd_thread      (bus_target.thread),
-      .rd_reserve     (bus_target.upper),
-      .rd_res         (bus_target.res),
-      .rd_value       (limit_view),
-      .shadow_weight  (shadow_weight),
-      .shadow_starve  (shadow_starve),
-      .limit          (ctl.limit),
-      .reserve        (ctl.reserve),
-      .weight         (ctl.weight),
-      .starve_bound   (ctl.starve_bound)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_valid         (write_fire && write_region == REGION_SHADOW),
+      .wr_thread        (write_addr[8:7]),
+      .wr_reserve       (write_addr[6]),
+      .wr_res           (write_addr[5:2]),
+      .wr_value         (write_data[CNT_W-1:0]),
+      .wr_weight_valid  (global_write && write_word == W_WEIGHT),
+      .wr_weight        (write_data[4*NUM_THREADS-1:0]),
+      .wr_starve_valid  (global_write && write_word == W_STARVE_BOUND),
+      .wr_starve        (write_data[5:0]),
+      .apply            (apply),
+      .mode             (mode_q),
+      .apply_fail       (apply_fail),
+      .mode_reserve_fail(mode_reserve_fail),
+      .mode_limit_fail  (mode_limit_fail),
+      .rd_live          (bus_target.region == REGION_LIVE),
+      .rd_thread        (bus_target.thread),
+      .rd_reserve       (bus_target.upper),
+      .rd_res           (bus_target.res),
+      .rd_value         (limit_view),
+      .shadow_weight    (shadow_weight),
+      .shadow_starve    (shadow_starve),
+      .limit            (ctl.limit),
+      .reserve          (ctl.reserve),
+      .weight           (ctl.weight),
+      .starve_bound     (ctl.starve_bound)
   );
 
   sf_cfg_counters u_counters (
@@ -337,7 +372,7 @@ module sf_cfg
           W_STARVE_LIVE:   view[5:0] = ctl.starve_bound;
           W_THREAD_REQ: begin
             view[0+:NUM_THREADS]  = park_req_q;
-            view[8+:NUM_THREADS]  = park_ack_q;
+            view[8+:NUM_THREADS]  = parked;
             view[16+:NUM_THREADS] = offline_req_q;
             view[24+:NUM_THREADS] = offline_ack_q;
           end
@@ -378,8 +413,10 @@ module sf_cfg
           refuse[ERR_BUSY] = busy;
           if (!mode_supported(merged)) refuse[ERR_MODE] = 1'b1;
           for (int m = 1; m <= NUM_THREADS; m++) begin
-            if (mode_supported(merged) && merged == 32'(m) && mode_fail[m])
-              refuse[ERR_RESERVE_POOL] = 1'b1;
+            if (mode_supported(merged) && merged == 32'(m)) begin
+              refuse[ERR_RESERVE_POOL] = mode_reserve_fail[m];
+              refuse[ERR_LIMIT_POOL]   = mode_limit_fail[m];
+            end
           end
         end
         W_FENCE: begin
@@ -445,7 +482,6 @@ module sf_cfg
       fence_pending_q <= 1'b0;
       fence_settle_q  <= '0;
       irq_q           <= 1'b0;
-      park_ack_q      <= '0;
       offline_ack_q   <= '0;
     end else begin
       // writes
@@ -489,9 +525,8 @@ module sf_cfg
 
       irq_q <= (done_q && irq_enable_q[0]) || ((|error_q) && irq_enable_q[1]);
 
-      // acknowledges
+      // offline acknowledge
       for (int t = 0; t < NUM_THREADS; t++) begin
-        park_ack_q[t]    <= thread_state[t] == TS_PARKED;
         offline_ack_q[t] <= thread_state[t] == TS_OFFLINE && !thread_init[t] && offline_req_q[t];
       end
     end
@@ -510,7 +545,7 @@ module sf_cfg
   // because the reset of the registers takes priority.
   assign pready            = apb_ready && rst_n;
   assign pslverr           = apb_error && rst_n;
-  assign park_ack          = park_ack_q & {NUM_THREADS{rst_n}};
+  assign park_ack          = parked & {NUM_THREADS{rst_n}};
   assign offline_ack       = offline_ack_q & {NUM_THREADS{rst_n}};
   assign cfg_irq           = irq_q && rst_n;
 

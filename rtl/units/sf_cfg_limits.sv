@@ -23,7 +23,8 @@ module sf_cfg_limits
     // checks against the current mode, and per proposed mode
     input  logic [          2:0] mode,
     output logic [          4:0] apply_fail,
-    output logic [NUM_THREADS:0] mode_fail,
+    output logic [NUM_THREADS:0] mode_reserve_fail,
+    output logic [NUM_THREADS:0] mode_limit_fail,
 
     // register reads
     input  logic                        rd_live,
@@ -155,19 +156,24 @@ module sf_cfg_limits
     end
   end
 
-  // Reserves in force must still fit when a mode change brings threads
-  // online. Bit m answers for mode m, and mode 0 never fits.
+  // Reserves and limits in force must still fit when a mode change brings
+  // threads online. Bit m answers for mode m, and mode 0 never fits.
   always_comb begin
     sum_t reserve_sum[NUM_RES];
-    mode_fail    = '0;
-    mode_fail[0] = 1'b1;
+    sum_t limit_sum  [NUM_RES];
+    mode_reserve_fail    = '0;
+    mode_limit_fail      = '0;
+    mode_reserve_fail[0] = 1'b1;
     for (int r = 0; r < NUM_RES; r++) begin
       reserve_sum[r] = '0;
+      limit_sum[r]   = '0;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
         reserve_sum[r] = reserve_sum[r] + sum_t'(reserve_q[t][r]);
-        if (reserve_sum[r] > sum_t'(pool_of(r))) mode_fail[t+1] = 1'b1;
+        limit_sum[r]   = limit_sum[r] + sum_t'(limit_q[t][r]);
+        if (reserve_sum[r] > sum_t'(pool_of(r))) mode_reserve_fail[t+1] = 1'b1;
+        if (limit_sum[r] > sum_t'(pool_of(r))) mode_limit_fail[t+1] = 1'b1;
       end
     end
   end

@@ -13,6 +13,7 @@ module sf_cfg_thread
 
     // targets
     input logic               mode_allows,
+    input logic               room,
     input logic               park_req,
     input logic               offline_req,
     input logic               flush_mode,
@@ -62,7 +63,7 @@ module sf_cfg_thread
     phase_d = phase_q;
     unique case (phase_q)
       PH_OFFLINE: begin
-        if (want_online) phase_d = PH_INIT;
+        if (want_online && room) phase_d = PH_INIT;
       end
       PH_INIT: begin
         phase_d = want_online ? PH_ACTIVE : PH_OFFLINE;

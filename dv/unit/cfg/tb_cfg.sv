@@ -294,6 +294,15 @@ module tb_cfg;
     if (waits_seen != 0) fail($sformatf("read of 0x%03x took %0d wait states", addr, waits_seen));
   endtask
 
+  // Even shares of every pool, so that every mode passes its limit check
+  task automatic share_limits();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) wr(limit_addr(t, r, 1'b0), 32'(pool(r) / NUM_THREADS));
+    end
+    wr(A_APPLY, 32'd1);
+    wr(A_IRQ_STATUS, 32'd1);
+  endtask
+
   task automatic expect_reg(input int addr, input logic [31:0] value);
     logic [31:0] data;
     rd(addr, data);
@@ -708,7 +717,7 @@ module tb_cfg;
     expect_reg(A_IRQ_STATUS, 32'd0);
     wr(limit_addr(0, r_reg, 1'b0), 32'd100);
     expect_reg(limit_addr(0, r_reg, 1'b0), 32'd100);
-    expect_reg(limit_addr(0, r_reg, 1'b0, 1'b1), 32'(pool(r_reg)));
+    expect_reg(limit_addr(0, r_reg, 1'b0, 1'b1), 32'(pool(r_reg) / NUM_THREADS));
     wr(A_WEIGHT, weights(3));
     wr(A_STARVE_BOUND, 32'd20);
     wr(A_APPLY, 32'd1);
@@ -729,7 +738,7 @@ module tb_cfg;
     wr(limit_addr(1, RES_ROB, 1'b0), 32'(ROB_SEGS + 1));
     wr(A_APPLY, 32'd1, 1'b1);
     expect_errors(32'(1 << E_LIMIT_POOL));
-    wr(limit_addr(1, RES_ROB, 1'b0), 32'(ROB_SEGS));
+    wr(limit_addr(1, RES_ROB, 1'b0), 32'(ROB_SEGS / NUM_THREADS));
     wr(A_WEIGHT, 32'd0);
     wr(A_APPLY, 32'd1, 1'b1);
     expect_errors(32'(1 << E_RANGE));
@@ -750,14 +759,22 @@ module tb_cfg;
     wr(limit_addr(0, r_reg, 1'b1), 32'(pool(r_reg) - 3));
     wr(A_APPLY, 32'd1);
     wr(A_MODE, 32'd2, 1'b1);
-    expect_errors(32'(1 << E_RESERVE_POOL));
+    expect_errors(32'((1 << E_RESERVE_POOL) | (1 << E_LIMIT_POOL)));
+    expect_reg(A_MODE, 32'd1);
+
+    // so does a limit in force that fills the pool alone
+    wr(limit_addr(0, r_reg, 1'b1), 32'd6);
+    wr(A_APPLY, 32'd1);
+    wr(A_MODE, 32'd2, 1'b1);
+    expect_errors(32'(1 << E_LIMIT_POOL));
     expect_reg(A_MODE, 32'd1);
 
     // in mode two the limits of both threads must fit the pool
-    wr(limit_addr(0, r_reg, 1'b1), 32'd6);
+    wr(limit_addr(0, r_reg, 1'b0), 32'(pool(r_reg) / NUM_THREADS));
     wr(A_APPLY, 32'd1);
     wr(A_MODE, 32'd2);
     wait_not_busy();
+    wr(limit_addr(0, r_reg, 1'b0), 32'(pool(r_reg)));
     wr(A_APPLY, 32'd1, 1'b1);
     expect_errors(32'(1 << E_LIMIT_POOL));
     for (int t = 0; t < 2; t++) begin
@@ -785,6 +802,7 @@ module tb_cfg;
     wr(A_STARVE_BOUND, 32'd16);
     wr(A_APPLY, 32'd1);
     wr(A_IRQ_STATUS, 32'd1);
+    share_limits();
   endtask
 
   task automatic test_fence();
@@ -849,6 +867,37 @@ module tb_cfg;
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) expect_reg(A_OCC + t * 'h80 + r * 4, 32'(stat.occ[t][r]));
     end
+    stat.occ = '0;
+  endtask
+
+  // A thread comes online only once every thread is within its limits
+  task automatic test_online_room();
+    logic [31:0] rdata;
+    stat.occ[0][RES_IREG] = cnt_t'(pool(RES_IREG) / NUM_THREADS + 1);
+    wr(A_MODE, 32'd2);
+    repeat (50) @(negedge clk);
+    expect_reg(A_STATUS, 32'b011);
+    expect_states(TS_ACTIVE, TS_OFFLINE);
+    stat.occ[0][RES_IREG] = cnt_t'(pool(RES_IREG) / NUM_THREADS);
+    wait_not_busy();
+    rd(A_THREAD_STATE, rdata);
+    if (rdata[7:0] != 8'h11) fail($sformatf("thread 1 not online once thread 0 fits its limit"));
+
+    // an offline thread waits in the same way
+    offline_req[1] = 1'b1;
+    for (int i = 0; i < POLL_LIMIT && !offline_ack[1]; i++) @(negedge clk);
+    if (!offline_ack[1]) fail("thread 1 not taken offline");
+    stat.occ[0][RES_ROB] = cnt_t'(ROB_SEGS / NUM_THREADS + 2);
+    offline_req[1] = 1'b0;
+    repeat (30) @(negedge clk);
+    if (ctl.state[1] != TS_OFFLINE) fail("thread 1 came online with thread 0 over a limit");
+    stat.occ = '0;
+    repeat (4) @(negedge clk);
+    if (ctl.state[1] != TS_ACTIVE) fail("thread 1 did not come online once the limits were met");
+    wr(A_MODE, 32'd1);
+    wait_not_busy();
+    expect_states(TS_ACTIVE, TS_OFFLINE);
+    wr(A_IRQ_STATUS, 32'd1);
   endtask
 
   // reset in the middle of a change and of a transfer
@@ -909,6 +958,7 @@ module tb_cfg;
         'h04C,
         'hFFC
     };
+    share_limits();
     events_on = 1'b1;
     port_busy_random = 1'b1;
     for (int i = 0; i < count; i++) begin
@@ -957,6 +1007,8 @@ module tb_cfg;
             data = 32'($urandom_range(pool(r) + 2));
             if ($urandom_range(3) != 0 && (addr & 'h40) != 0)
               data = 32'(floor_value(r) + $urandom_range(3));
+            if ($urandom_range(3) != 0 && (addr & 'h40) == 0)
+              data = 32'(pool(r) / NUM_THREADS - $urandom_range(1));
           end else begin
             data = $urandom;
           end
@@ -977,6 +1029,7 @@ module tb_cfg;
         penable = 1'b0;
         repeat (2) @(negedge clk);
         rst_n = 1'b1;
+        share_limits();
       end else if ($urandom_range(99) < 2) begin
         apb_idle();
         repeat ($urandom_range(400)) @(negedge clk);
@@ -1025,9 +1078,11 @@ module tb_cfg;
     test_reset_values();
     test_address_errors();
     test_strobes();
+    share_limits();
     test_interrupt();
     test_modes();
     test_thread_pins();
+    test_online_room();
     test_limits();
     test_fence();
     test_counters();

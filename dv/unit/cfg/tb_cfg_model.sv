@@ -173,6 +173,7 @@ module tb_cfg_model
   logic            [NUM_THREADS-1:0]           m_park_q;
   logic            [NUM_THREADS-1:0]           m_offline_q;
   logic            [NUM_THREADS-1:0]           m_park_ack;
+  bit                                          m_room;
   logic            [NUM_THREADS-1:0]           m_offline_ack;
 
   longint unsigned                             m_count         [NUM_THREADS] [     32];
@@ -274,6 +275,16 @@ module tb_cfg_model
       reserved = 0;
       for (int t = 0; t < mode && t < NUM_THREADS; t++) reserved += m_reserve[t][r];
       if (reserved > pool(r)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit mode_limits_fit(int mode);
+    for (int r = 0; r < NUM_RES; r++) begin
+      int limited;
+      limited = 0;
+      for (int t = 0; t < mode && t < NUM_THREADS; t++) limited += m_limit[t][r];
+      if (limited > pool(r)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -407,6 +418,7 @@ module tb_cfg_model
     m_park_q        = '0;
     m_offline_q     = '0;
     m_park_ack      = '0;
+    m_room          = 1'b0;
     m_offline_ack   = '0;
     ev_renamed      = '0;
     ev_retired      = '0;
@@ -442,11 +454,19 @@ module tb_cfg_model
     bit                       fence_done;
     bit                       all_settled;
     phase_e                   next_phase       [NUM_THREADS];
-    logic   [NUM_THREADS-1:0] next_park_ack;
     logic   [NUM_THREADS-1:0] next_offline_ack;
     bit                       next_irq;
+    bit                       next_room;
 
     busy = m_mode_pending || m_fence_pending;
+
+    // room for a thread to come online, from the limits in force before this edge
+    next_room = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (int'(occ[t][r]) > m_limit[t][r]) next_room = 1'b0;
+      end
+    end
     for (int b = 0; b < 4; b++) lanes[8*b+:8] = {8{pstrb[b]}};
 
     // decision on the transfer in its capture cycle, from the current state
@@ -461,8 +481,9 @@ module tb_cfg_model
       refuse[E_BUSY] = busy;
       if (!(merged == 1 || (merged == 2 && NUM_THREADS >= 2) || (merged == 4 && NUM_THREADS >= 4))) begin
         refuse[E_MODE] = 1'b1;
-      end else if (!mode_reserves_fit(int'(merged))) begin
-        refuse[E_RESERVE_POOL] = 1'b1;
+      end else begin
+        refuse[E_RESERVE_POOL] = !mode_reserves_fit(int'(merged));
+        refuse[E_LIMIT_POOL]   = !mode_limits_fit(int'(merged));
       end
     end else if (pwrite && int'(paddr) == A_FENCE) begin
       refuse[E_BUSY]  = busy;
@@ -491,7 +512,7 @@ module tb_cfg_model
       if (!settled(t)) all_settled = 1'b0;
       next_phase[t] = m_phase[t];
       case (m_phase[t])
-        M_OFFLINE: if (want) next_phase[t] = M_INIT;
+        M_OFFLINE: if (want && m_room) next_phase[t] = M_INIT;
         M_INIT:    next_phase[t] = want ? M_ACTIVE : M_OFFLINE;
         M_ACTIVE:  if (!want || m_park_q[t]) next_phase[t] = m_flush_mode ? M_FLUSH : M_DRAIN;
         M_DRAIN: begin
@@ -521,7 +542,6 @@ module tb_cfg_model
         end
         default: if (release_done[t]) next_phase[t] = M_OFFLINE;
       endcase
-      next_park_ack[t]    = m_phase[t] == M_PARKED;
       next_offline_ack[t] = m_phase[t] == M_OFFLINE && m_offline_q[t];
       if (next_phase[t] == M_PARKED && m_phase[t] != M_PARKED) n_parked++;
       if (next_phase[t] == M_OFFLINE && m_phase[t] == M_RELEASE) n_offline++;
@@ -538,7 +558,7 @@ module tb_cfg_model
       if (m_phase[t] != M_FLUSH) m_report[t] = want_online(t);
       m_phase[t] = next_phase[t];
     end
-    m_park_ack    = next_park_ack;
+    for (int t = 0; t < NUM_THREADS; t++) m_park_ack[t] = m_phase[t] == M_PARKED;
     m_offline_ack = next_offline_ack;
     m_irq         = next_irq;
 
@@ -626,6 +646,7 @@ module tb_cfg_model
     ev_stall    = stall;
     ev_fallback = ckpt_fallback;
 
+    m_room      = next_room;
     m_park_q    = park_req;
     m_offline_q = offline_req;
     m_port_busy = port_busy;
