@@ -537,8 +537,11 @@ Interrupt   1     the oldest unretired op, the resume point           zero
 Park        2     the next unretired op, the resume point             zero
 ==========  ====  ==================================================  ================
 
-When the thread has no op in flight, the named op is the next sequence number
-the thread would use, and ``trap_brtag`` is zero.
+An op is in flight from the cycle in which its lane is accepted, so the
+named op of an interrupt or a park can still be ahead of dispatch. Its
+``trap_brtag`` is then the ``br_tag`` that it was accepted with. When the
+thread has no op in flight, the named op is the next sequence number the
+thread would use, and ``trap_brtag`` is zero.
 
 5.12 Thread Control
 -------------------
@@ -558,9 +561,11 @@ is asked to stop takes no new ops and ``in_ready[t]`` falls. In drain mode its
 ops retire until none is left or the drain bound expires. Every stop then
 ends with a kill at the next unretired op, and a park also gives a park trap
 report naming it as the resume point. ``park_ack[t]`` rises after that kill
-and is high exactly while the thread is parked. When ``park_req[t]`` falls, the
-thread becomes active again and ``park_ack[t]`` falls in the same cycle as
-``in_ready[t]`` may rise. The front end resumes from the named op.
+and is high in exactly the cycles in which the thread is PARKED, so it is
+never high together with ``in_ready[t]``. When ``park_req[t]`` falls, the
+thread becomes active again, and the first cycle in which ``park_ack[t]`` is
+low is the first in which ``in_ready[t]`` can be high. The front end resumes
+from the named op.
 
 After its kill, a thread going offline returns its committed registers to
 the free lists, and then ``offline_ack[t]`` rises. ``offline_ack[t]`` is high
@@ -586,12 +591,15 @@ where the thread goes is decided after the flush, so the two can differ:
 The front end therefore resumes a stopped thread from the ``kill_seq[t]`` of
 its last kill, which the park trap report repeats when there is one.
 
-Rename also waits for a free register when a thread's allowance grants one.
-After a mode change adds threads, a thread that ran alone can hold more
-registers in flight than its share of the pool now allows, and the threads
-that came online can commit the rest of the free list. Their reserves are
-then met only as the first thread retires, and their rename stalls on
-integer or FP registers until it does. No register is ever allocated twice.
+A thread that a mode change or a falling ``offline_req[t]`` brings online
+stays offline, with ``in_ready[t]`` low, until every thread holds no more of
+any resource than its limit in force. The rule and its timing are given in
+the Safi-SMT Engine Configuration Registers, section 5. After a lowered
+limit, the change therefore lasts until the threads above their new limits
+have retired the excess, and the thread finds its reserves free when it
+comes online. Rename still waits for a free register when an allowance
+grants one that the free list does not yet hold, and no register is ever
+allocated twice.
 
 A killed divide keeps its divider, and its port's busy flag, until its
 reported latency runs out, so a fence of that port can complete up to 36

@@ -223,7 +223,32 @@ past the kill point. An exception at the oldest op retires nothing, so the
 exception goes first without a retire in between, and the interrupt is taken
 at the next boundary.
 
-2.12 Outputs in Reset
+The op that an interrupt or a park names can still be ahead of dispatch,
+where the ROB has no entry for it. ``sf_rob_tags`` keeps the ``br_tag`` of
+every accepted lane in a table per thread, indexed by the low bits of the
+sequence number that thread select gives it, and the trap report takes the
+tag from there when the thread's oldest op is not in the ROB. The table has
+``2**ceil(log2(6*WIDTH))`` entries per thread (64 main, 32 edge), because at
+most ``5*WIDTH`` accepted ops of a thread are ahead of dispatch, and the
+bound checker asserts that bound.
+
+2.12 Walker
+-----------
+
+The walker serves one thread per cycle. Backward walks undo the alias table
+of a thread that restored without a checkpoint, forward walks release the
+registers of killed ops, and an offline release returns the committed
+registers of a thread going offline. Backward walks go first and forward
+walks next, with the threads in rotation within each kind. A pending
+offline release goes first in one cycle of every four whatever else is
+pending, so mispredictions on other threads cannot hold an offline change
+past its bound. Retire leaves at least two release lanes free from the
+cycle after any walk or release becomes pending, so a release of the 63
+committed entries that can hold a register takes at most 33 turns (132
+cycles). The bound checker asserts that a pending offline release never
+waits four cycles for the walker.
+
+2.13 Outputs in Reset
 ---------------------
 
 Reset is synchronous, so the output registers keep their old values during

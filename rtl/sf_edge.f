@@ -50,6 +50,7 @@ rtl/units/sf_rob_retire.sv
 rtl/units/sf_rob_cmt.sv
 rtl/units/sf_rob_recov.sv
 rtl/units/sf_rob_walk.sv
+rtl/units/sf_rob_tags.sv
 rtl/units/sf_rob.sv
 rtl/units/sf_thread_sel.sv
 rtl/units/sf_thread_sel_prio.sv

@@ -67,5 +67,9 @@ bind sf_rob sf_rob_chk u_rob_chk (
     .cw_tid      (cw_tid),
     .cm_clr_valid(cm_clr_valid),
     .cm_clr_tid  (cm_clr_tid),
-    .cm_map      (cm_map)
+    .cm_map      (cm_map),
+    .accept_seq  (u_tags.accept_seq_q),
+    .tag_depth   (u_tags.TAG_DEPTH),
+    .wk_want_offline(u_walk.want_offline),
+    .offline_turn(u_walk.OFFLINE_TURN)
 );

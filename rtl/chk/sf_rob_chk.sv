@@ -82,8 +82,41 @@ module sf_rob_chk
     input tid_t    [      WIDTH-1:0]                  cw_tid,
     input logic    [      WIDTH-1:0]                  cm_clr_valid,
     input tid_t                                       cm_clr_tid,
-    input preg_t   [NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map
+    input preg_t   [NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map,
+
+    // tags of ops ahead of dispatch
+    input seq_t [NUM_THREADS-1:0] accept_seq,
+    input int                     tag_depth,
+
+    // offline releases waiting for the walker
+    input logic [NUM_THREADS-1:0] wk_want_offline,
+    input int                     offline_turn
 );
+
+  // ---------------------------------------------------------------------------
+  // Offline releases get the walker at least once per turn
+  // ---------------------------------------------------------------------------
+  int unsigned offline_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) offline_wait <= 0;
+    else if (wk_want_offline == '0 || wk_mode == 2'd3) offline_wait <= 0;
+    else offline_wait <= offline_wait + 1;
+  end
+
+  a_offline_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) offline_wait < offline_turn)
+  else $error("an offline release waited %0d cycles for the walker", offline_wait);
+
+  // ---------------------------------------------------------------------------
+  // Tag table holds every op ahead of dispatch
+  // ---------------------------------------------------------------------------
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_tags
+    a_tags_cover :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !kill_valid[t] && !init[t] |-> int'(seq_t'(accept_seq[t] - tail_seq[t])) < tag_depth)
+    else $error("thread %0d has more ops ahead of dispatch than the tag table holds", t);
+  end
 
   // ---------------------------------------------------------------------------
   // Segment accounting

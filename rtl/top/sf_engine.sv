@@ -145,6 +145,19 @@ module sf_engine
   logic    [NUM_THREADS-1:0] rob_irq_ack;
   shadow_t                   replay_skill_mask;
 
+  logic   [NUM_THREADS-1:0][WIDTH-1:0] accepted;
+  brtag_t [NUM_THREADS-1:0][WIDTH-1:0] accepted_br_tag;
+
+  // Accepted lanes, for the branch tags of trap reports
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < WIDTH; j++) begin
+        accepted[t][j]        = in_valid[t][j] && in_ready[t];
+        accepted_br_tag[t][j] = in_uop[t][j].br_tag;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Thread select and rename
   // ---------------------------------------------------------------------------
@@ -223,6 +236,8 @@ module sf_engine
     .thr           (thr.rob),
     .ctl           (ctl.unit),
     .stat          (stat.rob),
+    .acc_valid     (accepted),
+    .acc_br_tag    (accepted_br_tag),
     .wb_valid      (wb_valid),
     .wb_tid        (wb_tid),
     .wb_rob        (wb_rob),

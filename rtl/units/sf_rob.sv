@@ -16,6 +16,10 @@ module sf_rob
     sf_ctl_if.unit    ctl,
     sf_stat_if.rob    stat,
 
+    // lanes accepted at the engine input
+    input logic   [NUM_THREADS-1:0][WIDTH-1:0] acc_valid,
+    input brtag_t [NUM_THREADS-1:0][WIDTH-1:0] acc_br_tag,
+
     // writeback
     input logic    [NUM_PORTS-1:0] wb_valid,
     input tid_t    [NUM_PORTS-1:0] wb_tid,
@@ -125,6 +129,8 @@ module sf_rob
   logic    [ NUM_THREADS-1:0]                  head_exc;
   cause_t  [ NUM_THREADS-1:0]                  head_cause;
   brtag_t  [ NUM_THREADS-1:0]                  head_br_tag;
+  logic    [ NUM_THREADS-1:0]                  pend_valid;
+  brtag_t  [ NUM_THREADS-1:0]                  pend_br_tag;
   logic    [        SLOT_W:0]                  rt2_count;
   logic    [ NUM_THREADS-1:0]                  rt2_busy;
   logic    [       WIDTH-1:0]                  cw_valid;
@@ -351,6 +357,22 @@ module sf_rob
   );
 
   // ---------------------------------------------------------------------------
+  // Tags of ops ahead of dispatch, for trap reports
+  // ---------------------------------------------------------------------------
+  sf_rob_tags u_tags (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .acc_valid  (acc_valid),
+      .acc_br_tag (acc_br_tag),
+      .kill_valid (kill_valid),
+      .kill_seq   (kill_seq),
+      .init       (ctl.init),
+      .next_seq   (next_seq),
+      .next_valid (pend_valid),
+      .next_br_tag(pend_br_tag)
+  );
+
+  // ---------------------------------------------------------------------------
   // Committed alias tables
   // ---------------------------------------------------------------------------
   sf_rob_cmt u_cmt (
@@ -394,6 +416,8 @@ module sf_rob
       .head_exc         (head_exc),
       .head_cause       (head_cause),
       .head_br_tag      (head_br_tag),
+      .pend_valid       (pend_valid),
+      .pend_br_tag      (pend_br_tag),
       .cm_map           (cm_map),
       .walk_hold        (walk_hold),
       .kill_valid       (kill_valid),

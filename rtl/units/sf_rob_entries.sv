@@ -368,20 +368,26 @@ module sf_rob_entries
     logic    is_store;
     ld_occ_d = ld_occ_q;
     st_occ_d = st_occ_q;
+    // An atomic takes a load credit only, and keeps its store bit for the
+    // retire report.
     for (int i = 0; i < WIDTH; i++) begin
       is_load  = ds_cls[i] inside {OC_LOAD, OC_AMO};
-      is_store = ds_cls[i] inside {OC_STORE, OC_STA, OC_STD, OC_AMO};
+      is_store = ds_cls[i] inside {OC_STORE, OC_STA, OC_STD};
       if (ds_valid[i] && !ds_killed[i] && is_load) ld_occ_d[ds_tid[i]] = ld_occ_d[ds_tid[i]] + 1'b1;
       if (ds_valid[i] && !ds_killed[i] && is_store)
         st_occ_d[ds_tid[i]] = st_occ_d[ds_tid[i]] + 1'b1;
       e     = rt_clr_rob[i];
       owner = seg_owner[e[ROB_ID_W-1:OFF_W]];
       if (rt_clr_valid[i] && credit_q[e] && load_q[e]) ld_occ_d[owner] = ld_occ_d[owner] - 1'b1;
-      if (rt_clr_valid[i] && credit_q[e] && store_q[e]) st_occ_d[owner] = st_occ_d[owner] - 1'b1;
+      if (rt_clr_valid[i] && credit_q[e] && store_q[e] && !load_q[e]) begin
+        st_occ_d[owner] = st_occ_d[owner] - 1'b1;
+      end
       e     = wk_clr_rob[i];
       owner = seg_owner[e[ROB_ID_W-1:OFF_W]];
       if (wk_clr_valid[i] && credit_q[e] && load_q[e]) ld_occ_d[owner] = ld_occ_d[owner] - 1'b1;
-      if (wk_clr_valid[i] && credit_q[e] && store_q[e]) st_occ_d[owner] = st_occ_d[owner] - 1'b1;
+      if (wk_clr_valid[i] && credit_q[e] && store_q[e] && !load_q[e]) begin
+        st_occ_d[owner] = st_occ_d[owner] - 1'b1;
+      end
     end
   end
 

@@ -36,6 +36,8 @@ module sf_rob_recov
     input logic   [NUM_THREADS-1:0]                  head_exc,
     input cause_t [NUM_THREADS-1:0]                  head_cause,
     input brtag_t [NUM_THREADS-1:0]                  head_br_tag,
+    input logic   [NUM_THREADS-1:0]                  pend_valid,
+    input brtag_t [NUM_THREADS-1:0]                  pend_br_tag,
     input preg_t  [NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map,
     input logic   [NUM_THREADS-1:0]                  walk_hold,
 
@@ -306,7 +308,11 @@ module sf_rob_recov
       trap_kind_q[t]   <= event_trap_kind[t];
       trap_cause_q[t]  <= event_cause[t];
       trap_seq_q[t]    <= event_seq[t];
-      trap_brtag_q[t]  <= head_valid[t] ? head_br_tag[t] : '0;
+      // The named op can still be ahead of dispatch, and a thread with nothing
+      // accepted past its retire point reports a zero tag.
+      if (head_valid[t]) trap_brtag_q[t] <= head_br_tag[t];
+      else if (pend_valid[t]) trap_brtag_q[t] <= pend_br_tag[t];
+      else trap_brtag_q[t] <= '0;
       if (event_valid[t]) begin
         restore_commit_q[t] <= event_kind[t] == RESTORE_COMMIT;
         restore_ckpt_q[t]   <= event_ckpt[t];

@@ -77,6 +77,8 @@ module sf_rob_walk
   typedef logic [MAP_W:0] map_pos_t;
 
   localparam span_t FAR = span_t'(2 * SEG_ENTRIES);
+  localparam int OFFLINE_TURN = 4;
+  localparam int TURN_W = $clog2(OFFLINE_TURN);
 
   typedef enum logic [1:0] {
     MODE_NONE    = 2'd0,
@@ -103,6 +105,7 @@ module sf_rob_walk
   map_pos_t [NUM_THREADS-1:0] offline_idx_q;
   logic     [NUM_THREADS-1:0] offline_done_q;
   tid_t                       rotate_q;
+  logic     [     TURN_W-1:0] turn_q;
 
   logic     [NUM_THREADS-1:0] walk_d;
   seg_t     [NUM_THREADS-1:0] walk_seg_n;
@@ -118,6 +121,9 @@ module sf_rob_walk
   // ---------------------------------------------------------------------------
   // Thread choice, backward walks first
   // ---------------------------------------------------------------------------
+  // A pending offline release goes first in one cycle of every OFFLINE_TURN,
+  // so that a stream of mispredictions on other threads cannot hold an
+  // offline change past its bound.
   logic     [NUM_THREADS-1:0] want_undo;
   logic     [NUM_THREADS-1:0] want_forward;
   logic     [NUM_THREADS-1:0] want_offline;
@@ -129,7 +135,10 @@ module sf_rob_walk
     want_undo    = back_q & ~restore_pend & ~kill_valid;
     want_forward = walk_q & ~back_q & ~kill_valid;
     want_offline = release_req & ~offline_done_q & idle;
-    if (want_undo != '0) begin
+    if (want_offline != '0 && turn_q == '0) begin
+      want = want_offline;
+      mode = MODE_OFFLINE;
+    end else if (want_undo != '0) begin
       want = want_undo;
       mode = MODE_UNDO;
     end else if (want_forward != '0) begin
@@ -386,6 +395,7 @@ module sf_rob_walk
       offline_idx_q  <= '0;
       offline_done_q <= '0;
       rotate_q       <= '0;
+      turn_q         <= '0;
       walk_seg_q     <= '0;
       walk_off_q     <= '0;
       end_seg_q      <= '0;
@@ -397,6 +407,7 @@ module sf_rob_walk
       back_q         <= back_d;
       offline_idx_q  <= offline_idx_d;
       offline_done_q <= offline_done_d;
+      turn_q         <= turn_q + 1'b1;
       if (mode != MODE_NONE) rotate_q <= chosen + 1'b1;
       walk_seg_q <= walk_seg_n;
       walk_off_q <= walk_off_n;

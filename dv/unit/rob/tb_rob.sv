@@ -65,9 +65,29 @@ module tb_rob;
   logic       [T_N-1:0] irq_req;
   logic       [T_N-1:0] irq_ack;
 
+  // Ops are accepted at the engine input in the cycle they are dispatched
+  logic   [T_N-1:0][WIDTH-1:0] acc_valid;
+  brtag_t [T_N-1:0][WIDTH-1:0] acc_br_tag;
+
+  always_comb begin
+    int lane[T_N];
+    acc_valid  = '0;
+    acc_br_tag = '0;
+    for (int t = 0; t < T_N; t++) lane[t] = 0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (rob_ds.valid[i]) begin
+        acc_valid[rob_ds.tid[i]][lane[rob_ds.tid[i]]]  = 1'b1;
+        acc_br_tag[rob_ds.tid[i]][lane[rob_ds.tid[i]]] = rob_ds.br_tag[i];
+        lane[rob_ds.tid[i]]++;
+      end
+    end
+  end
+
   sf_rob dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .acc_valid    (acc_valid),
+      .acc_br_tag   (acc_br_tag),
       .rob_ds       (rob_ds.rob),
       .release_bus  (release_bus.rob),
       .recov        (recov.rob),
@@ -917,7 +937,12 @@ module tb_rob;
       trap_b[t] = head != null ? head.br_tag : '0;
       if (ev_v[t] && head == null) begin
         // With nothing in flight the resume point is the next sequence number.
+        // An op dispatched in this cycle was accepted before it, so the
+        // report carries its tag.
         ev_s[t] = next_unretired(t);
+        foreach (live[t][i]) begin
+          if (live[t][i].ds_cycle == m && live[t][i].seq == ev_s[t]) trap_b[t] = live[t][i].br_tag;
+        end
       end
       if (flush_t[t]) begin
         trap_v[t] = h_report[hi(m)][t];

@@ -11,6 +11,7 @@ ROB_UNIT_SRC := rtl/if/*.sv \
                 rtl/units/sf_rob_cmt.sv \
                 rtl/units/sf_rob_recov.sv \
                 rtl/units/sf_rob_walk.sv \
+                rtl/units/sf_rob_tags.sv \
                 rtl/units/sf_rob.sv \
                 rtl/chk/sf_rob_chk.sv \
                 dv/bind/sf_rob_bind.sv \
