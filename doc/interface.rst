@@ -340,7 +340,7 @@ The table below lists the thread control ports and the APB4 port.
 Port              Dir  Width  Description
 ================  ===  =====  ===================================================
 ``park_req``      in   T      park the thread (level)
-``park_ack``      out  T      thread is parked (level)
+``park_ack``      out  T      thread is parked (level, from the state register)
 ``offline_req``   in   T      take the thread offline (level)
 ``offline_ack``   out  T      thread is offline (level)
 ``irq_req``       in   T      interrupt request (level)
