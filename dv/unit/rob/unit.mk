@@ -42,3 +42,9 @@ test-rob-main test-rob-edge: test-rob-%:
 	    tail -30 $$log; echo "test-rob-$*: $$name seed $$seed FAILED"; fails=$$((fails + 1)); \
 	  fi; \
 	done; test $$fails -eq 0
+	$(VERILATOR) --binary --assert -j 2 -Wno-fatal -Wno-lint -Wno-style --top-module tb_rob_tags \
+	  -Mdir $(BUILD_DIR)/unit/rob/$*/tags -o Vtb_rob_tags \
+	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/units/sf_rob_tags.sv dv/unit/rob/tb_rob_tags.sv \
+	  > $(BUILD_DIR)/unit/rob/$*/tags.build.log 2>&1 \
+	  || { tail -40 $(BUILD_DIR)/unit/rob/$*/tags.build.log; exit 1; }
+	$(BUILD_DIR)/unit/rob/$*/tags/Vtb_rob_tags +seed=1 +cycles=20000
