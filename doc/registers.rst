@@ -150,7 +150,7 @@ Bit     Field           Set by
 5       RESERVE_LIMIT   An apply with a shadow reserve above its shadow limit
 6       RESERVE_POOL    An apply or a mode change whose reserves exceed a pool
 7       FLOOR           An apply with a shadow reserve below its floor
-8       LIMIT_POOL      An apply whose limits exceed a pool
+8       LIMIT_POOL      An apply or a mode change whose limits exceed a pool
 9       RANGE           An apply with a zero weight or a starvation bound outside 1 to 32
 ======  ==============  =================================================================
 
@@ -274,8 +274,9 @@ threads are those below the current ``MODE``, whatever their state.
 * A shadow weight is zero, or the shadow starvation bound is zero or above 32
   (RANGE).
 
-The limit rule means that in modes 2 and 4 the limits must be lowered from
-their reset values before an apply can pass. The occupancy registers show
+The limit rule means that the limits must be lowered from their reset
+values, and applied in mode 1, before ``MODE`` can be raised, and that in
+modes 2 and 4 an apply passes only with limits that share the pools. The occupancy registers show
 the per-thread counts that the allocating units report, without delay. A
 thread with no op in flight holds none of any resource, except that it can
 keep the ROB segment in which its last retired op lay, because a segment
@@ -294,9 +295,11 @@ the second cycle after its access phase.
 
 The sequence is as follows.
 
-* An OFFLINE thread that wants to be online spends one cycle in OFFLINE with
-  ``ctl.init`` high, then becomes ACTIVE. At reset thread 0 is ACTIVE with no
-  init pulse and the other threads are OFFLINE.
+* An OFFLINE thread that wants to be online waits for room, which is there
+  in the cycle after one in which the occupancy of every thread is at or
+  below its limit in force for every resource. It then spends one cycle in
+  OFFLINE with ``ctl.init`` high and becomes ACTIVE. At reset thread 0 is
+  ACTIVE with no init pulse and the other threads are OFFLINE.
 * An ACTIVE thread that no longer wants to be online, or whose ``park_req``
   is high, enters STOPPING and takes no new ops.
 * In drain mode (``CTRL.FLUSH`` clear) a stopping thread raises
@@ -316,10 +319,15 @@ The sequence is as follows.
 * A RELEASING thread holds ``thr.release_req`` high up to and including the
   cycle in which ``thr.release_done`` is high, then becomes OFFLINE.
 
-``park_ack`` is high in the cycle after each PARKED cycle. ``offline_ack`` is
-high in the cycle after each cycle in which the thread is OFFLINE, outside
-its init pulse, with its registered ``offline_req`` high. A thread that is
-offline because of the mode alone therefore has no ``offline_ack``.
+``park_ack`` is high in every PARKED cycle. ``offline_ack`` is high in the
+cycle after each cycle in which the thread is OFFLINE, outside its init
+pulse, with its registered ``offline_req`` high. A thread that is offline
+because of the mode alone therefore has no ``offline_ack``.
+
+The limits of the threads that a mode allows fit the pools (section 6), so
+a thread that comes online finds at least its limit, and so its reserve, of
+every resource free. A thread that holds more than a limit that an apply has
+lowered keeps the other threads offline until it has retired the excess.
 
 6 Mode Changes
 ==============
@@ -331,9 +339,10 @@ An apply completes at once and never sets ``STATUS.BUSY``.
 
 A ``MODE`` write is refused with the MODE error when the value is not a
 supported mode. It is refused with the RESERVE_POOL error when the reserves
-in force of the threads that the new mode allows sum past a pool. Otherwise
-``MODE`` changes at the end of the access phase and ``STATUS.MODE_CHANGE``
-is set. The change completes when every thread is settled: ACTIVE and
+in force of the threads that the new mode allows sum past a pool, and with
+the LIMIT_POOL error when their limits in force do. One write can set both
+bits. Otherwise ``MODE`` changes at the end of the access phase and
+``STATUS.MODE_CHANGE`` is set. The change completes when every thread is settled: ACTIVE and
 wanting to be online with ``park_req`` low, PARKED and wanting to be online
 with ``park_req`` high, or OFFLINE and not wanting to be online. In the
 cycle after, ``STATUS.MODE_CHANGE`` clears and ``IRQ_STATUS.DONE`` is set.
@@ -383,3 +392,37 @@ The stall reasons are numbered as follows: 1 no ops staged, 2 ROB, 3
 integer registers, 4 FP registers, 5 issue queue, 6 load credits, 7 store
 credits, 8 serialization, 9 recovery, 10 branch cap, 11 slots, 12 thread
 state. Other indices are unmapped.
+
+A thread counts at most one stall reason per cycle, the first reason for
+which it received fewer rename slots than it had ops staged. The rules
+below are applied in order:
+
+* a thread that is not ACTIVE and has ops staged counts reason 12;
+* a thread that is held for recovery or killed counts reason 9;
+* a thread with nothing staged counts reason 1;
+* a thread that took every op it had staged counts nothing;
+* otherwise the reason is that of the first staged op not taken, in the
+  selection pass that decided the thread's picks (the first pass for a
+  thread without a rank), and a thread that could take slots but was given
+  no rank counts reason 11.
+
+The checks of one op are made in the order below, and the first that fails
+gives the reason.
+
+=====  ======  ===================  ==============================================
+Order  Reason  Name                 The op fails when
+=====  ======  ===================  ==============================================
+1      8       serialization        it is serializing and not alone with nothing
+                                    in flight, or it follows a serializing op
+2      10      branch cap           it passes the cap of 32 ops after an open
+                                    branch without a checkpoint, or needs a
+                                    second such branch
+3      11      slots                the group has no slot, lane or checkpoint
+                                    left
+4      2       ROB                  the thread's ROB room is used up
+5      3       integer registers    it writes an integer register beyond the room
+6      4       FP registers         it writes an FP register beyond the room
+7      5       issue queue          one of its queue entries is beyond the room
+8      6       load credits         it needs a load credit beyond the room
+9      7       store credits        it needs a store credit beyond the room
+=====  ======  ===================  ==============================================
