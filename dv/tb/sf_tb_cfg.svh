@@ -35,6 +35,10 @@ class sf_tb_cfg;
   int     window_min     = 0;               // shortest rate window in cycles
   bit     read_stalls    = 1'b0;            // read the stall-reason counters at the window end
   bit     window_stop    = 1'b0;            // end the test once the window is window_min long
+  string  stall_expect   = "";              // per thread: 0 no check, 1 idle, 2-7 held reason
+  int     stall_span     = 4000;            // cycles between the two stall-counter reads
+  int     grant_cut_start  = 0;             // cycles after the set-up until grants stop
+  int     grant_cut_length = 0;             // cycles without grants, 0 for none
   bit     oracle         = 1'b0;            // front end never mispredicts
   bit     no_checkpoints = 1'b0;
   bit     verbose        = 1'b0;
@@ -93,6 +97,11 @@ class sf_tb_cfg;
     void'($value$plusargs("window_min=%d", window_min));
     read_stalls    = $test$plusargs("read_stalls");
     window_stop    = $test$plusargs("window_stop");
+    void'($value$plusargs("stall_expect=%s", stall_expect));
+    void'($value$plusargs("stall_span=%d", stall_span));
+    if ($value$plusargs("grant_cut=%s", text))
+      if ($sscanf(text, "%d,%d", grant_cut_start, grant_cut_length) != 2)
+        $fatal(1, "+grant_cut takes a start and a length");
     oracle         = $test$plusargs("oracle");
     no_checkpoints = $test$plusargs("no_ckpt");
     verbose        = $test$plusargs("verbose");

@@ -22,7 +22,11 @@ class sf_tb_env;
   localparam logic [11:0] OCC_BASE           = 12'h600;
   localparam logic [11:0] COUNTER_BASE       = 12'h800;
   localparam logic [11:0] THREAD_STRIDE      = 12'h080;
+  localparam int          ROB_RES            = 0;
   localparam int          CKPT_RES           = 3;
+  localparam int          LD_CREDIT_RES      = 4;
+  localparam int          ST_CREDIT_RES      = 5;
+  localparam int          CUT_RECOVERY       = 64;
   localparam int          COUNT_RENAMED      = 0;
   localparam int          COUNT_RETIRED      = 1;
   localparam int          COUNT_STALL        = 16;
@@ -57,6 +61,7 @@ class sf_tb_env;
   sf_tb_retire     monitor;
   sf_tb_starve     starve;
   sf_tb_replay_mon replay_mon;
+  sf_tb_stall      stall;
   sf_tb_apb        apb;
   sf_tb_reconfig   reconfig;
   sf_tb_regs       regs;
@@ -103,6 +108,7 @@ class sf_tb_env;
     apb       = new(vif);
     reconfig  = new(vif, cfg, apb);
     regs      = new(vif, cfg, apb);
+    stall     = new(vif, cfg, apb);
     monitor.verbose = cfg.verbose;
   endfunction
 
@@ -203,6 +209,7 @@ class sf_tb_env;
     replay_mon.reset();
     reconfig.reset();
     regs.reset();
+    stall.reset();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -353,6 +360,18 @@ class sf_tb_env;
     window_start      = tb_cycle;
     window_accepted_start = state.total_accepted();
     foreach (window_thread_start[t]) window_thread_start[t] = state.accepted[t];
+
+    // Credit limits in force, unless another class changes the partition
+    if (!reconfig.enabled && regs.scenario == "")
+      for (int t = 0; t < NUM_THREADS; t++)
+        lsq.set_limits(t, limit[t][LD_CREDIT_RES], limit[t][ST_CREDIT_RES]);
+
+    if (cfg.grant_cut_length > 0) begin
+      lsq.cut_from = tb_cycle + cfg.grant_cut_start;
+      lsq.cut_to   = lsq.cut_from + cfg.grant_cut_length;
+      starve.hold_off(lsq.cut_to + CUT_RECOVERY);
+    end
+    stall.plan(tb_cycle);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -410,6 +429,7 @@ class sf_tb_env;
       lsq.step(1'b1);
       front_end.step();
       starve.step();
+      stall.step();
       if (done_at < 0) sample_occupancy();
       reconfig.step();
       regs.step();
@@ -421,13 +441,13 @@ class sf_tb_env;
       // Verdict
       if (sfm_errors() + tb_errors >= cfg.max_errors) finish("errors found");
       if (done_at < 0 && programs_done() && setup_state == SETUP_DONE && reconfig.done() &&
-          regs.done()) begin
+          regs.done() && stall.done()) begin
         done_at   = tb_cycle;
         end_cycle = tb_cycle;
       end
       // A rate test may stop at the end of its window, with ops still in
       // flight, so the event counters are not compared then
-      if (cfg.window_stop && window_end >= 0 && done_at < 0) begin
+      if (cfg.window_stop && window_end >= 0 && done_at < 0 && stall.done()) begin
         done_at   = tb_cycle;
         end_cycle = tb_cycle;
       end
@@ -466,12 +486,19 @@ class sf_tb_env;
 
   // Event counters against the testbench counts. Without kills of a thread
   // every op it accepted is renamed.
+  //
+  // With every program retired no thread has an op in flight, so each
+  // thread holds none of any resource but the ROB segment of its last op.
+  // That shows registers, checkpoints, queue entries and credits all
+  // returned to their pools.
   function void read_counters();
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [11:0] base = COUNTER_BASE + THREAD_STRIDE * t;
       apb.push(1'b0, base + 4 * COUNT_RETIRED, '0, 1'b1, 32'(state.retired[t]));
       if (state.kills[t] == 0)
         apb.push(1'b0, base + 4 * COUNT_RENAMED, '0, 1'b1, 32'(state.accepted[t]));
+      for (int r = 0; r < NUM_RES; r++)
+        if (r != ROB_RES) apb.push(1'b0, OCC_BASE + THREAD_STRIDE * t + 4 * r, '0, 1'b1, '0);
     end
   endfunction
 
@@ -531,6 +558,10 @@ class sf_tb_env;
       for (int t = 0; t < cfg.mode; t++)
         $display("MEASURE %s %s thread%0d_accepted %0d retired %0d kills %0d", cfg.test_name,
                  build, t, state.accepted[t], state.retired[t], state.kills[t]);
+      for (int t = 0; t < cfg.mode; t++)
+        $display("MEASURE %s %s thread%0d_slots_held_max load %0d of %0d store %0d of %0d",
+                 cfg.test_name, build, t, lsq.ld_peak[t], lsq.ld_limit[t], lsq.st_peak[t],
+                 lsq.st_limit[t]);
       measure_window(build);
     end
 
@@ -657,6 +688,7 @@ class sf_tb_env;
     measure();
     reconfig.report();
     regs.report();
+    stall.report();
     errors = sfm_errors() + tb_errors;
     sfm_report();
     $display("[tb] %0d cycles, %0d issues, %0d shadow drops, %0d kill drops, %0d hits, %0d misses, %0d bank conflicts, %0d divider accepts, %0d rejects, %0d exceptions delivered, %0d kills, %0d traps",

@@ -16,6 +16,21 @@ class sf_tb_lsq;
   longint          grants_st;
   longint          kill_frees;
 
+  // Grants withheld from cut_from up to cut_to
+  longint          cut_from = -1;
+  longint          cut_to   = -1;
+
+  // Slots held per thread against the thread's limit in force. A limit
+  // lowered by the set-up binds only once the thread has fallen under it.
+  int              ld_held  [NUM_THREADS];
+  int              st_held  [NUM_THREADS];
+  int              ld_limit [NUM_THREADS];
+  int              st_limit [NUM_THREADS];
+  bit              ld_armed [NUM_THREADS];
+  bit              st_armed [NUM_THREADS];
+  int              ld_peak  [NUM_THREADS];
+  int              st_peak  [NUM_THREADS];
+
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg);
     this.vif = vif;
     this.cfg = cfg;
@@ -30,6 +45,45 @@ class sf_tb_lsq;
     grants_ld  = 0;
     grants_st  = 0;
     kill_frees = 0;
+    cut_from   = -1;
+    cut_to     = -1;
+    foreach (ld_held[t]) begin
+      ld_held[t]  = 0;
+      st_held[t]  = 0;
+      ld_limit[t] = -1;
+      st_limit[t] = -1;
+      ld_armed[t] = 1'b0;
+      st_armed[t] = 1'b0;
+      ld_peak[t]  = 0;
+      st_peak[t]  = 0;
+    end
+  endfunction
+
+  // Limits in force from now on, -1 for no check
+  function void set_limits(int tid, int load_limit, int store_limit);
+    ld_limit[tid] = load_limit;
+    st_limit[tid] = store_limit;
+    ld_armed[tid] = 1'b0;
+    st_armed[tid] = 1'b0;
+    arm(tid);
+  endfunction
+
+  function void arm(int tid);
+    if (ld_limit[tid] >= 0 && ld_held[tid] <= ld_limit[tid]) ld_armed[tid] = 1'b1;
+    if (st_limit[tid] >= 0 && st_held[tid] <= st_limit[tid]) st_armed[tid] = 1'b1;
+  endfunction
+
+  // A load slot is held from its fill to its retire or kill, and a store
+  // slot from its fill to its retire, when the thread's credit count drops
+  function void check_held(int tid);
+    if (ld_armed[tid] && ld_held[tid] > ld_peak[tid]) ld_peak[tid] = ld_held[tid];
+    if (st_armed[tid] && st_held[tid] > st_peak[tid]) st_peak[tid] = st_held[tid];
+    if (ld_armed[tid] && ld_held[tid] > ld_limit[tid])
+      tb_error($sformatf("thread %0d holds %0d load slots, its load credit limit is %0d", tid,
+                         ld_held[tid], ld_limit[tid]));
+    if (st_armed[tid] && st_held[tid] > st_limit[tid])
+      tb_error($sformatf("thread %0d holds %0d store slots, its store credit limit is %0d", tid,
+                         st_held[tid], st_limit[tid]));
   endfunction
 
   static function int key(int tid, int seq);
@@ -44,12 +98,16 @@ class sf_tb_lsq;
     if (ld_slot.exists(key(tid, seq))) return;
     sfm_credit_fill(0, tid, seq);
     ld_slot[key(tid, seq)] = 1'b1;
+    ld_held[tid]++;
+    check_held(tid);
   endfunction
 
   function void fill_store(int tid, int seq);
     if (st_slot.exists(key(tid, seq))) return;
     sfm_credit_fill(1, tid, seq);
     st_slot[key(tid, seq)] = 1'b1;
+    st_held[tid]++;
+    check_held(tid);
   endfunction
 
   function void retire(int tid, int seq, bit load, bit store);
@@ -60,6 +118,8 @@ class sf_tb_lsq;
         ld_slot.delete(key(tid, seq));
         sfm_credit_free(0);
         ld_free++;
+        ld_held[tid]--;
+        arm(tid);
       end
     end
     // An atomic holds a load slot only
@@ -69,6 +129,8 @@ class sf_tb_lsq;
       else begin
         st_slot.delete(key(tid, seq));
         st_commit.push_back(tb_cycle + $urandom_range(8, 1));
+        st_held[tid]--;
+        arm(tid);
       end
     end
   endfunction
@@ -82,6 +144,7 @@ class sf_tb_lsq;
       sfm_credit_free(0);
       ld_free++;
       kill_frees++;
+      ld_held[tid]--;
     end
     keys.delete();
     foreach (st_slot[k])
@@ -91,7 +154,9 @@ class sf_tb_lsq;
       sfm_credit_free(1);
       st_free++;
       kill_frees++;
+      st_held[tid]--;
     end
+    arm(tid);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -106,6 +171,7 @@ class sf_tb_lsq;
 
     vif.ld_grant = '0;
     vif.st_grant = '0;
+    if (cut_from >= 0 && tb_cycle >= cut_from && tb_cycle < cut_to) return;
     for (int b = 0; b < 2; b++) begin
       if (ld_free > 0 && !chance(cfg.grant_hold)) begin
         vif.ld_grant[b] = 1'b1;

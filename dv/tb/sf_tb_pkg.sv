@@ -119,6 +119,7 @@ package sf_tb_pkg;
   `include "sf_tb_retire.svh"
   `include "sf_tb_starve.svh"
   `include "sf_tb_replay_mon.svh"
+  `include "sf_tb_stall.svh"
   `include "sf_tb_reconfig.svh"
   `include "sf_tb_regs.svh"
   `include "sf_tb_env.svh"

@@ -71,6 +71,12 @@ class sf_tb_starve;
     end
   endfunction
 
+  // A grant cut starves every thread of credits, which the bound does not
+  // cover, so no wait counts until the pool has refilled
+  function void hold_off(longint end_cycle);
+    foreach (walk_until[t]) if (walk_until[t] < end_cycle) walk_until[t] = end_cycle;
+  endfunction
+
   function int worst();
     int value = 0;
     foreach (wait_max[t]) if (wait_max[t] > value) value = wait_max[t];

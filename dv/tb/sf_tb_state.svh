@@ -56,6 +56,12 @@ class sf_tb_state;
     return sum;
   endfunction
 
+  function longint total_kills();
+    longint sum = 0;
+    foreach (kills[t]) sum += kills[t];
+    return sum;
+  endfunction
+
   function longint total_retired();
     longint sum = 0;
     foreach (retired[t]) sum += retired[t];
