@@ -37,7 +37,6 @@ class sf_tb_env;
   localparam int          STATUS_MODE_CHANGE = 1;
   localparam int          CHANGE_BOUND       = 1500;
   localparam int          STARVE_LIMIT       = 32;
-  localparam int          OCC_PERIOD         = 16;
 
   // Pools and floors of the partition, by resource index
   localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
@@ -103,7 +102,7 @@ class sf_tb_env;
     lsq       = new(vif, cfg);
     units     = new(vif, cfg, lsq);
     monitor   = new(vif, lsq, state);
-    starve    = new(vif, cfg, front_end);
+    starve    = new(vif, cfg, front_end, lsq);
     replay_mon = new(vif);
     apb       = new(vif);
     reconfig  = new(vif, cfg, apb);
@@ -255,16 +254,15 @@ class sf_tb_env;
     foreach (occ_max[t]) occ_max[t] = 0;
   endfunction
 
-  // Occupancy of one resource, sampled while the threads run
+  // Occupancy of one resource, read back to back while the threads run,
+  // because a peak can last only a few cycles
   function void sample_occupancy();
     while (occ_reads.size() > 0 && occ_reads[0].done) begin
       int t = occ_thread.pop_front();
       sf_tb_apb_xfer x = occ_reads.pop_front();
       if (int'(x.rdata) > occ_max[t]) occ_max[t] = int'(x.rdata);
     end
-    if (cfg.watch_res < 0 || !state.config_done || tb_cycle % OCC_PERIOD != 0 ||
-        occ_reads.size() > 0)
-      return;
+    if (cfg.watch_res < 0 || !state.config_done || occ_reads.size() > 0) return;
     for (int t = 0; t < cfg.mode; t++) begin
       occ_reads.push_back(apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * cfg.watch_res));
       occ_thread.push_back(t);
@@ -565,15 +563,13 @@ class sf_tb_env;
       measure_window(build);
     end
 
-    // Starvation bound of the requirements. Load-store grants held back by
-    // the testbench can stall a thread on an empty credit pool, which no
-    // bound covers, so such tests only measure.
+    // Starvation bound of the requirements
     if (cfg.mode > 1) begin
       for (int t = 0; t < cfg.mode; t++)
         $display("MEASURE %s %s thread%0d_rename_wait_max %0d cycle %0d", cfg.test_name, build,
                  t, starve.wait_max[t], starve.wait_end[t]);
       $display("MEASURE %s %s rename_wait_max %0d", cfg.test_name, build, starve.worst());
-      if (starve.worst() > STARVE_LIMIT && cfg.grant_hold == 0)
+      if (starve.worst() > STARVE_LIMIT)
         tb_error($sformatf("a ready thread waited %0d cycles for a rename slot, the bound is %0d",
                            starve.worst(), STARVE_LIMIT));
     end

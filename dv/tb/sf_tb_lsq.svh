@@ -20,6 +20,9 @@ class sf_tb_lsq;
   longint          cut_from = -1;
   longint          cut_to   = -1;
 
+  // Last cycle that ended with a free slot not granted to the engine
+  longint          short_at = -1;
+
   // Slots held per thread against the thread's limit in force. A limit
   // lowered by the set-up binds only once the thread has fallen under it.
   int              ld_held  [NUM_THREADS];
@@ -47,6 +50,7 @@ class sf_tb_lsq;
     kill_frees = 0;
     cut_from   = -1;
     cut_to     = -1;
+    short_at   = -1;
     foreach (ld_held[t]) begin
       ld_held[t]  = 0;
       st_held[t]  = 0;
@@ -171,7 +175,10 @@ class sf_tb_lsq;
 
     vif.ld_grant = '0;
     vif.st_grant = '0;
-    if (cut_from >= 0 && tb_cycle >= cut_from && tb_cycle < cut_to) return;
+    if (cut_from >= 0 && tb_cycle >= cut_from && tb_cycle < cut_to) begin
+      short_at = tb_cycle;
+      return;
+    end
     for (int b = 0; b < 2; b++) begin
       if (ld_free > 0 && !chance(cfg.grant_hold)) begin
         vif.ld_grant[b] = 1'b1;
@@ -190,6 +197,7 @@ class sf_tb_lsq;
         end
       end
     end
+    if (ld_free > 0 || st_free > 0) short_at = tb_cycle;
   endfunction
 
 endclass

@@ -254,14 +254,22 @@ class sf_tb_regs;
   endfunction
 
   // Reserves in force of the threads that a new mode allows
-  function bit mode_reserves_fit(int new_mode);
+  // A mode change is refused when the reserves or the limits in force of
+  // the threads it makes active sum past a pool
+  function logic [31:0] mode_pool_errors(int new_mode);
+    logic [31:0] bits = '0;
+
     for (int r = 0; r < num_res; r++) begin
-      int sum = 0;
-      for (int t = 0; t < new_mode && t < threads; t++)
-        sum += int'(live[thread_addr("RESERVE_LIVE", t, r)]);
-      if (sum > sfr_pool(r)) return 1'b0;
+      int reserve_sum = 0;
+      int limit_sum   = 0;
+      for (int t = 0; t < new_mode && t < threads; t++) begin
+        reserve_sum += int'(live[thread_addr("RESERVE_LIVE", t, r)]);
+        limit_sum   += int'(live[thread_addr("LIMIT_LIVE", t, r)]);
+      end
+      if (reserve_sum > sfr_pool(r)) bits |= hdr("ERR_RESERVE_POOL");
+      if (limit_sum > sfr_pool(r)) bits |= hdr("ERR_LIMIT_POOL");
     end
-    return 1'b1;
+    return bits;
   endfunction
 
   function bit fence_ok(logic [31:0] v);
@@ -289,7 +297,7 @@ class sf_tb_regs;
       "MODE": begin
         if (change_pending) refused |= hdr("ERR_BUSY");
         if (!mode_supported(merged)) refused |= hdr("ERR_MODE");
-        else if (!mode_reserves_fit(int'(merged))) refused |= hdr("ERR_RESERVE_POOL");
+        else refused |= mode_pool_errors(int'(merged));
         if (refused == 0) begin
           value[addr]    = merged & sfr_bits(addr);
           mode           = int'(merged);

@@ -14,14 +14,21 @@
 // walker and the release ports with other threads, so the recovery rule
 // then holds for longer. The wait ends in the first
 // cycle in which in_ready is high again.
+//
+// Where the test holds back load-store grants, a cycle counts only when
+// every slot the load-store queue had free was granted in the last
+// CREDIT_LAG cycles, because an empty credit pool is not a wait that the
+// bound covers.
 class sf_tb_starve;
 
   localparam int RECOVERY_CYCLES = 16;
   localparam int WALK_CYCLES     = 64;
+  localparam int CREDIT_LAG      = 8;
 
   virtual sf_tb_if vif;
   sf_tb_cfg        cfg;
   sf_tb_frontend   front_end;
+  sf_tb_lsq        lsq;
   int              limit_min [NUM_THREADS];
   int              wait_now  [NUM_THREADS];
   int              wait_max  [NUM_THREADS];
@@ -29,10 +36,11 @@ class sf_tb_starve;
   longint          walk_until [NUM_THREADS];
   longint          wait_end  [NUM_THREADS];
 
-  function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_frontend front_end);
+  function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_frontend front_end, sf_tb_lsq lsq);
     this.vif       = vif;
     this.cfg       = cfg;
     this.front_end = front_end;
+    this.lsq       = lsq;
     foreach (limit_min[t]) limit_min[t] = 0;
   endfunction
 
@@ -58,7 +66,8 @@ class sf_tb_starve;
       waiting = cfg.state.config_done && cfg.state.may_accept[t] && !cfg.state.hold[t] &&
                 front_end.offered[t] > 0 && !vif.in_ready[t] &&
                 tb_cycle - last_kill[t] > RECOVERY_CYCLES && tb_cycle > walk_until[t] &&
-                sfm_in_flight(t) - (WIDTH + 1) < limit_min[t] && !sfm_serial_in_flight(t);
+                sfm_in_flight(t) - (WIDTH + 1) < limit_min[t] && !sfm_serial_in_flight(t) &&
+                (cfg.grant_hold == 0 || tb_cycle - lsq.short_at > CREDIT_LAG);
       if (waiting) begin
         wait_now[t]++;
         if (wait_now[t] > wait_max[t]) begin
