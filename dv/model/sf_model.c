@@ -850,6 +850,7 @@ int sfm_branch_resolve(int id)
   sent_t *op = &t->sent[rc->seq];
 
   if (!seq_in_flight(t, rc->seq) || !op->valid) return rc->mispredict;
+  op->resolved = 1;
   if (op->trace_idx >= 0 && op->trace_idx + 1 < t->count &&
       rc->next_pc != t->trace[op->trace_idx + 1].pc)
     error("thread %d seq %u: %s at %" PRIx64 " goes to %" PRIx64 ", the trace to %" PRIx64,
@@ -873,6 +874,31 @@ int sfm_force_mispredict(int id)
   op->planted_mispredict = 1;
   rc->mispredict = 1;
   return 1;
+}
+
+// A branch packet showed whether the branch holds a checkpoint
+void sfm_branch_ckpt(int tid, int seq, int ckpt_valid)
+{
+  thread_t *t = &m.thread[tid];
+  sent_t *op = &t->sent[(uint32_t)seq & m.seq_mask];
+
+  if (seq_in_flight(t, (uint32_t)seq & m.seq_mask) && op->valid && ckpt_valid) op->ckpt_seen = 1;
+}
+
+// Ops taken after the oldest unresolved branch of the thread that may hold
+// no checkpoint. A branch counts until one of its packets shows a
+// checkpoint, because the ports show nothing of it before its issue.
+int sfm_cap_depth(int tid)
+{
+  thread_t *t = &m.thread[tid];
+
+  for (uint32_t s = t->rt_seq; s != t->fe_seq; s = seq_add(s, 1)) {
+    sent_t *op = &t->sent[s];
+    if (!op->valid || op->inst.cls != OC_BRANCH || op->inst.op == RV_JAL) continue;
+    if (op->resolved || op->ckpt_seen) continue;
+    return (int)((t->fe_seq - s - 1) & m.seq_mask);
+  }
+  return 0;
 }
 
 // The op is the oldest the thread has not retired

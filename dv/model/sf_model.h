@@ -70,6 +70,8 @@ typedef struct {
   uint64_t  sdata;
   uint32_t  fflags;
   int       before_mispredict;  // older than a branch that mispredicted on its checkpoint
+  int       resolved;           // a branch resolution named the op
+  int       ckpt_seen;          // a packet of the branch carried a checkpoint
 } sent_t;
 
 // One execution of a packet

@@ -40,6 +40,8 @@ package sf_tb_pkg;
   import "DPI-C" function int  sfm_rec_mispredict(int id);
   import "DPI-C" function int  sfm_force_mispredict(int id);
   import "DPI-C" function int  sfm_is_oldest(int tid, int seq);
+  import "DPI-C" function void sfm_branch_ckpt(int tid, int seq, int ckpt_valid);
+  import "DPI-C" function int  sfm_cap_depth(int tid);
   import "DPI-C" function int  sfm_rec_exc(int id);
   import "DPI-C" function int  sfm_rec_fflags(int id);
   import "DPI-C" function int  sfm_rec_replay(int id);

@@ -15,6 +15,11 @@
 // then holds for longer. The wait ends in the first
 // cycle in which in_ready is high again.
 //
+// A thread with 32 ops taken past its oldest unresolved branch that may
+// hold no checkpoint waits on its own branch cap, which the bound does not
+// cover either. A branch is taken to hold none until a packet of it shows
+// a checkpoint, so the rule leaves out more cycles than the cap holds.
+//
 // Where the test holds back load-store grants, a cycle counts only when
 // every slot the load-store queue had free was granted in the last
 // CREDIT_LAG cycles, because an empty credit pool is not a wait that the
@@ -24,6 +29,7 @@ class sf_tb_starve;
   localparam int RECOVERY_CYCLES = 16;
   localparam int WALK_CYCLES     = 64;
   localparam int CREDIT_LAG      = 8;
+  localparam int BRANCH_CAP      = 32;
 
   virtual sf_tb_if vif;
   sf_tb_cfg        cfg;
@@ -55,6 +61,11 @@ class sf_tb_starve;
   endfunction
 
   function void step();
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (vif.is_valid[p] && vif.is_pkt[p].cls == OC_BRANCH && int'(vif.is_pkt[p].tid) < NUM_THREADS)
+        sfm_branch_ckpt(int'(vif.is_pkt[p].tid), int'(vif.is_pkt[p].seq),
+                        int'(vif.is_pkt[p].ckpt_valid));
+
     for (int b = 0; b < NUM_BR_PORTS; b++)
       if (vif.br_valid[b] && vif.br_mispredict[b] && !vif.br_ckpt_valid[b])
         walk_until[vif.br_tid[b]] = tb_cycle + WALK_CYCLES;
@@ -67,7 +78,8 @@ class sf_tb_starve;
                 front_end.offered[t] > 0 && !vif.in_ready[t] &&
                 tb_cycle - last_kill[t] > RECOVERY_CYCLES && tb_cycle > walk_until[t] &&
                 sfm_in_flight(t) - (WIDTH + 1) < limit_min[t] && !sfm_serial_in_flight(t) &&
-                (cfg.grant_hold == 0 || tb_cycle - lsq.short_at > CREDIT_LAG);
+                (cfg.grant_hold == 0 || tb_cycle - lsq.short_at > CREDIT_LAG) &&
+                sfm_cap_depth(t) < BRANCH_CAP;
       if (waiting) begin
         wait_now[t]++;
         if (wait_now[t] > wait_max[t]) begin
