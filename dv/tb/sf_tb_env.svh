@@ -22,7 +22,11 @@ class sf_tb_env;
   localparam logic [11:0] OCC_BASE           = 12'h600;
   localparam logic [11:0] COUNTER_BASE       = 12'h800;
   localparam logic [11:0] THREAD_STRIDE      = 12'h080;
+  localparam int          ROB_RES            = 0;
   localparam int          CKPT_RES           = 3;
+  localparam int          LD_CREDIT_RES      = 4;
+  localparam int          ST_CREDIT_RES      = 5;
+  localparam int          CUT_RECOVERY       = 64;
   localparam int          COUNT_RENAMED      = 0;
   localparam int          COUNT_RETIRED      = 1;
   localparam int          COUNT_STALL        = 16;
@@ -33,7 +37,6 @@ class sf_tb_env;
   localparam int          STATUS_MODE_CHANGE = 1;
   localparam int          CHANGE_BOUND       = 1500;
   localparam int          STARVE_LIMIT       = 32;
-  localparam int          OCC_PERIOD         = 16;
 
   // Pools and floors of the partition, by resource index
   localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
@@ -57,6 +60,7 @@ class sf_tb_env;
   sf_tb_retire     monitor;
   sf_tb_starve     starve;
   sf_tb_replay_mon replay_mon;
+  sf_tb_stall      stall;
   sf_tb_apb        apb;
   sf_tb_reconfig   reconfig;
   sf_tb_regs       regs;
@@ -98,11 +102,12 @@ class sf_tb_env;
     lsq       = new(vif, cfg);
     units     = new(vif, cfg, lsq);
     monitor   = new(vif, lsq, state);
-    starve    = new(vif, cfg, front_end);
+    starve    = new(vif, cfg, front_end, lsq);
     replay_mon = new(vif);
     apb       = new(vif);
     reconfig  = new(vif, cfg, apb);
     regs      = new(vif, cfg, apb);
+    stall     = new(vif, cfg, apb);
     monitor.verbose = cfg.verbose;
   endfunction
 
@@ -203,6 +208,7 @@ class sf_tb_env;
     replay_mon.reset();
     reconfig.reset();
     regs.reset();
+    stall.reset();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -248,16 +254,15 @@ class sf_tb_env;
     foreach (occ_max[t]) occ_max[t] = 0;
   endfunction
 
-  // Occupancy of one resource, sampled while the threads run
+  // Occupancy of one resource, read back to back while the threads run,
+  // because a peak can last only a few cycles
   function void sample_occupancy();
     while (occ_reads.size() > 0 && occ_reads[0].done) begin
       int t = occ_thread.pop_front();
       sf_tb_apb_xfer x = occ_reads.pop_front();
       if (int'(x.rdata) > occ_max[t]) occ_max[t] = int'(x.rdata);
     end
-    if (cfg.watch_res < 0 || !state.config_done || tb_cycle % OCC_PERIOD != 0 ||
-        occ_reads.size() > 0)
-      return;
+    if (cfg.watch_res < 0 || !state.config_done || occ_reads.size() > 0) return;
     for (int t = 0; t < cfg.mode; t++) begin
       occ_reads.push_back(apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * cfg.watch_res));
       occ_thread.push_back(t);
@@ -353,6 +358,18 @@ class sf_tb_env;
     window_start      = tb_cycle;
     window_accepted_start = state.total_accepted();
     foreach (window_thread_start[t]) window_thread_start[t] = state.accepted[t];
+
+    // Credit limits in force, unless another class changes the partition
+    if (!reconfig.enabled && regs.scenario == "")
+      for (int t = 0; t < NUM_THREADS; t++)
+        lsq.set_limits(t, limit[t][LD_CREDIT_RES], limit[t][ST_CREDIT_RES]);
+
+    if (cfg.grant_cut_length > 0) begin
+      lsq.cut_from = tb_cycle + cfg.grant_cut_start;
+      lsq.cut_to   = lsq.cut_from + cfg.grant_cut_length;
+      starve.hold_off(lsq.cut_to + CUT_RECOVERY);
+    end
+    stall.plan(tb_cycle);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -410,6 +427,7 @@ class sf_tb_env;
       lsq.step(1'b1);
       front_end.step();
       starve.step();
+      stall.step();
       if (done_at < 0) sample_occupancy();
       reconfig.step();
       regs.step();
@@ -421,13 +439,13 @@ class sf_tb_env;
       // Verdict
       if (sfm_errors() + tb_errors >= cfg.max_errors) finish("errors found");
       if (done_at < 0 && programs_done() && setup_state == SETUP_DONE && reconfig.done() &&
-          regs.done()) begin
+          regs.done() && stall.done()) begin
         done_at   = tb_cycle;
         end_cycle = tb_cycle;
       end
       // A rate test may stop at the end of its window, with ops still in
       // flight, so the event counters are not compared then
-      if (cfg.window_stop && window_end >= 0 && done_at < 0) begin
+      if (cfg.window_stop && window_end >= 0 && done_at < 0 && stall.done()) begin
         done_at   = tb_cycle;
         end_cycle = tb_cycle;
       end
@@ -466,12 +484,19 @@ class sf_tb_env;
 
   // Event counters against the testbench counts. Without kills of a thread
   // every op it accepted is renamed.
+  //
+  // With every program retired no thread has an op in flight, so each
+  // thread holds none of any resource but the ROB segment of its last op.
+  // That shows registers, checkpoints, queue entries and credits all
+  // returned to their pools.
   function void read_counters();
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [11:0] base = COUNTER_BASE + THREAD_STRIDE * t;
       apb.push(1'b0, base + 4 * COUNT_RETIRED, '0, 1'b1, 32'(state.retired[t]));
       if (state.kills[t] == 0)
         apb.push(1'b0, base + 4 * COUNT_RENAMED, '0, 1'b1, 32'(state.accepted[t]));
+      for (int r = 0; r < NUM_RES; r++)
+        if (r != ROB_RES) apb.push(1'b0, OCC_BASE + THREAD_STRIDE * t + 4 * r, '0, 1'b1, '0);
     end
   endfunction
 
@@ -531,18 +556,20 @@ class sf_tb_env;
       for (int t = 0; t < cfg.mode; t++)
         $display("MEASURE %s %s thread%0d_accepted %0d retired %0d kills %0d", cfg.test_name,
                  build, t, state.accepted[t], state.retired[t], state.kills[t]);
+      for (int t = 0; t < cfg.mode; t++)
+        $display("MEASURE %s %s thread%0d_slots_held_max load %0d of %0d store %0d of %0d",
+                 cfg.test_name, build, t, lsq.ld_peak[t], lsq.ld_limit[t], lsq.st_peak[t],
+                 lsq.st_limit[t]);
       measure_window(build);
     end
 
-    // Starvation bound of the requirements. Load-store grants held back by
-    // the testbench can stall a thread on an empty credit pool, which no
-    // bound covers, so such tests only measure.
+    // Starvation bound of the requirements
     if (cfg.mode > 1) begin
       for (int t = 0; t < cfg.mode; t++)
         $display("MEASURE %s %s thread%0d_rename_wait_max %0d cycle %0d", cfg.test_name, build,
                  t, starve.wait_max[t], starve.wait_end[t]);
       $display("MEASURE %s %s rename_wait_max %0d", cfg.test_name, build, starve.worst());
-      if (starve.worst() > STARVE_LIMIT && cfg.grant_hold == 0)
+      if (starve.worst() > STARVE_LIMIT)
         tb_error($sformatf("a ready thread waited %0d cycles for a rename slot, the bound is %0d",
                            starve.worst(), STARVE_LIMIT));
     end
@@ -657,6 +684,7 @@ class sf_tb_env;
     measure();
     reconfig.report();
     regs.report();
+    stall.report();
     errors = sfm_errors() + tb_errors;
     sfm_report();
     $display("[tb] %0d cycles, %0d issues, %0d shadow drops, %0d kill drops, %0d hits, %0d misses, %0d bank conflicts, %0d divider accepts, %0d rejects, %0d exceptions delivered, %0d kills, %0d traps",
