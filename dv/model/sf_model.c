@@ -530,6 +530,7 @@ void sfm_kill(int tid, int kseq, int trap)
   thread_t *t = &m.thread[tid];
   uint32_t k = (uint32_t)kseq & m.seq_mask;
   int explained = trap;
+  int exact = 0;
 
   if (tid >= m.threads) {
     error("kill of thread %d, which does not exist", tid);
@@ -549,6 +550,7 @@ void sfm_kill(int tid, int kseq, int trap)
     if (point == k && m.cycle == x->kill_cycle) {
       x->pending = 0;
       explained = 1;
+      exact = 1;
     } else if (seq_older(k, point) || k == point) {
       if (point == k && m.cycle != x->kill_cycle)
         error("thread %d: mispredict kill at %u in cycle %ld, expected cycle %ld", tid, k,
@@ -565,7 +567,9 @@ void sfm_kill(int tid, int kseq, int trap)
     t->stat_refetches++;
     if (t->sent[k].trace_idx >= 0) t->exc_plan[t->sent[k].trace_idx] = EXC_NONE;
   }
-  if (!explained) explained = ctl_kill(tid, k);
+  // A stop flush at the next op to retire also covers the younger
+  // mispredicts still pending, so it is the stop's own kill
+  if (!explained || (!trap && !exact)) explained |= ctl_kill(tid, k);
   if (!explained)
     error("thread %d: kill at %u with no mispredict, exception or refetch to explain it", tid, k);
 

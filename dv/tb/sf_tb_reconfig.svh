@@ -76,6 +76,7 @@ class sf_tb_reconfig;
     longint                 finish;
     longint                 window;
     bit                     open;
+    bit                     measurable;
   } change_t;
 
   virtual sf_tb_if vif;
@@ -121,8 +122,13 @@ class sf_tb_reconfig;
   longint          worst   [CH_KINDS];
   int              counted [CH_KINDS];
   real             worst_share [CH_KINDS];
+  real             best_share  [CH_KINDS];
+  int              share_count [CH_KINDS];
+  logic [NUM_THREADS-1:0] apply_named;
   longint          history [NUM_THREADS][HISTORY];
   longint          last_named [NUM_THREADS];
+  longint          restarted  [NUM_THREADS];
+  int              eligible   [CH_KINDS];
   int              div_requests;
   int              refused;
   int              mix_cycles;
@@ -134,6 +140,9 @@ class sf_tb_reconfig;
   int              lowered_limit;
   int              resets_seen;
   int              ports_fenced;
+  int              walk_kills;
+  int              walk_kills_min;
+  int              round_count;
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_apb apb);
     this.vif   = vif;
@@ -145,9 +154,12 @@ class sf_tb_reconfig;
     share_check  = $test$plusargs("share_check");
     cut_programs = $test$plusargs("cut_programs");
     void'($value$plusargs("share_window=%d", share_window));
+    void'($value$plusargs("walk_kills_min=%d", walk_kills_min));
+    void'($value$plusargs("rounds=%d", round_count));
     foreach (worst[k]) begin
       worst[k]       = -1;
-      worst_share[k] = 100.0;
+      worst_share[k] = 1.0e9;
+      best_share[k]  = 0.0;
     end
   endfunction
 
@@ -175,6 +187,7 @@ class sf_tb_reconfig;
       irq_low[t]       = tb_cycle;
       accept_off_at[t] = -1;
       last_named[t]    = -1;
+      restarted[t]     = -1;
       for (int h = 0; h < HISTORY; h++) history[t][h] = 0;
     end
     mode = cfg.mode;
@@ -255,15 +268,20 @@ class sf_tb_reconfig;
   // ---------------------------------------------------------------------------
   function int begin_change(change_e kind, logic [NUM_THREADS-1:0] named);
     change_t c;
-    c.kind   = kind;
-    c.named  = named;
-    c.start  = tb_cycle;
-    c.finish = -1;
-    c.window = -1;
-    c.open   = 1'b1;
-    for (int t = 0; t < NUM_THREADS; t++)
+    c.kind       = kind;
+    c.named      = named;
+    c.start      = tb_cycle;
+    c.finish     = -1;
+    c.window     = -1;
+    c.open       = 1'b1;
+    c.measurable = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
       if (named[t]) last_named[t] = tb_cycle;
+      else if (state.running[t]) c.measurable = 1'b1;
+    end
+    if (c.measurable) eligible[kind]++;
     changes.push_back(c);
+    if (cfg.verbose) $display("[tb] cycle %0d: %s requested, threads %b", tb_cycle, kind.name(), named);
     return changes.size() - 1;
   endfunction
 
@@ -273,12 +291,35 @@ class sf_tb_reconfig;
     changes[index].finish = at;
     changes[index].open   = 1'b0;
     latency = at - changes[index].start;
+    if (cfg.verbose)
+      $display("[tb] cycle %0d: %s complete after %0d cycles", tb_cycle, changes[index].kind.name(), latency);
     changes[index].window = (latency > share_window) ? latency : share_window;
     if (latency > worst[changes[index].kind]) worst[changes[index].kind] = latency;
     counted[changes[index].kind]++;
     if (latency > CHANGE_BOUND)
       tb_error($sformatf("%s change took %0d cycles, the bound is %0d",
                          changes[index].kind.name(), latency, CHANGE_BOUND));
+  endfunction
+
+  // Mispredict kills of other threads while a stop is in progress, which
+  // keep the walker busy in the tests run without checkpoints
+  function void count_walk_kills();
+    foreach (changes[i]) begin
+      if (!changes[i].open || changes[i].kind != CH_OFFLINE) continue;
+      for (int t = 0; t < NUM_THREADS; t++)
+        if (!changes[i].named[t] && vif.kill_valid[t] && !vif.trap_valid[t]) walk_kills++;
+    end
+  endfunction
+
+  // Rounds of the park and offline scenarios, the threads taken in turn
+  function int rounds(int fallback);
+    return (round_count > 0) ? round_count : fallback;
+  endfunction
+
+  // Share tests space their changes by a whole window, so the window
+  // before a request holds no other change
+  function longint pause(int cycles);
+    return tb_cycle + ((share_check && cycles < share_window) ? share_window : cycles);
   endfunction
 
   function void check_open_changes();
@@ -297,29 +338,32 @@ class sf_tb_reconfig;
   // windows before and after its request. The window covers the change and
   // is at least the share window. The short test programs change pace
   // between windows even with no change at all, so the 80% target is a
-  // failure only with +share_check, which the tests on steady kernels set.
+  // failure only with +share_check, which the tests on steady programs set.
   function void check_throughput();
     foreach (changes[i]) begin
       longint w = changes[i].window;
       longint s = changes[i].start;
-      if (w < 0 || tb_cycle != s + w) continue;
-      if (w >= HISTORY / 2 || s - w < 0) continue;
+      if (w < 0 || tb_cycle < s + w) continue;
+      changes[i].window = -1;
+      if (tb_cycle - s + w >= HISTORY || s - w < 0) continue;
       for (int t = 0; t < NUM_THREADS; t++) begin
         longint ops_before, ops_during;
         real    share;
         if (changes[i].named[t] || !state.running[t] || !state.may_accept[t]) continue;
         if (last_named[t] >= s - w) continue;
+        if (restarted[t] >= s - 2 * w) continue;
         if (sfm_fe_remaining(t) == 0) continue;
         ops_before = history[t][s % HISTORY] - history[t][(s - w) % HISTORY];
-        ops_during = state.accepted[t] - history[t][s % HISTORY];
+        ops_during = history[t][(s + w) % HISTORY] - history[t][s % HISTORY];
         if (ops_before < BEFORE_MIN) continue;
         share = 100.0 * real'(ops_during) / real'(ops_before);
         if (share < worst_share[changes[i].kind]) worst_share[changes[i].kind] = share;
+        if (share > best_share[changes[i].kind]) best_share[changes[i].kind] = share;
+        share_count[changes[i].kind]++;
         if (share_check && ops_during * 100 < ops_before * SHARE_MIN)
           tb_error($sformatf("thread %0d accepted %0d ops in %0d cycles of a %s change, %0d before it, under %0d%%",
                              t, ops_during, w, changes[i].kind.name(), ops_before, SHARE_MIN));
       end
-      changes[i].window = -1;
     end
   endfunction
 
@@ -424,6 +468,11 @@ class sf_tb_reconfig;
   // one answers PSLVERR with its error bits and changes nothing
   function void apply_and_check();
     logic [31:0] bits = apply_errors();
+    apply_named = '0;
+    for (int t = 0; t < NUM_THREADS; t++)
+      for (int r = 0; r < NUM_RES; r++)
+        if (shadow_limit[t][r] != live_limit[t][r] || shadow_reserve[t][r] != live_reserve[t][r])
+          apply_named[t] = 1'b1;
     if (bits == '0) begin
       last = apb.write(APPLY_ADDR, 32'h1);
       for (int t = 0; t < NUM_THREADS; t++)
@@ -454,6 +503,14 @@ class sf_tb_reconfig;
     current = begin_change(CH_PARK, NUM_THREADS'(1) << t);
   endfunction
 
+  // A parked thread retires nothing, so the watchdog counts from the unpark
+  function void request_unpark(int t);
+    set_park(t, 1'b0);
+    state.hold[t]        = 1'b0;
+    state.last_retire[t] = tb_cycle;
+    allow_accepting(t);
+  endfunction
+
   function void request_offline(int t);
     set_offline(t, 1'b1);
     sfm_ctl_stop(t, REPORT_NONE);
@@ -467,7 +524,10 @@ class sf_tb_reconfig;
     state.hold[t]    = 1'b1;
   endfunction
 
+  // A thread that comes back starts its program again, so its own pace
+  // differs for two windows and it is left out of the measure for them
   function void thread_back(int t);
+    restarted[t] = tb_cycle;
     state.restart(t);
     sfm_ctl_online(t);
     state.running[t] = 1'b1;
@@ -577,21 +637,21 @@ class sf_tb_reconfig;
         if (action != ACT_WIDEN)
           write_reserve(0, RES_IREG, (action == ACT_RAISE) ? pool(RES_IREG) - 5 : FLOOR[RES_IREG]);
         apply_and_check();
-        current = begin_change(CH_APPLY, '0);
+        current = begin_change(CH_APPLY, apply_named);
         phase   = 2;
       end
       1: begin
         if (!last.done || !wait_settled()) return;
         mode_settled();
         step_count++;
-        wait_until = tb_cycle + 600;
+        wait_until = pause(600);
         phase      = 0;
       end
       2: begin
         if (!last.done) return;
         end_change(current, last.done_cycle);
         step_count++;
-        wait_until = tb_cycle + ((scenario == "mode_pool" && step_count == 3) ? 1 : 600);
+        wait_until = (scenario == "mode_pool" && step_count == 3) ? tb_cycle + 1 : pause(600);
         phase      = 0;
       end
       default: ;
@@ -603,13 +663,13 @@ class sf_tb_reconfig;
     case (phase)
       0: begin
         if (tb_cycle < wait_until) return;
-        if (round >= 2 * (NUM_THREADS - 1)) begin
+        if (round >= rounds(2 * (NUM_THREADS - 1))) begin
           finished = 1'b1;
           phase    = 9;
           return;
         end
         target = 1 + round % (NUM_THREADS - 1);
-        apb.push(1'b1, CTRL_ADDR, 32'(round / (NUM_THREADS - 1)));
+        apb.push(1'b1, CTRL_ADDR, 32'((round / (NUM_THREADS - 1)) % 2));
         request_park(target);
         phase = 1;
       end
@@ -620,15 +680,13 @@ class sf_tb_reconfig;
           tb_error($sformatf("thread %0d parked without its park trap report", target));
         expect_read(THREAD_STATE_ADDR, thread_state_word(mode) & ~(32'hf << (4 * target)) |
                     (32'(ST_PARKED) << (4 * target)));
-        wait_until = tb_cycle + 300;
+        wait_until = pause(300);
         phase      = 2;
       end
       2: begin
         if (vif.in_ready[target]) tb_error($sformatf("in_ready[%0d] high while parked", target));
         if (tb_cycle < wait_until) return;
-        set_park(target, 1'b0);
-        state.hold[target] = 1'b0;
-        allow_accepting(target);
+        request_unpark(target);
         current = begin_change(CH_UNPARK, NUM_THREADS'(1) << target);
         phase   = 3;
       end
@@ -636,7 +694,7 @@ class sf_tb_reconfig;
         if (vif.park_ack[target]) return;
         end_change(current);
         round++;
-        wait_until = tb_cycle + 500;
+        wait_until = pause(500);
         phase      = 0;
       end
       default: ;
@@ -663,12 +721,12 @@ class sf_tb_reconfig;
           step_count = 1;
         end
         if (tb_cycle < wait_until) return;
-        if (round >= NUM_THREADS - 1) begin
+        if (round >= rounds(NUM_THREADS - 1)) begin
           finished = 1'b1;
           phase    = 9;
           return;
         end
-        target = 1 + round;
+        target = 1 + round % (NUM_THREADS - 1);
         if (divide >= 0 && !divide_on_port(target, divide == 1)) begin
           if (tb_cycle - wait_until > 20000) begin
             tb_error($sformatf("thread %0d sent no divide to request the stop on", target));
@@ -688,7 +746,7 @@ class sf_tb_reconfig;
         thread_gone(target);
         check_released(target);
         expect_read(THREAD_STATE_ADDR, thread_state_word(mode) & ~(32'hf << (4 * target)));
-        wait_until = tb_cycle + 200;
+        wait_until = pause(200);
         phase      = 2;
       end
       2: begin
@@ -703,7 +761,7 @@ class sf_tb_reconfig;
         if (vif.offline_ack[target]) return;
         end_change(current);
         round++;
-        wait_until = tb_cycle + 500;
+        wait_until = pause(500);
         phase      = 0;
       end
       default: ;
@@ -733,7 +791,7 @@ class sf_tb_reconfig;
         end_change(current, settled_at);
         ports_fenced++;
         expect_read(FENCE_ADDR, 32'h1 << target);
-        wait_until = tb_cycle + 400;
+        wait_until = pause(400);
         phase      = 2;
       end
       2: begin
@@ -748,7 +806,7 @@ class sf_tb_reconfig;
         if (!last.done || !wait_settled()) return;
         end_change(current, settled_at);
         target++;
-        wait_until = tb_cycle + 300;
+        wait_until = pause(300);
         phase      = 0;
       end
       4: begin
@@ -778,14 +836,14 @@ class sf_tb_reconfig;
         lowered_limit = FLOOR[RES_ROB] + 1;
         write_limit(0, RES_ROB, lowered_limit);
         apply_and_check();
-        current  = begin_change(CH_APPLY, '0);
+        current  = begin_change(CH_APPLY, apply_named);
         occ_prev = -1;
         phase    = 1;
       end
       1: begin
         if (!last.done) return;
         end_change(current, last.done_cycle);
-        wait_until = tb_cycle + 600;
+        wait_until = pause(600);
         phase      = 2;
       end
       2: begin
@@ -804,7 +862,7 @@ class sf_tb_reconfig;
         write_limit(0, RES_ROB, share);
         write_reserve(0, RES_IREG, FLOOR[RES_IREG] + 10);
         apply_and_check();
-        current = begin_change(CH_APPLY, '0);
+        current = begin_change(CH_APPLY, apply_named);
         phase   = 3;
       end
       3: begin
@@ -898,7 +956,7 @@ class sf_tb_reconfig;
           return;
         end
         round++;
-        wait_until = tb_cycle + 300 + $urandom_range(200, 0);
+        wait_until = pause(300 + $urandom_range(200, 0));
         phase      = 0;
       end
       default: ;
@@ -909,7 +967,7 @@ class sf_tb_reconfig;
   // which shows how much the traffic alone varies between two windows
   function void run_control();
     if (tb_cycle < wait_until) return;
-    if (round >= 6) begin
+    if (round >= (share_check ? 16 : 6)) begin
       finished = 1'b1;
       return;
     end
@@ -1048,9 +1106,7 @@ class sf_tb_reconfig;
           end
         end
         if (tb_cycle < wait_until || poll != null) return;
-        set_park(parked, 1'b0);
-        state.hold[parked] = 1'b0;
-        allow_accepting(parked);
+        request_unpark(parked);
         current = begin_change(CH_UNPARK, NUM_THREADS'(1) << parked);
         phase   = 3;
       end
@@ -1100,9 +1156,7 @@ class sf_tb_reconfig;
       end
       3: begin
         if (tb_cycle < wait_until) return;
-        set_park(1, 1'b0);
-        state.hold[1] = 1'b0;
-        allow_accepting(1);
+        request_unpark(1);
         phase = 4;
       end
       4: begin
@@ -1124,10 +1178,15 @@ class sf_tb_reconfig;
     check_ports();
     check_open_changes();
     check_throughput();
-    if (finished && cut_programs) cut();
+    count_walk_kills();
+    if (finished && cut_programs && !windows_pending()) cut();
     if (!state.config_done || finished) return;
-    if (wait_until == 0)
-      wait_until = tb_cycle + ((scenario == "offline_div" || scenario == "offline_fdiv") ? 20 : 800);
+    // A share test waits until the programs are past their set-up and a
+    // whole window of steady traffic lies behind the first request
+    if (wait_until == 0) begin
+      if (share_check) wait_until = tb_cycle + 3 * share_window;
+      else wait_until = tb_cycle + ((scenario == "offline_div" || scenario == "offline_fdiv") ? 20 : 800);
+    end
 
     case (scenario)
       "mode":           run_mode();
@@ -1168,6 +1227,13 @@ class sf_tb_reconfig;
       for (int t = 0; t < NUM_THREADS; t++) state.running[t] = 1'b0;
   endfunction
 
+  // The programs are cut only after the last window is measured
+  function bit windows_pending();
+    foreach (changes[i])
+      if (changes[i].open || changes[i].window >= 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function bit done();
     return finished && apb.idle();
   endfunction
@@ -1180,9 +1246,11 @@ class sf_tb_reconfig;
       if (counted[k] == 0) continue;
       $display("MEASURE %s %s change_%s_count %0d worst_cycles %0d", cfg.test_name, build,
                kind.name(), counted[k], worst[k]);
-      if (worst_share[k] < 100.0)
-        $display("MEASURE %s %s change_%s_unnamed_share_min %.1f", cfg.test_name, build,
-                 kind.name(), worst_share[k]);
+      if (share_count[k] > 0)
+        $display("MEASURE %s %s change_%s_unnamed_share_min %.1f max %.1f windows %0d",
+                 cfg.test_name, build, kind.name(), worst_share[k], best_share[k], share_count[k]);
+      else if (share_check && eligible[k] > 0)
+        tb_error($sformatf("no throughput window was measured for the %s changes", kind.name()));
     end
     for (int t = 0; t < NUM_THREADS; t++)
       if (sfm_ctl_stops(t) > 0 || sfm_ctl_irqs(t) > 0)
@@ -1191,6 +1259,13 @@ class sf_tb_reconfig;
                  sfm_ctl_reused(t));
     if (refused > 0)
       $display("MEASURE %s %s refused_writes %0d", cfg.test_name, build, refused);
+    if (walk_kills_min > 0) begin
+      $display("MEASURE %s %s mispredict_kills_of_others_during_stops %0d", cfg.test_name, build,
+               walk_kills);
+      if (walk_kills < walk_kills_min)
+        tb_error($sformatf("%0d mispredict kills of other threads met the stops, %0d needed",
+                           walk_kills, walk_kills_min));
+    end
     if (div_requests > 0)
       $display("MEASURE %s %s stops_with_divide_in_flight %0d", cfg.test_name, build,
                div_requests);
