@@ -17,8 +17,9 @@ translates it with rumur, compiles the verifier with ``-O2 -mcx16`` into
 
 Two threads share four physical registers besides p0, one fenceable port
 and its divider. Each thread loops over two ops that write its one
-architectural register. Thread 0 can hold both ops in flight, so it can
-take the whole speculative pool of two, and thread 1 holds one. Op 1 of
+architectural register. Thread 1 has a limit of one register. Thread 0 has a
+limit of one, or of the whole speculative pool of two after an apply in
+mode 1, so it can hold both ops in flight. Op 1 of
 thread 1 is a divide, which issues on the fenceable port while the port is
 open and on its sibling otherwise. This is the smallest size at which a
 stop meets ops in flight and a divide on a port being fenced, and at which
@@ -33,15 +34,18 @@ The messages are modelled as the levels of the specification:
   ``release_req``, and the reorder buffer answers with ``flush_ack`` and
   ``release_done``, each of which is checked against the state that waits
   for it;
-* software writes ``MODE`` (1 or 2) and ``FENCE`` (port open or fenced), and
-  a write while a change is in progress is refused, which changes nothing;
+* software writes ``MODE`` (1 or 2), ``FENCE`` (port open or fenced) and
+  thread 0's limit through ``APPLY``. A write while a change is in progress
+  is refused and changes nothing, and so is a ``MODE`` write or an apply
+  after which the limits in force of the threads below the mode sum past the
+  pool;
 * the walker frees the registers of killed ops and releases the committed
   register of a thread going offline, one at a time, for either thread.
 
 Registers are counted by owner and state (free, speculative, being walked,
 committed), so a release of a register that is not held, or a leak, breaks
-the count. The run explores 2,174,832 states in about 160 seconds with two
-verifier threads.
+the count. The run explores 1,233,432 states in 133 to 191 seconds with two
+verifier threads on a loaded machine (``make model``).
 
 2 Properties
 ============
@@ -62,6 +66,9 @@ The model checks the properties below.
        and a PARKED thread has no op in flight.
    * - An offline thread holds no register
      - Invariant on OFFLINE and the init pulse.
+   * - A running thread under its reserve finds a free register
+     - Invariant that the free list holds at least the unmet reserves of
+       every active or stopping thread.
    * - No op is lost or run twice
      - Every kill starts at the next op to retire, every retire is the next
        op in program order, and the front end resumes from the kill point.
@@ -91,13 +98,15 @@ The model leaves out the parts below to keep the run under five minutes.
 * Mode 4, more threads, and sequence numbers beyond the two-op loop.
 * Register identities, which are counted instead, and more than one
   architectural register per thread.
-* ``APPLY`` and the partition registers. Limits stay at the pool and
-  reserves at the floor, so the refusals of an apply and the RESERVE_POOL
-  refusal of a ``MODE`` write are not covered here.
+* The partition registers other than thread 0's register limit. Reserves
+  stay at the floor, so the reserve refusals of an apply and of a ``MODE``
+  write are not covered here.
 * Timing: the registered request levels, the drain bound count, the
-  1,500-cycle bound and the six-a-cycle release rate. Flush policy is
-  covered by the drain bound running out in any stopping cycle, including
-  the first.
+  1,500-cycle bound, the six-a-cycle release rate and the walker turn that
+  gives a pending offline release at least one cycle in four. Every order
+  of walks and releases is explored, so the turn only narrows what the
+  model already checks. Flush policy is covered by the drain bound running
+  out in any stopping cycle, including the first.
 * ``offline_req`` of thread 0, ``irq_req`` of thread 1, exceptions on thread
   1 and on divides, and mispredictions, whose kills have the same shape as
   an exception kill.
@@ -131,7 +140,12 @@ them.
        named op.
    * - Rename against the free list
      - Rename waits for a free register even when its allowance grants
-       one, as in the counterexample of section 4.
+       one.
+   * - Coming online over a lowered limit
+     - A thread that a ``MODE`` write or a falling ``offline_req`` brings
+       online stays OFFLINE, and a mode change stays in progress, until no
+       thread holds more of a resource than its limit in force, as in the
+       counterexample of section 4.
    * - Killed divide and a fence
      - A killed divide holds its divider and port busy until its latency
        runs out, and a fence of that port completes only after it.
@@ -161,12 +175,13 @@ the specification and a top-level test in ``dv/tb/tests_reconfig.list``.
        register, and the free list is empty.
      - ``reconf_mode_pool``
 
-The model runs with the resolutions of both: the second case becomes a
-stall of rename until thread 0 retires, and the liveness properties show
-that it always ends. At the main build's sizes the same case arises when
-thread 0 holds 163 integer registers in flight at a switch from mode 1 to
-mode 4, and the other three threads commit 93 registers between them before
-thread 0 retires.
+The model runs with the resolutions of both. In the second case thread 1
+now waits OFFLINE until thread 0 is back within its limit, and the liveness
+properties show that the wait always ends. Without that rule the invariant
+on unmet reserves fails after about 75,000 states. At the main build's
+sizes the same case arises when thread 0 holds 163 integer registers in
+flight at a switch from mode 1 to mode 4, and the other three threads
+commit 93 registers between them before thread 0 retires.
 
 5 Top-Level Tests
 =================
@@ -192,11 +207,16 @@ with ``+reconfig=<scenario>``, and the tests are the lines of
      - Thread 0 runs alone at the whole pool behind slow misses. Its limits
        are lowered and the mode is raised at once, the case of section 4.
    * - ``park``
-     - Park and unpark of every thread but 0, in drain and flush policy,
-       300 cycles parked.
+     - Park and unpark of every thread but 0 in turn, in drain and flush
+       policy, 300 cycles parked.
    * - ``offline_drain``, ``offline_flush``, ``offline_bound``
-     - Offline and online of every thread but 0, drained, flushed, and with
-       a drain bound of 8 cycles against misses of 60 to 120 cycles.
+     - Offline and online of every thread but 0 in turn, drained, flushed,
+       and with a drain bound of 8 cycles against misses of 60 to 120
+       cycles. In ``reconf_off_walk`` and ``reconf_off_walk_drain`` the
+       other threads mispredict every branch with a checkpoint limit of
+       zero, so the walker is kept busy with their backward walks, and the
+       test fails if fewer than 15 of their mispredict kills fall within
+       the stops.
    * - ``offline_div``, ``offline_fdiv``
      - The offline request is raised in the cycle an integer or FP divide of
        the thread is on its port.
@@ -224,6 +244,9 @@ with ``+reconfig=<scenario>``, and the tests are the lines of
    * - ``control``
      - No change at all, with the windows of the ``irq`` scenario.
 
+The park and offline scenarios take ``+rounds=<n>`` for more rounds than
+there are threads to stop.
+
 Every scenario checks the items below in every cycle:
 
 * the reference model explains every kill, every trap report and every
@@ -238,10 +261,92 @@ Every scenario checks the items below in every cycle:
   model counts the thread's committed registers that other threads take
   afterwards (``taken_by_others`` in the MEASURE lines).
 
-The throughput of the threads that a change leaves alone is measured over
-equal windows before and after the request, each at least as long as the
-change. The short test programs change pace from one window to the next,
-and the ``control`` scenario (test ``reconf_control``, ``make test-top-main``)
-shows shares down to 65% with no change at all,
-so on them the share is reported only. The ``reconf_share_*`` tests run
-steady kernels with windows of 1,024 cycles and fail below 80%.
+6 Throughput of Unnamed Threads
+===============================
+
+Threads that a change does not name must keep at least 80% of their prior
+throughput. The testbench counts the ops that each such thread has accepted
+over two equal windows, one before the request and one from it. A window is
+as long as the change and at least ``+share_window`` cycles. A thread is left
+out of a window if a change named it within the window before, or if it came
+back online within the two windows before, because it then runs the set-up
+code of its program again. With ``+share_check`` a share under 80% fails the
+test, and so does a kind of change that had an unnamed running thread but
+gave no window.
+
+The short test programs and the rate kernels change pace from phase to
+phase, so on them the share varies by more than the 20% margin with no
+change at all (``reconf_control`` and ``reconf_share_control``). These
+tests report the share and, where they set ``+share_check``, fail on it.
+The figures below come instead from ``reconf_steady_*``, in which every
+thread runs ``kern_crc``, a nibble-table CRC in which each step waits on the
+table load of the one before. The loop runs at about 0.8 ops a cycle per
+thread, the same in every pass, and leaves most of the engine idle. These
+tests use windows of 1,024 cycles and space their changes by at least a
+window, so a window before a request holds no earlier change.
+
+The control test ``reconf_steady_control`` places 16 pairs of windows at
+the times of the interrupt scenario with no change at all. Its spread is
+the noise floor of the measure, well inside the 20% margin.
+
+The table below lists the smallest and largest share over all windows and
+unnamed threads of each test, from ``make test-top-main`` and
+``make test-top-edge`` with ``TOP_FILTER='^reconf_steady_'`` on branch
+revision 5f98163.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 13 13 26
+
+   * - Test
+     - Change
+     - Main (%)
+     - Edge (%)
+     - Result
+   * - ``reconf_steady_control``
+     - none
+     - 96.7 to 103.7
+     - 95.8 to 103.0
+     - noise floor
+   * - ``reconf_steady_irq``
+     - interrupt
+     - 95.7 to 103.3
+     - 96.2 to 101.4
+     - pass
+   * - ``reconf_steady_apply``
+     - apply
+     - 98.6 to 102.2
+     - 96.2 to 105.9
+     - pass
+   * - ``reconf_steady_off_drain``
+     - offline, drain
+     - 99.3 to 105.1
+     - 101.7 to 108.2
+     - pass
+   * - ``reconf_steady_off_flush``
+     - offline, flush
+     - 99.3 to 106.6
+     - 102.6 to 110.1
+     - pass
+   * - ``reconf_steady_fence``
+     - fence
+     - 79.0 to 82.0
+     - 96.4 to 99.5
+     - fails on main
+   * - ``reconf_steady_park``
+     - park
+     - not measured
+     - not measured
+     - stops on a trap fault
+   * - ``reconf_steady_mode``
+     - mode
+     - 104.6 to 111.9
+     - 110.1
+     - stops on a refusal fault
+
+On the main build a fence of ALU port 2 or 3 sends the queued and new ops
+of the pair to the sibling port. The four ALU ports each carry about 0.8
+packets a cycle of this load, so the sibling cannot take both shares and
+the threads keep 79% to 82%. The park and mode tests stop at the first
+error, on the faults listed in the known issues, before all of their
+windows are measured.

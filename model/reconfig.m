@@ -68,6 +68,7 @@ var
   thr        : array [tid_t] of thread_t;
   free_n     : preg_t;
   mode       : mode_t;
+  lim0       : 1..SPOOL;
   mode_busy  : boolean;
   fence_busy : boolean;
   fenced     : boolean;
@@ -112,9 +113,24 @@ begin
   return thr[t].n + thr[t].walk;
 end;
 
+-- Thread 1 keeps a limit of one, and an apply sets thread 0's
 function limit(t : tid_t) : 1..SPOOL;
 begin
-  return SPOOL;
+  if t = 0 then return lim0; endif;
+  return 1;
+end;
+
+-- The limits in force of the threads below a mode fit the pool
+function limits_fit(m : mode_t; l0 : 1..SPOOL) : boolean;
+begin
+  if m = 1 then return l0 <= SPOOL; endif;
+  return l0 + 1 <= SPOOL;
+end;
+
+-- No thread holds more of the pool than its limit in force
+function within_limits() : boolean;
+begin
+  return forall u : tid_t do occupancy(u) <= limit(u) endforall;
 end;
 
 function reserve(t : tid_t) : 1..SPOOL;
@@ -351,8 +367,10 @@ end;
 -- Thread sequence of the configuration unit
 -- -----------------------------------------------------------------------------
 ruleset t : tid_t do
+  -- A thread comes online only once no thread holds more than its limit,
+  -- so its reserve is never claimed from registers that are still in flight
   rule "offline thread starts its init pulse"
-    thr[t].st = S_OFFLINE & wants(t)
+    thr[t].st = S_OFFLINE & wants(t) & within_limits()
   ==>
   begin
     thr[t].st := S_INIT;
@@ -449,14 +467,27 @@ endruleset;
 -- -----------------------------------------------------------------------------
 -- Software, through APB
 -- -----------------------------------------------------------------------------
--- A refused write changes nothing, so only accepted writes are rules
+-- A refused write changes nothing, so only accepted writes are rules. A
+-- MODE write is refused when the limits in force of the threads below the
+-- new mode sum past the pool.
 ruleset m : mode_t do
   rule "MODE write"
-    !busy()
+    !busy() & limits_fit(m, lim0)
   ==>
   begin
     mode      := m;
     mode_busy := true;
+  end;
+endruleset;
+
+-- An apply of thread 0's limit completes at once. A lowered limit only
+-- stops allocation until occupancy is under it.
+ruleset l : 1..SPOOL do
+  rule "APPLY of thread 0's limit"
+    !busy() & l != lim0 & limits_fit(mode, l)
+  ==>
+  begin
+    lim0 := l;
   end;
 endruleset;
 
@@ -511,6 +542,7 @@ begin
   endfor;
   free_n     := NP;
   mode       := 1;
+  lim0       := 1;
   mode_busy  := false;
   fence_busy := false;
   fenced     := false;
@@ -555,6 +587,23 @@ invariant "an offline thread holds no register"
   forall t : tid_t do
     (thr[t].st != S_OFFLINE & thr[t].st != S_INIT) | (idle(t) & thr[t].comm = 0)
   endforall;
+
+-- Reserves are met from the free list, so a running thread under its
+-- reserve always finds a register
+function unmet() : 0..NT;
+var c : 0..NT;
+begin
+  c := 0;
+  for t : tid_t do
+    if counts_for_reserve(t) & occupancy(t) < reserve(t) then
+      c := c + reserve(t) - occupancy(t);
+    endif;
+  endfor;
+  return c;
+end;
+
+invariant "the free list covers every unmet reserve"
+  unmet() <= free_n;
 
 liveness "every change completes and every thread settles"
   !mode_busy & !fence_busy & settled(0) & settled(1);
