@@ -257,6 +257,10 @@ Every scenario checks the items below in every cycle:
 * ``park_ack`` and ``offline_ack`` are never high together with ``in_ready``
   of their thread, and no acknowledge is high without its request;
 * every change completes within 1,500 cycles of its request;
+* a thread that a change brings online is offered ops, and counted by the
+  watchdog and the rename-wait monitor, only from its first cycle with
+  ``in_ready`` high, because it stays offline while another thread holds
+  more than its limit;
 * the occupancy registers of a thread that went offline read zero, and the
   model counts the thread's committed registers that other threads take
   afterwards (``taken_by_others`` in the MEASURE lines).
@@ -274,11 +278,15 @@ code of its program again. With ``+share_check`` a share under 80% fails the
 test, and so does a kind of change that had an unnamed running thread but
 gave no window.
 
-The short test programs and the rate kernels change pace from phase to
-phase, so on them the share varies by more than the 20% margin with no
-change at all (``reconf_control`` and ``reconf_share_control``). These
-tests report the share and, where they set ``+share_check``, fail on it.
-The figures below come instead from ``reconf_steady_*``, in which every
+The short test programs and the ``kern_`` programs change pace from phase
+to phase, so on them the share varies by up to 15% to 28% with no change at
+all (``reconf_control`` and ``reconf_share_control``). Four ``kern_``
+programs together also ask for more than the engine renames, so a thread
+that comes back from park or offline takes its slots from the others, and
+they keep 76% to 78% (``reconf_share_park``, ``reconf_share_offline``). A
+fence keeps 56% on them (``reconf_share_fence``). These tests set
+``+share_check`` and are listed as known failures. The figures below come
+instead from ``reconf_steady_*``, in which every
 thread runs ``kern_crc``, a nibble-table CRC in which each step waits on the
 table load of the one before. The loop runs at about 0.8 ops a cycle per
 thread, the same in every pass, and leaves most of the engine idle. These
@@ -291,8 +299,7 @@ the noise floor of the measure, well inside the 20% margin.
 
 The table below lists the smallest and largest share over all windows and
 unnamed threads of each test, from ``make test-top-main`` and
-``make test-top-edge`` with ``TOP_FILTER='^reconf_steady_'`` on branch
-revision 5f98163.
+``make test-top-edge`` with ``TOP_FILTER='^reconf_steady_'``.
 
 .. list-table::
    :header-rows: 1
@@ -350,3 +357,65 @@ packets a cycle of this load, so the sibling cannot take both shares and
 the threads keep 79% to 82%. The park and mode tests stop at the first
 error, on the faults listed in the known issues, before all of their
 windows are measured.
+
+7 Change Completion
+===================
+
+Every change must complete within 1,500 cycles of its request, and the
+testbench fails a test on the first change that does not. A change is timed
+from the cycle of its request to the cycle of its acknowledge, or for
+``MODE``, ``FENCE`` and ``APPLY`` writes to the access phase of the
+``STATUS`` read that finds it complete. The table below lists the longest
+completion of each kind over every ``reconf_`` test, from
+``make test-top-main`` and ``make test-top-edge`` with
+``TOP_FILTER='^reconf_'``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 26 14 26
+
+   * - Change
+     - Main (cycles)
+     - Main test
+     - Edge (cycles)
+     - Edge test
+   * - Offline
+     - 376
+     - ``reconf_off_div``
+     - 73
+     - ``reconf_off_fdiv``
+   * - Mode
+     - 251
+     - ``reconf_mode_pool``
+     - 95
+     - ``reconf_mode_pool``
+   * - Park
+     - 21
+     - ``reconf_share_park``
+     - 45
+     - ``reconf_steady_park``
+   * - Apply
+     - 25
+     - ``reconf_mode``
+     - 23
+     - ``reconf_mode``
+   * - Fence
+     - 11
+     - ``reconf_fence``
+     - 11
+     - ``reconf_steady_fence``
+   * - Interrupt
+     - 3
+     - ``reconf_irq``
+     - 2
+     - ``reconf_irq``
+   * - Online, unpark, unfence
+     - 7
+     - ``reconf_fence``
+     - 7
+     - ``reconf_fence``
+
+The longest offline stop drains a thread with an integer divide in flight.
+The longest mode change is the one of section 4, in which threads 1 to 3
+stay offline until thread 0 has retired the registers it holds above its
+lowered limits.

@@ -128,6 +128,7 @@ class sf_tb_reconfig;
   longint          history [NUM_THREADS][HISTORY];
   longint          last_named [NUM_THREADS];
   longint          restarted  [NUM_THREADS];
+  bit              first_ready [NUM_THREADS];
   int              eligible   [CH_KINDS];
   int              div_requests;
   int              refused;
@@ -188,6 +189,7 @@ class sf_tb_reconfig;
       accept_off_at[t] = -1;
       last_named[t]    = -1;
       restarted[t]     = -1;
+      first_ready[t]   = 1'b0;
       for (int h = 0; h < HISTORY; h++) history[t][h] = 0;
     end
     mode = cfg.mode;
@@ -260,6 +262,11 @@ class sf_tb_reconfig;
       if (vif.irq_ack[t] && !irq_level[t] && tb_cycle - irq_low[t] > ACK_SLACK)
         tb_error($sformatf("irq_ack[%0d] high with irq_req low", t));
       history[t][tb_cycle % HISTORY] = state.accepted[t];
+      if (first_ready[t] && vif.in_ready[t]) begin
+        first_ready[t]       = 1'b0;
+        state.hold[t]        = 1'b0;
+        state.last_retire[t] = tb_cycle;
+      end
     end
   endfunction
 
@@ -522,16 +529,21 @@ class sf_tb_reconfig;
   function void thread_gone(int t);
     state.running[t] = 1'b0;
     state.hold[t]    = 1'b1;
+    first_ready[t]   = 1'b0;
   endfunction
 
   // A thread that comes back starts its program again, so its own pace
-  // differs for two windows and it is left out of the measure for them
+  // differs for two windows and it is left out of the measure for them.
+  // It stays OFFLINE while another thread holds more than its limit, so the
+  // front end offers nothing, and the rename wait is not counted, until its
+  // in_ready first rises.
   function void thread_back(int t);
     restarted[t] = tb_cycle;
     state.restart(t);
     sfm_ctl_online(t);
     state.running[t] = 1'b1;
-    state.hold[t]    = 1'b0;
+    state.hold[t]    = 1'b1;
+    first_ready[t]   = 1'b1;
     allow_accepting(t);
   endfunction
 
@@ -1201,7 +1213,7 @@ class sf_tb_reconfig;
       "apply":          run_apply();
       "irq":            run_irq();
       "control":        run_control();
-      "mix":            run_mix(16);
+      "mix":            run_mix(rounds(EDGE_BUILD ? 32 : 16));
       "busy":           run_busy();
       "pool":           run_pool();
       "offline_park":   run_offline_to_park();
@@ -1220,7 +1232,8 @@ class sf_tb_reconfig;
   function void cut();
     bit quiet = 1'b1;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      state.hold[t] = 1'b1;
+      state.hold[t]  = 1'b1;
+      first_ready[t] = 1'b0;
       if (tb_cycle - state.last_retire[t] < 200) quiet = 1'b0;
     end
     if (quiet)
