@@ -327,36 +327,38 @@ unnamed threads of each test, from ``make test-top-main`` and
      - pass
    * - ``reconf_steady_off_drain``
      - offline, drain
-     - 99.3 to 105.1
-     - 101.7 to 108.2
+     - 95.2 to 105.2
+     - 93.9 to 108.2
      - pass
    * - ``reconf_steady_off_flush``
      - offline, flush
-     - 99.3 to 106.6
-     - 102.6 to 110.1
+     - 96.0 to 106.6
+     - 94.4 to 110.1
+     - pass
+   * - ``reconf_steady_park``
+     - park
+     - 91.7 to 108.9
+     - 89.3 to 112.0
+     - pass
+   * - ``reconf_steady_mode``
+     - mode
+     - 94.8 to 111.9
+     - 100.0 to 110.1
      - pass
    * - ``reconf_steady_fence``
      - fence
-     - 79.0 to 82.0
-     - 96.4 to 99.5
+     - 79.0 to 126.6
+     - 96.4 to 104.3
      - fails on main
-   * - ``reconf_steady_park``
-     - park
-     - not measured
-     - not measured
-     - stops on a trap fault
-   * - ``reconf_steady_mode``
-     - mode
-     - 104.6 to 111.9
-     - 110.1
-     - stops on a refusal fault
 
 On the main build a fence of ALU port 2 or 3 sends the queued and new ops
 of the pair to the sibling port. The four ALU ports each carry about 0.8
 packets a cycle of this load, so the sibling cannot take both shares and
-the threads keep 79% to 82%. The park and mode tests stop at the first
-error, on the faults listed in the known issues, before all of their
-windows are measured.
+the threads keep 79% to 82%. The test stops at its first failing window,
+so the fences of ports 5 and 8 are not measured on the main build. The
+shares above 100% are those of changes
+that take a thread away, and the lowest of the passing tests are those of
+a thread coming back from park or offline.
 
 7 Change Completion
 ===================
@@ -390,8 +392,8 @@ completion of each kind over every ``reconf_`` test, from
      - 95
      - ``reconf_mode_pool``
    * - Park
-     - 21
-     - ``reconf_share_park``
+     - 41
+     - ``reconf_steady_park``
      - 45
      - ``reconf_steady_park``
    * - Apply
