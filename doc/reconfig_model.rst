@@ -245,7 +245,8 @@ with ``+reconfig=<scenario>``, and the tests are the lines of
      - No change at all, with the windows of the ``irq`` scenario.
 
 The park and offline scenarios take ``+rounds=<n>`` for more rounds than
-there are threads to stop.
+there are threads to stop, and the ``mix`` scenario for more mode switches
+than its 16 (edge: 32).
 
 Every scenario checks the items below in every cycle:
 
@@ -253,7 +254,8 @@ Every scenario checks the items below in every cycle:
   retired op of every thread, so a thread that a change does not name
   takes no kill, loses no op and retires its program exactly;
 * a stop ends with exactly one flush kill at the next op to retire, with
-  a park trap report for a park;
+  a park trap report for a park, and that kill also covers a younger
+  mispredict of the thread whose own kill is still due;
 * ``park_ack`` and ``offline_ack`` are never high together with ``in_ready``
   of their thread, and no acknowledge is high without its request;
 * every change completes within 1,500 cycles of its request;
