@@ -255,6 +255,7 @@ by hand or by its wall-clock limit is recorded here and never as a figure.
 Unit               Target                      Commit   Stopped   Last pass started
 =================  ==========================  =======  ========  ===================================
 ``sf_freelist``    ``make synth-freelist``     adbfc47  1,570 s   ``abc`` on ``u_fp``, after 1,110 s
+``sf_freelist``    ``make synth-freelist``     889562d  1,500 s   ``abc`` on ``u_fp``, after 413 s
 =================  ==========================  =======  ========  ===================================
 
 The run of ``sf_freelist`` had a limit of 3,600 s and was stopped by hand after
@@ -270,6 +271,16 @@ module. Most of its logic is the reference-count update of every register
 decode of the list writes and the six head and count read multiplexers, and
 the run time would fall if that logic sat in its own submodules.
 
+Revision 889562d moves the reference-count update, the list-slot writes and
+the head and count reads of each file into submodules (``sf_freelist_count``,
+``sf_freelist_slots`` and ``sf_freelist_read``). Its run had a limit of
+1,500 s (``SYN_TIME_LIMIT=1500``) and reached it. Reading took 21 s and the
+generic passes with the hierarchy sizing 391 s. The module left in
+``u_fp`` still holds 78,196 AND nodes at 76 levels, mostly the compares of
+the six lanes against every register and list slot, and ``abc`` had not
+finished it after 1,087 s. The integer file and the submodules were not
+reached.
+
 Earlier runs of ``sf_freelist`` and ``sf_rob`` had not finished their mapping
 after about an hour on the shared machine. Those runs kept no time-stamped log.
 
@@ -280,9 +291,8 @@ The items below have no figure from the flow described above.
 
 * ``sf_freelist``, ``sf_dispatch``, ``sf_ckpt``, ``sf_rob`` and ``sf_busy``
   have no unit figure (section 8).
-* ``sf_thread_sel``, ``sf_rat`` and ``sf_iq`` were timed once each at
-  revision adc27bd. Later changes to their missing paths have not
-  been re-timed on the main branch.
+* ``sf_thread_sel`` and ``sf_rat`` were timed once each at revision
+  adc27bd. Later changes to their missing paths have not been re-timed.
 * ``make synth`` on the whole engine has no result (section 7).
 * ``make pnr`` was not run on any unit.
 * Hold slack is reported with ideal clocks before placement, so it is not a
