@@ -147,6 +147,7 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_iq``          040c6f6  446,922  22,020  827.5       220.8      444.1       252.3
 ``sf_replay``      ff10b72  3,857    248     1,286.5     638.1      1,083.8     423.9
 ``sf_cfg``         ff10b72  36,369   4,178   1,279.6     175.9      1,473.2     none
+``sf_cfg``         19c81d1  38,933   4,175   1,229.6     193.8      1,448.9     none
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 The table below names the target and the RTL revision of each figure above,
@@ -162,6 +163,7 @@ Unit               Target                     Commit   Synthesis  Timing
 ``sf_iq``          ``make synth-iq``          040c6f6  3,884 s    493 s
 ``sf_replay``      ``make synth-replay``      ff10b72  68 s       26 s
 ``sf_cfg``         ``make synth-cfg``         ff10b72  362 s      24 s
+``sf_cfg``         ``make synth-cfg``         19c81d1  221 s      21 s
 =================  =========================  =======  =========  =======
 
 The worst path of ``sf_thread_sel`` starts at the allowance input
@@ -187,6 +189,12 @@ record (``u_src.shadow_q``), 32 cells deep with 9 buffers (396 ps). The worst
 reg-to-reg path runs from the entry state of the floating-point queue
 (``valid_q``) through its free-entry search (``u_lane.u_free``) into the same
 kind of record, 33 cells deep.
+
+The worst path of ``sf_cfg`` at revision 19c81d1, which adds a registered
+check of every thread's occupancy against its limits, runs from the APB
+address (``paddr``) through the register decode into the refusal record of
+the APB block (``u_apb.refuse_q``). It is 30 cells deep, and 16 of them are
+buffers on the fanout of the address decode.
 
 The synthesis step drives high-fanout nets through chains of ``BUFx2``
 cells. The floorplan step of the layout flow repairs setup timing by removing
