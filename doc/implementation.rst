@@ -147,6 +147,7 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_iq``          040c6f6  446,922  22,020  827.5       220.8      444.1       252.3
 ``sf_replay``      ff10b72  3,857    248     1,286.5     638.1      1,083.8     423.9
 ``sf_cfg``         ff10b72  36,369   4,178   1,279.6     175.9      1,473.2     none
+``sf_cfg``         19c81d1  38,933   4,175   1,229.6     193.8      1,448.9     none
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 The table below names the target and the RTL revision of each figure above,
@@ -162,6 +163,7 @@ Unit               Target                     Commit   Synthesis  Timing
 ``sf_iq``          ``make synth-iq``          040c6f6  3,884 s    493 s
 ``sf_replay``      ``make synth-replay``      ff10b72  68 s       26 s
 ``sf_cfg``         ``make synth-cfg``         ff10b72  362 s      24 s
+``sf_cfg``         ``make synth-cfg``         19c81d1  221 s      21 s
 =================  =========================  =======  =========  =======
 
 The worst path of ``sf_thread_sel`` starts at the allowance input
@@ -187,6 +189,12 @@ record (``u_src.shadow_q``), 32 cells deep with 9 buffers (396 ps). The worst
 reg-to-reg path runs from the entry state of the floating-point queue
 (``valid_q``) through its free-entry search (``u_lane.u_free``) into the same
 kind of record, 33 cells deep.
+
+The worst path of ``sf_cfg`` at revision 19c81d1, which adds a registered
+check of every thread's occupancy against its limits, runs from the APB
+address (``paddr``) through the register decode into the refusal record of
+the APB block (``u_apb.refuse_q``). It is 30 cells deep, and 16 of them are
+buffers on the fanout of the address decode.
 
 The synthesis step drives high-fanout nets through chains of ``BUFx2``
 cells. The floorplan step of the layout flow repairs setup timing by removing
@@ -255,6 +263,7 @@ by hand or by its wall-clock limit is recorded here and never as a figure.
 Unit               Target                      Commit   Stopped   Last pass started
 =================  ==========================  =======  ========  ===================================
 ``sf_freelist``    ``make synth-freelist``     adbfc47  1,570 s   ``abc`` on ``u_fp``, after 1,110 s
+``sf_freelist``    ``make synth-freelist``     889562d  1,500 s   ``abc`` on ``u_fp``, after 413 s
 =================  ==========================  =======  ========  ===================================
 
 The run of ``sf_freelist`` had a limit of 3,600 s and was stopped by hand after
@@ -270,6 +279,16 @@ module. Most of its logic is the reference-count update of every register
 decode of the list writes and the six head and count read multiplexers, and
 the run time would fall if that logic sat in its own submodules.
 
+Revision 889562d moves the reference-count update, the list-slot writes and
+the head and count reads of each file into submodules (``sf_freelist_count``,
+``sf_freelist_slots`` and ``sf_freelist_read``). Its run had a limit of
+1,500 s (``SYN_TIME_LIMIT=1500``) and reached it. Reading took 21 s and the
+generic passes with the hierarchy sizing 391 s. The module left in
+``u_fp`` still holds 78,196 AND nodes at 76 levels, mostly the compares of
+the six lanes against every register and list slot, and ``abc`` had not
+finished it after 1,087 s. The integer file and the submodules were not
+reached.
+
 Earlier runs of ``sf_freelist`` and ``sf_rob`` had not finished their mapping
 after about an hour on the shared machine. Those runs kept no time-stamped log.
 
@@ -280,9 +299,8 @@ The items below have no figure from the flow described above.
 
 * ``sf_freelist``, ``sf_dispatch``, ``sf_ckpt``, ``sf_rob`` and ``sf_busy``
   have no unit figure (section 8).
-* ``sf_thread_sel``, ``sf_rat`` and ``sf_iq`` were timed once each at
-  revision adc27bd. Later changes to their missing paths have not
-  been re-timed on the main branch.
+* ``sf_thread_sel`` and ``sf_rat`` were timed once each at revision
+  adc27bd. Later changes to their missing paths have not been re-timed.
 * ``make synth`` on the whole engine has no result (section 7).
 * ``make pnr`` was not run on any unit.
 * Hold slack is reported with ideal clocks before placement, so it is not a
