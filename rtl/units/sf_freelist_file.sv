@@ -109,42 +109,35 @@ module sf_freelist_file
   // Reference counts
   // ---------------------------------------------------------------------------
   // Every change to one register in a cycle lands in one sum, so a set, its
-  // increments and several releases never overwrite each other. The lanes
-  // are decoded once here and the sums are formed in banks of registers,
-  // which keeps each bank a separate module in synthesis.
-  logic [ PREGS-1:0]            count_zeroed;
-  rc_t  [ PREGS-1:0]            count_d;
-  logic [PADDED-1:0][WIDTH-1:0] set_hit;
-  logic [PADDED-1:0][WIDTH-1:0] inc_hit;
-  logic [PADDED-1:0][WIDTH-1:0] rel_hit;
-  rc_t  [PADDED-1:0]            count_pad;
-  rc_t  [PADDED-1:0]            count_sum;
-  logic [PADDED-1:0]            zeroed_pad;
+  // increments and several releases never overwrite each other. The lane
+  // compares and sums are formed in banks of registers, which keeps each
+  // bank a separate module in synthesis.
+  logic [ PREGS-1:0] count_zeroed;
+  rc_t  [ PREGS-1:0] count_d;
+  rc_t  [PADDED-1:0] count_pad;
+  rc_t  [PADDED-1:0] count_sum;
+  logic [PADDED-1:0] zeroed_pad;
 
   always_comb begin
-    set_hit = '0;
-    inc_hit = '0;
-    rel_hit = '0;
-    for (int i = 0; i < WIDTH; i++) begin
-      if (popped[i]) set_hit[head[i][INDEX_W-1:0]][i] = 1'b1;
-      if (inc_valid[i]) inc_hit[inc_preg[i][INDEX_W-1:0]][i] = 1'b1;
-      if (rel_valid[i]) rel_hit[rel_preg[i][INDEX_W-1:0]][i] = 1'b1;
-    end
     count_pad            = '0;
     count_pad[PREGS-1:0] = count_q;
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_count
     sf_freelist_count #(
+        .BASE(b * BANK),
         .REGS(BANK),
         .RC_W(RC_W)
     ) u_count (
-        .count_q(count_pad[b*BANK+:BANK]),
-        .set    (set_hit[b*BANK+:BANK]),
-        .inc    (inc_hit[b*BANK+:BANK]),
-        .rel    (rel_hit[b*BANK+:BANK]),
-        .count_d(count_sum[b*BANK+:BANK]),
-        .zeroed (zeroed_pad[b*BANK+:BANK])
+        .set_valid(popped),
+        .set_preg (head),
+        .inc_valid(inc_valid),
+        .inc_preg (inc_preg),
+        .rel_valid(rel_valid),
+        .rel_preg (rel_preg),
+        .count_q  (count_pad[b*BANK+:BANK]),
+        .count_d  (count_sum[b*BANK+:BANK]),
+        .zeroed   (zeroed_pad[b*BANK+:BANK])
     );
   end
 
@@ -207,25 +200,20 @@ module sf_freelist_file
   // ---------------------------------------------------------------------------
   // Slot writes
   // ---------------------------------------------------------------------------
-  logic  [SLOT_PADDED-1:0][WIDTH-1:0] slot_hit;
-  logic  [SLOT_PADDED-1:0]            slot_write;
-  preg_t [SLOT_PADDED-1:0]            slot_data;
-
-  always_comb begin
-    slot_hit = '0;
-    for (int i = 0; i < WIDTH; i++) begin
-      if (push_valid_q[i]) slot_hit[push_ptr[i]][i] = 1'b1;
-    end
-  end
+  logic  [SLOT_PADDED-1:0] slot_write;
+  preg_t [SLOT_PADDED-1:0] slot_data;
 
   for (genvar b = 0; b < SLOT_BANKS; b++) begin : g_slots
     sf_freelist_slots #(
-        .SLOTS(BANK)
+        .BASE (b * BANK),
+        .SLOTS(BANK),
+        .PTR_W(PTR_W)
     ) u_slots (
-        .hit      (slot_hit[b*BANK+:BANK]),
-        .push_preg(push_preg_q),
-        .write    (slot_write[b*BANK+:BANK]),
-        .data     (slot_data[b*BANK+:BANK])
+        .push_valid(push_valid_q),
+        .push_ptr  (push_ptr),
+        .push_preg (push_preg_q),
+        .write     (slot_write[b*BANK+:BANK]),
+        .data      (slot_data[b*BANK+:BANK])
     );
   end
 
