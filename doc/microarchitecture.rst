@@ -379,7 +379,7 @@ State                               In to reg     Reg to reg    Cells     Worst
 ==================================  ============  ============  ========  ==========
 Serial counts of the window         -1,978 ps     not recorded  over 40k  -1,978 ps
 Thermometers, shift after rank      -1,246 ps     -1,110 ps     120,073   -1,246 ps
-Room formed for every pick length   not measured  not measured
+Room formed for every pick length   -1,195 ps     -1,068 ps     140,303   -1,195 ps
 ==================================  ============  ============  ========  ==========
 
 The worst path with the pool shift after the rank starts at an allowance
@@ -391,6 +391,9 @@ about 500 ps. The flow buffers a net of high fanout as a chain rather than a
 tree, so a late select of many room bits costs about 50 ps for every ten
 loads. Forming the second-pass room for every length of the first thread's
 pick (section 4.1) removes the shift from the path but not the fanout of the
-rank select. The thermometers and the counts formed for every room of the
+rank select. With it the worst path runs from a pool allowance input through
+6 cells of the first-pass run of thread 2, 18 cells of rank select that
+include a chain of 11 buffers, and 15 cells of the second-pass run, to the
+registered stall reason, 65 cells in all. The thermometers and the counts formed for every room of the
 preferred integer queue also triple the cell count, which layout must allow
 for.
