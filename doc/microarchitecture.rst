@@ -238,20 +238,21 @@ at the next boundary.
 An ALU op that either integer queue can hold goes to the queue that
 ``sf_dispatch`` names in ``int_b_first`` until the thread's room there is
 used, and then to the other one. The named queue is the one with fewer
-occupied entries per port, counted after every group up to RN1, and INT_A
-on a tie. Counting per port matters in the edge build, where INT_A has one
-port and INT_B two. Thread select binds each op to one port of its queue,
-alternating between the two ports of INT_A, INT_B, the load ports and the FP
-ports, and the binding travels with the entry. A port picks the oldest ready op bound to
-it, or to its sibling while the sibling is fenced. A port with no such
-request takes a spare pick instead: the youngest ready op bound to its
-sibling that it can run, provided an older op that the sibling requests is
-also ready. The sibling grants its oldest request, so the two grants of a
-queue never name the same entry, and a lone ready op always stays with the
-port it is bound to. An op of a class that only one port runs (multiply,
-divide, system, store address) is never taken by the other port. The port
-that issues an op holds it while it waits for a response, whatever its
-binding.
+occupied entries per port, counted after every group up to RN1, and INT_A on
+a tie. Counting per port matters in the edge build, where INT_A has one port
+and INT_B two.
+
+Thread select binds each op to one port of its queue, alternating between the
+two ports of INT_A, INT_B, the load ports and the FP ports, and the binding
+travels with the entry. A port picks the oldest ready op bound to it, or to
+its sibling while the sibling is fenced. A port with no such request takes a
+spare pick instead: the youngest ready op bound to its sibling that it can
+run, provided an older op that the sibling requests is also ready. The
+sibling grants its oldest request, so the two grants of a queue never name
+the same entry, and a lone ready op always stays with the port it is bound
+to. An op of a class that only one port runs (multiply, divide, system, store
+address) is never taken by the other port. The port that issues an op holds
+it while it waits for a response, whatever its binding.
 
 2.13 Outputs in Reset
 ---------------------
