@@ -268,20 +268,21 @@ waits four cycles for the walker.
 An ALU op that either integer queue can hold goes to the queue that
 ``sf_dispatch`` names in ``int_b_first`` until the thread's room there is
 used, and then to the other one. The named queue is the one with fewer
-occupied entries per port, counted after every group up to RN1, and INT_A
-on a tie. Counting per port matters in the edge build, where INT_A has one
-port and INT_B two. Thread select binds each op to one port of its queue,
-alternating between the two ports of INT_A, INT_B, the load ports and the FP
-ports, and the binding travels with the entry. A port picks the oldest ready op bound to
-it, or to its sibling while the sibling is fenced. A port with no such
-request takes a spare pick instead: the youngest ready op bound to its
-sibling that it can run, provided an older op that the sibling requests is
-also ready. The sibling grants its oldest request, so the two grants of a
-queue never name the same entry, and a lone ready op always stays with the
-port it is bound to. An op of a class that only one port runs (multiply,
-divide, system, store address) is never taken by the other port. The port
-that issues an op holds it while it waits for a response, whatever its
-binding.
+occupied entries per port, counted after every group up to RN1, and INT_A on
+a tie. Counting per port matters in the edge build, where INT_A has one port
+and INT_B two.
+
+Thread select binds each op to one port of its queue, alternating between the
+two ports of INT_A, INT_B, the load ports and the FP ports, and the binding
+travels with the entry. A port picks the oldest ready op bound to it, or to
+its sibling while the sibling is fenced. A port with no such request takes a
+spare pick instead: the youngest ready op bound to its sibling that it can
+run, provided an older op that the sibling requests is also ready. The
+sibling grants its oldest request, so the two grants of a queue never name
+the same entry, and a lone ready op always stays with the port it is bound
+to. An op of a class that only one port runs (multiply, divide, system, store
+address) is never taken by the other port. The port that issues an op holds
+it while it waits for a response, whatever its binding.
 
 2.14 Outputs in Reset
 ---------------------
@@ -329,10 +330,14 @@ after synthesis, with ideal clocks and no wire load.
 ====================================  ===========  ===========================
 View                                  Loop slack   Make target
 ====================================  ===========  ===========================
+Whole unit, worst of the five queues  +1,256 ps    ``make synth-iq``
 One integer queue, its own grants     +1,511 ps    ``make synth-iq_loop``
 closed through the producer records
 ====================================  ===========  ===========================
 
+The one-queue figure was measured before the spare pick was added, and the
+whole-unit figure includes it. The spare pick adds the OR of the port's
+requests and a two-way select behind the picker, about 160 ps of the loop.
 The one-queue view reaches 64 sources from each grant bit, against 272 in
 the whole unit, so the whole unit adds about one buffer level to step 4.
 
