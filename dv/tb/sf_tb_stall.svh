@@ -152,6 +152,7 @@ class sf_tb_stall;
       longint count [REASONS+1];
       longint span  = second[t][1].done_cycle - first[t][1].done_cycle;
       longint total = 0;
+      longint spread;
       string  line  = "";
 
       for (int r = 1; r <= REASONS; r++) begin
@@ -164,9 +165,16 @@ class sf_tb_stall;
       $display("MEASURE %s %s thread%0d_stall_span %0d reasons%s", cfg.test_name, build, t,
                span, line);
 
-      // At most one reason a cycle
-      if (total > span)
-        tb_error($sformatf("thread %0d counted %0d stall cycles in %0d cycles", t, total, span));
+      // At most one reason a cycle. The counters are read one after another,
+      // so their windows are shifted and together cover the span plus the
+      // spread of the reads.
+      spread = 0;
+      for (int r = 2; r <= REASONS; r++)
+        if (first[t][r].done_cycle - first[t][1].done_cycle > spread)
+          spread = first[t][r].done_cycle - first[t][1].done_cycle;
+      if (total > span + spread)
+        tb_error($sformatf("thread %0d counted %0d stall cycles in %0d cycles (reads %0d cycles apart)",
+                           t, total, span, spread));
 
       // No recovery without a kill, no state reason while active
       if (kills_at_second == 0 && count[R_RECOVERY] != 0)
