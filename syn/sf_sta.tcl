@@ -232,6 +232,7 @@ if {$loop_side ne ""} {
 # is the path that no unit run can see.
 proc top_instance {pin} {
   set name [get_full_name $pin]
+  set name [string range $name 0 [expr {[string last / $name] - 1}]]
   set slash [string first / $name]
   if {$slash < 0} {
     return ""
