@@ -148,23 +148,25 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_replay``      ff10b72  3,857    248     1,286.5     638.1      1,083.8     423.9
 ``sf_cfg``         ff10b72  36,369   4,178   1,279.6     175.9      1,473.2     none
 ``sf_cfg``         19c81d1  38,933   4,175   1,229.6     193.8      1,448.9     none
+``sf_rob_tags``    2dd2662  30,345   2,088   1,882.4     1,234.4    1,174.1     530.2
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 The table below names the target and the RTL revision of each figure above,
 with the wall-clock time of the synthesis step and of timing on the shared
 machine.
 
-=================  =========================  =======  =========  =======
-Unit               Target                     Commit   Synthesis  Timing
-=================  =========================  =======  =========  =======
-``sf_thread_sel``  ``make synth-thread_sel``  adc27bd  1,867 s    549 s
-``sf_rat``         ``make synth-rat``         adc27bd  2,097 s    254 s
-``sf_iq``          ``make synth-iq``          adc27bd  5,554 s    981 s
-``sf_iq``          ``make synth-iq``          040c6f6  3,884 s    493 s
-``sf_replay``      ``make synth-replay``      ff10b72  68 s       26 s
-``sf_cfg``         ``make synth-cfg``         ff10b72  362 s      24 s
-``sf_cfg``         ``make synth-cfg``         19c81d1  221 s      21 s
-=================  =========================  =======  =========  =======
+=================  ====================================  =======  =========  ======
+Unit               Target                                Commit   Synthesis  Timing
+=================  ====================================  =======  =========  ======
+``sf_thread_sel``  ``make synth-thread_sel``             adc27bd  1,867 s    549 s
+``sf_rat``         ``make synth-rat``                    adc27bd  2,097 s    254 s
+``sf_iq``          ``make synth-iq``                     adc27bd  5,554 s    981 s
+``sf_iq``          ``make synth-iq``                     040c6f6  3,884 s    493 s
+``sf_replay``      ``make synth-replay``                 ff10b72  68 s       26 s
+``sf_cfg``         ``make synth-cfg``                    ff10b72  362 s      24 s
+``sf_cfg``         ``make synth-cfg``                    19c81d1  221 s      21 s
+``sf_rob_tags``    ``make synth-unit UNIT=sf_rob_tags``  2dd2662  542 s      91 s
+=================  ====================================  =======  =========  ======
 
 The worst path of ``sf_thread_sel`` starts at the allowance input
 (``allow_allow``), runs through the first and second slot runs of a thread
@@ -195,6 +197,11 @@ check of every thread's occupancy against its limits, runs from the APB
 address (``paddr``) through the register decode into the refusal record of
 the APB block (``u_apb.refuse_q``). It is 30 cells deep, and 16 of them are
 buffers on the fanout of the address decode.
+
+``sf_rob_tags`` (revision 2dd2662) holds the branch tags of accepted ops that
+have not reached dispatch. Its ports are flat, so it is synthesized without a
+wrapper. Its worst path is the feedthrough from ``next_seq`` to
+``next_br_tag``, 10 cells deep.
 
 The synthesis step drives high-fanout nets through chains of ``BUFx2``
 cells. The floorplan step of the layout flow repairs setup timing by removing
