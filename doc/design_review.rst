@@ -100,14 +100,14 @@ The table below lists the findings of the first review.
      - High
      - One-cycle producers wake their consumers through a producer-entry
        record, and every other wakeup is a registered tag broadcast.
-     - ``make synth-iq``: the loop closes with +1,417 ps at the slow corner (``make synth-iq_loop``, one integer queue alone: +1,511 ps)
+     - ``make synth-iq``: the loop closes with +1,256 ps at the slow corner with the spare pick of section 2.13 of the microarchitecture
    * - R12
      - Thread select that reads counts including the previous group forms a
        loop of about 7 ns through the allowance arithmetic.
      - High
      - Allowances come from registered counts, and thread select subtracts
        the exact takes of the groups not yet counted.
-     - ``make synth-thread_sel``: -1,978 ps, a missed target (see the known issues)
+     - ``make synth-thread_sel``: -1,195 ps after two attempts, a missed target (see the known issues)
    * - R13
      - A divider result announced two cycles ahead collides on its port's
        writeback with an op picked earlier.
@@ -121,7 +121,7 @@ The table below lists the findings of the first review.
      - High
      - Occupancy counts only registers of unretired ops, and reserves are
        checked against the speculative pools with floors.
-     - ``test-thread_sel`` scenarios ``random_shared`` and ``case4_guard_band``, top-level ``mt_reserve`` and ``mt_reserve_edge`` (one thread takes its whole limit while the others rename from their reserves)
+     - ``test-thread_sel`` scenarios ``random_shared`` and ``case4_guard_band``, top-level ``mt_reserve_fill`` and ``mt_reserve_edge_fill`` (one thread takes its whole limit while the others rename from their reserves)
 
 1.2 Second Reading
 ------------------
@@ -165,7 +165,7 @@ The table below lists the cases of the second reading of the plan.
      - High
      - Each thread's exact lagging takes are subtracted from its own
        headroom and reserve, and only the shared part takes the worst case.
-     - ``test-thread_sel`` scenario ``case4_guard_band``, top-level ``mt_reserve`` (MEM queue limit and reserve at the floor of one)
+     - ``test-thread_sel`` scenario ``case4_guard_band``, top-level ``mt_reserve_fill`` (MEM queue limit and reserve at the floor of one)
    * - S5
      - A load replayed after a bank conflict fills a second load-store queue
        slot with one credit, and both halves of a store may return one
@@ -181,3 +181,71 @@ The table below lists the cases of the second reading of the plan.
      - The limits of the active threads may not sum past a pool, checked at
        apply and at activation.
      - ``test-cfg`` (apply refused when limits sum past a pool), ``test-thread_sel`` scenario ``case6_limit_sum``, top-level ``reconf_apply`` and ``reconf_mode_pool`` (refused applies and mode writes), rename wait measured in every multithreaded test
+
+1.3 Top-Level Findings
+----------------------
+
+The multithreaded and reconfiguration tests at the top level found the
+faults below in the plan. Each fix was reviewed against the cases of the
+earlier tables before it landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - Every atomic takes a store credit at thread select, but the load-store
+       queue grants back only the load slot it fills, so after the build's
+       store credits have leaked the thread stops.
+     - High
+     - An atomic takes a load credit only, at thread select and in the ROB's
+       store-credit count.
+     - Top-level ``atomics_base`` and ``atomics_stress``, credit-flow
+       assertions in the dispatch checker
+   * - T2
+     - A park or interrupt names as its resume point an op still ahead of
+       dispatch, whose branch tag the ROB does not hold.
+     - Medium
+     - A per-thread table keeps the branch tag of every accepted op until
+       dispatch.
+     - Top-level ``reconf_park``, ``reconf_irq``, ``reconf_steady_park``;
+       ``test-rob`` (tag table against a queue model)
+   * - T3
+     - A thread brought online by a mode change finds the free lists held by
+       a thread still above its lowered limit, and waits 141 cycles to
+       rename.
+     - High
+     - A thread stays offline, with the change in progress, until every
+       thread is within its limits in force, and a ``MODE`` write whose
+       limits pass a pool is refused with ``LIMIT_POOL``.
+     - Top-level ``reconf_mode_pool``, ``reconf_mode``, ``regs_errors``;
+       Murphi invariant that the free list covers every unmet reserve
+   * - T4
+     - Under continuous mispredictions on other threads an offline release
+       never reaches the walker, so the change has no bound.
+     - Medium
+     - A pending offline release takes the walker at least one cycle in
+       four.
+     - Walker assertion in the ROB checker; top-level ``reconf_off_walk``
+       and ``reconf_off_walk_drain``
+   * - T5
+     - ``park_ack`` rises a cycle after the thread leaves PARKED, so it is
+       high together with ``in_ready``.
+     - Low
+     - ``park_ack`` follows the PARKED state directly.
+     - Top-level ``reconf_offline_to_park``
+   * - T6
+     - A port idles while its sibling has several ready ops bound to it,
+       which holds the rename rate below the ALU ports' capacity.
+     - Medium
+     - A port with no request of its own takes the youngest ready op of its
+       sibling while the sibling takes an older one.
+     - ``test-iq`` spare-pick scenario, assertion that two ports never grant
+       one entry, top-level ``mt_rate`` (rate still missed, see the known
+       issues)
+
