@@ -16,52 +16,31 @@ CI for any other failure. The table below groups the listed tests by cause.
    * - Tests
      - Build
      - Cause
-   * - ``atomics_base``, ``atomics_stress``
-     - both
-     - An atomic that closely follows another atomic is accepted but never
-       issued (``amomin.d`` on the main build, ``sc.d`` on the edge build),
-       so thread 0 stops retiring. Thread select renames the op; where it
-       stops after rename is not found yet.
    * - ``mt_rate``, ``mt_rate_edge``
      - main, edge
      - The rename rate misses its target (section 2).
-   * - ``mt_reserve_edge``
-     - edge
-     - Thread 0 never comes within a group of its integer-register limit of
-       117 while the other thread holds its reserve, so the fill check of the
-       test fails. Whether the engine or the test's other limits hold it
-       below is not analysed yet. The main-build test passes.
-   * - ``reconf_park``, ``reconf_pool``, ``reconf_share_park``,
-       ``reconf_irq``, ``reconf_share_irq``
-     - see the list
-     - The park and interrupt trap reports name the right resume point but
-       give ``trap_brtag`` zero while that op is in flight.
-   * - ``reconf_offline_to_park``
-     - both
-     - ``park_ack`` and ``in_ready`` of a thread are high together in the
-       cycle it unparks. The interface specification forbids it and the
-       register specification allows it, so one of them and the engine must
-       be brought into line.
-   * - ``reconf_mode``
-     - both
-     - A ``MODE`` write refused because the limits of the threads it makes
-       active sum past a pool sets only ``RESERVE_POOL`` in ``ERROR``, not
-       ``LIMIT_POOL`` (section 3).
-   * - ``reconf_mode_pool``
+   * - ``reconf_share_fence``, ``reconf_steady_fence``
      - main
-     - After a change from mode 1 to mode 4 with thread 0 holding most of
-       the integer registers, a ready thread waited 141 cycles for a rename
-       slot, over the 32-cycle bound. The edge-build test passes.
-   * - ``reconf_share_control``
+     - A fence of ALU port 2 or 3 leaves its sibling to run the ops of both,
+       so threads that are bound by the ALU ports keep less than 80% of
+       their throughput: 79% on the steady loop and 56% on the four rate
+       kernels, which together ask for more than the engine can rename
+       (section 2).
+   * - ``reconf_share_park``, ``reconf_share_offline``
      - main
-     - With no change at all, a thread's accepted ops differ by up to 28%
-       between two 1,024-cycle windows, so the 80% throughput figure cannot
-       be judged by this measure yet.
-
-Mutant row ``m08`` changes the order of the stall reasons of thread select.
-It is still waived in the mutant table. A unit test that compares every
-thread's stall reason with the documented order exists only with the thread
-select rework of section 4, which has not landed.
+     - With the four rate kernels, a thread that unparks or comes back
+       online takes slots that the other threads were using, and they keep
+       78% and 76% of their throughput. The steady-loop tests of the same
+       changes keep more than 91%.
+   * - ``mt_reserve``, ``mt_reserve_edge``
+     - main, edge
+     - The test expects thread 0 to come within a group of its
+       integer-register limit while the other threads hold their reserves.
+       On these kernels its issue-queue limits bind first (about 2,000
+       issue-queue stall cycles and none on integer registers), so it peaks
+       at 117 of 127 (main) and 100 of 117 (edge). The same limits on the
+       rate kernels reach the full limit in ``mt_reserve_fill`` and
+       ``mt_reserve_edge_fill``, which pass.
 
 2 Missed Targets
 ================
@@ -81,38 +60,57 @@ Engine Implementation Data Sheet.
      - Make target and note
    * - Micro-ops renamed per cycle, four threads, main build
      - at least 5.4
-     - 4.67
+     - 4.96
      - ``make test-top-main``, test ``mt_rate``, a 21,000-cycle window
    * - Micro-ops renamed per cycle, two threads, edge build
      - at least 3.6
-     - 3.29
+     - 3.42
      - ``make test-top-edge``, test ``mt_rate_edge``, a 21,000-cycle window
+   * - Throughput kept by threads a change does not name
+     - at least 80%
+     - 79% (fence, main)
+     - ``make test-top-main``, test ``reconf_steady_fence``; every other
+       kind of change keeps 89% or more on both builds (``reconf_steady_*``)
    * - ``sf_thread_sel`` worst setup slack
      - 0 ps or more
-     - -1,978 ps
-     - ``make synth-thread_sel``, allowance input through both slot runs to
-       the staging count, 81 cells
+     - -1,195 ps
+     - ``make synth-thread_sel``, from the pool allowance input through the
+       rank select of the second-pass room to the stall register, 65 cells,
+       11 of them a buffer chain of about 560 ps
    * - ``sf_rat`` worst setup slack
      - 0 ps or more
      - -419 ps
      - ``make synth-rat``, kill input to the snapshot output; measured
        before the snapshot was moved to a DS register, not re-timed since
-   * - ``sf_iq`` worst setup slack
-     - 0 ps or more
-     - -239 ps
-     - ``make synth-iq``, dispatch thread number to the free-entry count;
-       the wakeup-select loop itself has +1,417 ps
+   * - Whole engine, ``make synth``
+     - a timed netlist
+     - none
+     - two runs, no netlist (section 3)
 
-The rename rate has had one look at its cause and no fix yet. Every thread's
-stall cycles are dominated by the issue-queue reason and by slots taken by
-other threads. In modes 2 and 4 the limits of the active threads may not sum
-past a pool, so with equal limits each thread owns 8 entries of each integer
-queue and a thread waiting on a load fills its share. A group of six ops that
-holds a store also needs seven dispatch lanes on the main build, because the
-data half of a store takes a lane of its own. The thread select unit test
-reaches 5.39 ops per cycle with its lane check in place and 5.72 on a probe
-copy without it. The four ALU ports also bound the rate of code that is
-mostly ALU ops.
+The rename rate was worked in two attempts. Spare picks between the two
+ports of a queue raised it from 4.67 to 4.96 (main) and from 3.29 to 3.37
+(edge), and steering an ALU op to the integer queue with fewer entries per
+port raised the edge figure to 3.42. The ALU ports now run at 0.92 to 0.98
+packets a cycle. In the rate kernels 77.7% of the renamed ops need one of
+the four ALU ports of the main build (83% of the three of the edge build),
+so no scheduling can pass about 5.15 (main) or 3.63 (edge) on this code. The
+port count and classes are fixed by the specification, and the kernels are
+ordinary compiled code, so the miss stands.
+
+The share of unnamed threads is measured on a steady CRC loop that each
+unnamed thread runs at about 0.8 ops a cycle, in equal 1,024-cycle windows
+before and during the change. With no change at all the windows agree within
+96% to 104%, which is the noise floor of the measure. A fence of an ALU port
+on the main build halves the ALU capacity of that queue, so the loss follows
+from the fence itself. The fences of ports 5 and 8 are not measured, because
+the test stops at its first failure.
+
+``sf_thread_sel`` was worked in two attempts. Room as thermometers with
+precomputed outcomes reached -1,246 ps (120,073 cells), and the second-pass
+room formed behind every possible first thread for every pick length
+reached -1,195 ps (140,303 cells, about three times the area before). Both
+pick exactly the same ops as before in every unit test, and the rename rate
+did not change.
 
 3 Not Built or Not Measured
 ===========================
@@ -120,40 +118,37 @@ mostly ALU ops.
 The items below are part of the specification but are not built, not
 verified at the top level, or not measured:
 
-* a ``MODE`` write is not refused when the limits in force of the threads it
-  makes active sum past a pool (``LIMIT_POOL``); only the reserves are
-  checked on a mode change;
-* a pending offline release has the lowest priority at the walker, so its
-  share of the 1,500-cycle bound has no limit of its own while other threads
-  keep walking (found by reasoning);
-* the 80% throughput figure of threads that a change does not name is not
-  judged (section 1); the fence and offline share tests pass it, and the
-  park and interrupt share tests stop earlier on the faults of section 1;
+* the whole engine has no netlist. The first ``make synth`` run was stopped
+  by the kernel for lack of memory after 76 minutes, before mapping. The
+  second reached the technology mapping after about two hours at 8.0 GB,
+  mapped only the first few of the engine's modules in the next hour, and was
+  stopped at the end of the work without a netlist. Cross-unit paths are not timed;
+* ``sf_freelist`` has no timing figure. Two runs stopped at their time limits
+  (1,570 s and 1,500 s) in the mapping of one register file, the second after
+  the count update, slot writes and reads were split into modules of their
+  own; the later split of the lane compares into those modules is not timed;
+* ``sf_ckpt``, ``sf_dispatch``, ``sf_rob``, ``sf_busy`` and the current
+  ``sf_rat`` have no figure from the stock flow step;
+* ``sf_iq``, ``sf_rat`` and ``sf_thread_sel`` are each over 40,000 cells,
+  so layout must take them at reduced sizes;
+* coverage, formal proofs, ``make pnr`` and the gate-level check from unknown
+  values;
 * the occupancy registers and event counters are not checked across mode,
   park or offline changes, only across kills, walks and an apply; the
-  renamed counter, the stall, replay and fallback counters and the
-  occupancy registers are checked against bounds, not exact values; the busy
-  flags of ``FENCE_STATE``, ``THREAD_REQ`` while requests are active and the
-  set cycle of ``STATUS.MODE_CHANGE`` are checked only for their reserved
-  bits;
+  renamed counter, the replay and fallback counters and the occupancy
+  registers are checked against bounds, not exact values; the busy flags of
+  ``FENCE_STATE``, ``THREAD_REQ`` while requests are active and the set
+  cycle of ``STATUS.MODE_CHANGE`` are checked only for their reserved bits;
+* at the top level the stall-reason counters are checked by rules that hold
+  under any order (an idle thread, a thread held at one of its limits, a
+  credit-starved thread, no recovery without a kill); the order itself is
+  checked cycle by cycle only in the thread select unit test;
 * the release of a thread's 63 committed registers is checked through the
   occupancy registers and the model's count of registers taken afterwards,
   which shows that none is lost but not that all 63 came back at once;
 * raised and lowered reserves are checked only through the values in force,
   and ``reconf_pool`` reports the peak occupancy but does not check that the
-  free list ran empty;
-* timing of ``sf_freelist``, ``sf_ckpt``, ``sf_dispatch``, ``sf_rob`` and
-  ``sf_busy`` through the stock flow step (``sf_freelist`` and ``sf_rob``
-  were still in mapping after about an hour); ``sf_ckpt`` reached +490 ps
-  with the earlier project synthesis script, which has been retired;
-* the whole engine: the one ``make synth`` run was stopped by the kernel for
-  lack of memory after 76 minutes at 8.1 GB, before mapping, so cross-unit
-  paths are not timed; ``sf_iq``, ``sf_rat`` and ``sf_thread_sel`` are each
-  over 40,000 cells, so layout must take them at reduced sizes;
-* coverage, formal proofs, ``make pnr`` and the gate-level check from unknown
-  values;
-* CI time: ``bash .ci/run`` takes about 34 minutes on 8 cores against the
-  ten-minute aim for lint, test and elab.
+  free list ran empty.
 
 4 Weaknesses
 ============
@@ -161,15 +156,28 @@ verified at the top level, or not measured:
 The weaknesses below were found by reasoning, by probes or by the tests and
 are not yet removed:
 
-* a rework of thread select that registers its room and checks the second
-  thread of a group through thermometers reached -392 ps with the earlier
-  synthesis script, but lowered the one-thread rename rate from 4.22 to 3.13
-  (main) and from 3.41 to 2.70 (edge), so it has not landed;
-* the top-level starvation monitor reads the ports only. It counts a wait
-  while the thread's ops in flight beyond staging are under its smallest
-  limit, and leaves out 64 cycles after a mispredict without a checkpoint,
-  because the end of the thread's own walk is not visible at the ports; it
-  does not judge tests that hold back load-store grants;
+* the top-level starvation monitor reads the ports only. It leaves out a
+  thread whose ops in flight beyond staging are under its smallest limit,
+  64 cycles after a mispredict without a checkpoint, a thread at its own
+  branch cap (32 ops past a branch not seen with a checkpoint, which also
+  leaves out waits behind a branch that has a checkpoint but has not
+  issued), and cycles within 8 of a withheld grant, so in the tests that
+  hold back grants it judges almost no waits;
+* the starvation assertion of the thread select checker counts a thread as
+  waiting only while its oldest op fits its allowance and the free pools,
+  so a wait caused by the allowance itself is not judged by it;
+* on the edge build ``regs_count_kill`` once held thread 0 for 34 cycles at
+  its branch cap with at most 16 ops in flight; the monitor now leaves this
+  case out and it is not analysed;
+* the walk tests bound the time of an offline change under continuous
+  mispredictions, but they pass with or without the walker's guaranteed
+  turn, so that turn is checked only by its assertion;
+* ``reconf_mix`` on the edge build reaches its required coincidence of a
+  mispredict kill, an exception kill and a mode change once per run, so the
+  check is fragile against timing changes;
+* a ``MODE`` write that raises the mode is refused until the limits of the
+  threads it makes active fit the pools, so software must lower and apply
+  limits first;
 * while any walk or release is pending, retire is capped at four of its six
   lanes for every thread;
 * a writeback, load response or refill carries no sequence number. Under the
@@ -186,7 +194,8 @@ are not yet removed:
   independent of the RTL;
 * ``sf_regmap_chk`` relies on the recovery hold covering every cycle in which
   an alias table is incomplete;
-* the ``sf_iq`` unit test takes about 65 s of CPU time a build, over the
-  one-minute aim;
+* a unit build folder that already exists keeps the C++ optimization level
+  it was built with, because Verilator skips identical inputs; this changes
+  speed only;
 * the shared lint waivers for interface signals that no unit reads hide such
   signals in the whole-engine lint.

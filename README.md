@@ -48,12 +48,15 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Mispredictions with and without checkpoints, exceptions and refetches, load misses and bank conflicts, divider rejects, backpressure, reset in mid-traffic and an access in the first cycle after reset | `make test-top-main`, `make test-top-edge` |
 | Every thread of the build at once (four on the main build, two on the edge build), each running its own program and checked against its own commit trace, with SMT mode and limits set through APB before traffic: per-thread backpressure, misses, bank conflicts, mispredictions with and without checkpoints, exceptions and refetches, kills of several threads in one cycle, a load miss meeting its own flush, moves across a checkpoint restore, one thread at its limit while the others rename from their reserves, weights 1 and 15, reset in mid-traffic | `make test-top-main`, `make test-top-edge` (tests `mt_*`) |
 | Top-level monitors: reissue once per cancel and shadow kill after every miss at the ports, worst rename wait of each thread; bound checkers for per-thread retire order, thread isolation of kills, walks, alias tables and checkpoints, mapped registers with nonzero counts, APB4 handshake | every top-level test |
-| Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes with a second change refused while one is in progress and a reset in the middle of a change, offline and online in drain and flush policy and with the drain bound expiring, offline with an integer or FP divide in flight, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle; interrupts and a mode change that empties the register pool on the edge build | `make test-top-main`, `make test-top-edge` (tests `reconf_*` not listed in dv/tb/known_failures.list) |
+| Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes with a second change refused while one is in progress and a reset in the middle of a change, a mode change that empties the register pool, park and unpark with the resume point and its branch tag, interrupts, offline and online in drain and flush policy and with the drain bound expiring, offline with an integer or FP divide in flight, offline under continuous mispredictions of the other threads, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle, and the throughput of the unnamed threads on a steady loop | `make test-top-main`, `make test-top-edge` (tests `reconf_*` not listed in dv/tb/known_failures.list) |
+| A `MODE` write refused with `LIMIT_POOL` when the limits in force pass a pool, threads brought online only once every thread is within its limits, a guaranteed walker turn for offline releases, `park_ack` high exactly while a thread is parked | same, and `make test-cfg`, `make test-rob` |
+| Atomics (LR/SC and AMOs) in a program of the project's own, taking a load credit only | same (tests `atomics_*`) |
+| Stall-reason counters at the top against idle, limit-held and credit-starved threads; every thread's reason against the documented order in the unit test | same (tests `mt_stall_*`), `make test-thread_sel` |
 | Whole register map at the top on both builds from the register header: reset values, reads, writes, strobes, reserved bits, read-only and write-one-to-clear fields, unmapped addresses, error and interrupt causes, live copies at apply, counters during traffic, a transfer in the first cycle after reset and one in reset | `make test-top-main`, `make test-top-edge` (tests `regs_*`) |
 | Rename tables, move elimination with reference counts, free lists | `make test-rat`, `make test-freelist` |
 | Thread select, partitions and allowances, dispatch steering | `make test-thread_sel` |
 | Checkpoint store; configuration registers, thread state machines and handshakes at unit level | `make test-ckpt`, `make test-cfg` |
-| Issue queues with age matrices and producer-entry wakeup | `make test-iq` |
+| Issue queues with age matrices, producer-entry wakeup and spare picks between sibling ports | `make test-iq` |
 | Busy table, scheduled and speculative wakeups, selective replay, atomics on the first load port | `make test-sched`, `make model` |
 | Reorder buffer, retire, recovery merge, walker | `make test-rob` |
 | Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
@@ -95,22 +98,20 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 
 | Figure | Target | Main | Edge | Make target |
 |--------|--------|------|------|-------------|
-| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions | at least 5.4 (edge 3.6) | 4.67 (missed) | 3.29 (missed) | `make test-top-main`, `make test-top-edge` (tests `mt_rate`, `mt_rate_edge`) |
-| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.32% (8.6% of loads missed) | 0.64% (10.5% of loads missed) | same, test `mt_miss10` |
-| Replayed issues with 10% of loads missing, one thread | under 12% | 1.18% | 1.14% | same, test `miss10` |
+| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions | at least 5.4 (edge 3.6) | 4.96 (missed) | 3.42 (missed) | `make test-top-main`, `make test-top-edge` (tests `mt_rate`, `mt_rate_edge`) |
+| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.40% (10.6% of loads missed) | 0.61% (8.4% of loads missed) | same, test `mt_miss10` |
 | Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 8 | 17 | same, MEASURE `rename_wait_max` of the `mt_*` tests |
-| Worst completion of a change after its request, in the passing tests: mode change, offline with a divide in flight, fence and unfence, apply, online | 1,500 cycles | 113, 467, 7, 5, 2 | 59, 74, 7, 23, 2 | same, MEASURE `change_*` of the `reconf_*` tests |
-| Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.22 | 3.41 | same, test `int_rate` |
-| Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +1,417 ps | not run | `make synth-iq` |
-| Worst setup slack of `sf_thread_sel` alone, 400 MHz, slow corner | 0 ps or more | -1,978 ps (missed) | not run | `make synth-thread_sel` |
+| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 309, 504, 40, 25, 7 | 206, 71, 40, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
+| Throughput kept by unnamed threads during a change, steady loop, lowest window: interrupt, apply, offline, park, mode, fence | at least 80% | 95.7, 98.6, 95.2, 91.7, 94.8, 79.0 (fence missed) | 96.2, 96.2, 93.9, 89.3, 100.0, 96.4 | same, tests `reconf_steady_*` (noise floor 96% to 104% with no change) |
+| Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.24 | 3.42 | same, test `int_rate` |
+| Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +1,256 ps | not run | `make synth-iq` |
+| Worst setup slack of `sf_iq` alone, 400 MHz, slow corner | 0 ps or more | +221 ps | not run | `make synth-iq` |
+| Worst setup slack of `sf_thread_sel` alone | 0 ps or more | -1,195 ps (missed) | not run | `make synth-thread_sel` |
 | Worst setup slack of `sf_rat` alone | 0 ps or more | -419 ps (missed), measured before the snapshot moved to a DS register | not run | `make synth-rat` |
-| Worst setup slack of `sf_iq` alone | 0 ps or more | -239 ps (missed) | not run | `make synth-iq` |
 | Worst setup slack of `sf_replay` alone | 0 ps or more | +424 ps | not run | `make synth-replay` |
-| Worst setup slack of `sf_cfg` alone | 0 ps or more | +176 ps | not run | `make synth-cfg` |
+| Worst setup slack of `sf_cfg` alone | 0 ps or more | +194 ps | not run | `make synth-cfg` |
 
-The 80% throughput figure of threads that a change does not name is not yet
-judged, and the other units, the whole engine and the layout have no timing
-figure. The figures of the synthesis runs, with their commits and run times,
+The other units, the whole engine and the layout have no timing figure. The figures of the synthesis runs, with their commits and run times,
 are in the Safi-SMT Engine Implementation Data Sheet.
 
 ## Known Issues
