@@ -102,7 +102,9 @@ unnamed thread runs at about 0.8 ops a cycle, in equal 1,024-cycle windows
 before and during the change. With no change at all the windows agree within
 96% to 104%, which is the noise floor of the measure. A fence of an ALU port
 on the main build halves the ALU capacity of that queue, so the loss follows
-from the fence itself. The fences of ports 5 and 8 are not measured, because
+from the fence itself. A probe that steered ALU ops by unfenced ports only
+left the figure unchanged, because each thread's room in the queue binds
+before the steering preference, and it was not kept. The fences of ports 5 and 8 are not measured, because
 the test stops at its first failure.
 
 ``sf_thread_sel`` was worked in two attempts. Room as thermometers with

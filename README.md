@@ -71,18 +71,21 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint`, `make test` and `make elab` on both builds, then
+It runs `make lint`, `make test` and `make elab` on both builds under one
+make sized from the processor count, with the longest jobs first, then
 `make mutants-ci`. `make test` builds the test programs and their commit
 traces (`make programs`), the unit testbenches and the top-level suites. A
 top-level test listed in dv/tb/known_failures.list is reported as KNOWN and
 does not fail the run. `TOP_FILTER=<regex>` runs a subset of the top-level
-tests and `TOP_JOBS` sets how many run at once. `make model` (the Murphi
+tests and `TOP_JOBS` sets how many run at once. `.ci/run` installs ccache,
+which the simulator builds use when it is present. `make model` (the Murphi
 models, with rumur), `make synth`, `make synth-<unit>` and `make pnr` run
 outside CI.
 
-`bash .ci/run`, which installs the packages and runs `make ci`, took 33
-minutes 50 seconds on an 8-core machine with nothing else running. The aim
-for lint, test and elab is ten minutes, so it is missed.
+On an 8-core machine with nothing else running, `bash .ci/run` reached the
+end of lint, test and elab 8 minutes 12 seconds after it started, package
+installation included, against the ten-minute aim, and finished the mutants
+after 12 minutes 59 seconds in all.
 
 The test programs are built with gcc-riscv64-unknown-elf. Their commit logs
 come from QEMU's riscv64 user-mode emulator (Debian package qemu-user) with
