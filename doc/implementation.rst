@@ -151,6 +151,13 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_rob_tags``    2dd2662  30,345   2,088   1,882.4     1,234.4    1,174.1     530.2
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
+Two later revisions of ``sf_thread_sel`` were timed with the same target,
+recording only the in-to-reg and reg-to-reg groups: -1,245.8 ps and
+-1,109.5 ps at 120,073 cells (f1edcd2), and -1,194.6 ps and -1,067.7 ps at
+140,303 cells (5d28da9). The worst path of the later one runs from the pool
+allowance input through the rank select of the second-pass room to the stall
+register, 65 cells deep, 11 of them a buffer chain of about 560 ps.
+
 The table below names the target and the RTL revision of each figure above,
 with the wall-clock time of the synthesis step and of timing on the shared
 machine.
@@ -250,6 +257,14 @@ still in the generic synthesis passes and before any mapping. The machine was
 shared with other synthesis and simulation jobs at the time. That run also
 predates the ``clk_period`` name in the SDC, so its ``abc`` pass would have had
 no delay target.
+
+A second run, on the same settings with the delay target in place and the
+machine less loaded, passed the generic synthesis at about 8.0 GB and reached
+the ``abc`` mapping after about two hours. ``abc`` maps the kept modules one
+after another, and in the next hour it finished only the first few modules of
+``sf_busy``, so the run was stopped after 2 h 42 min without a netlist. The
+unit runs of section 5 show why: the mapping of ``sf_iq`` alone takes about
+38 minutes, and ``sf_freelist`` does not finish within an hour.
 
 The cell count of the engine is therefore estimated from the unit runs. The
 five units measured so far hold 745,364 cells between them (section 5), so
