@@ -143,12 +143,14 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 =================  =======  =======  ======  ==========  =========  ==========  =========
 ``sf_thread_sel``  adc27bd  114,336  5,263   -1,786.0    -1,978.3   1,409.3     684.2
 ``sf_rat``         adc27bd  158,484  4,120   963.3       329.3      219.2       -419.2
+``sf_rat``         a5dfe67  165,797  5,412   747.6       265.0      519.4       284.0
 ``sf_iq``          adc27bd  432,318  22,030  344.6       -239.2     440.0       287.0
 ``sf_iq``          040c6f6  446,922  22,020  827.5       220.8      444.1       252.3
 ``sf_replay``      ff10b72  3,857    248     1,286.5     638.1      1,083.8     423.9
 ``sf_cfg``         ff10b72  36,369   4,178   1,279.6     175.9      1,473.2     none
 ``sf_cfg``         19c81d1  38,933   4,175   1,229.6     193.8      1,448.9     none
 ``sf_rob_tags``    2dd2662  30,345   2,088   1,882.4     1,234.4    1,174.1     530.2
+``sf_dispatch``    a5dfe67  57,573   1,873   -2,042.5    -3,200.7   1,162.7     47.6
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 Two later revisions of ``sf_thread_sel`` were timed with the same target,
@@ -167,12 +169,14 @@ Unit               Target                                Commit   Synthesis  Tim
 =================  ====================================  =======  =========  ======
 ``sf_thread_sel``  ``make synth-thread_sel``             adc27bd  1,867 s    549 s
 ``sf_rat``         ``make synth-rat``                    adc27bd  2,097 s    254 s
+``sf_rat``         ``make synth-rat``                    a5dfe67  1,007 s    135 s
 ``sf_iq``          ``make synth-iq``                     adc27bd  5,554 s    981 s
 ``sf_iq``          ``make synth-iq``                     040c6f6  3,884 s    493 s
 ``sf_replay``      ``make synth-replay``                 ff10b72  68 s       26 s
 ``sf_cfg``         ``make synth-cfg``                    ff10b72  362 s      24 s
 ``sf_cfg``         ``make synth-cfg``                    19c81d1  221 s      21 s
 ``sf_rob_tags``    ``make synth-unit UNIT=sf_rob_tags``  2dd2662  542 s      91 s
+``sf_dispatch``    ``make synth-dispatch``               a5dfe67  701 s      94 s
 =================  ====================================  =======  =========  ======
 
 The worst path of ``sf_thread_sel`` starts at the allowance input
@@ -183,9 +187,13 @@ of a staging buffer (``g_stage[3].u_stage.staged``). It is 81 cells deep, and
 The worst reg-to-reg path takes the same route from the TS group register
 (``ts.valid``) and is 97 cells deep.
 
-The only miss of ``sf_rat`` is the feedthrough from ``kill_seq`` to
-``ckpt_snap_map``, 32 cells against the 1,000 ps that the I/O delays leave
-it.
+At revision adc27bd the only miss of ``sf_rat`` was the feedthrough from
+``kill_seq`` to ``ckpt_snap_map``, 32 cells against the 1,000 ps that the I/O
+delays leave it. Revision a5dfe67 sends the checkpoint snapshots from DS
+registers and keeps the kill out of the move count check, and every path
+group then meets 400 MHz. Its worst path runs from ``kill_seq`` through the
+rename stage into an alias-table entry (``u_table.map_q``), 32 cells deep
+with 5 buffers.
 
 At revision adc27bd the only miss of ``sf_iq`` was the path from the
 dispatch thread (``iq_ds_tid``) through the lane allocation of a queue to its
@@ -204,6 +212,16 @@ check of every thread's occupancy against its limits, runs from the APB
 address (``paddr``) through the register decode into the refusal record of
 the APB block (``u_apb.refuse_q``). It is 30 cells deep, and 16 of them are
 buffers on the fanout of the address decode.
+
+Both misses of ``sf_dispatch`` at revision a5dfe67 end at the allowance
+register (``allow_q``). The worst in-to-reg path starts at the rename thread
+(``rn_tid``) and is 108 cells deep with 17 buffers. It spends 19 cells in the
+DS group count (``u_ds``), 34 cells in the occupancy and free sums and 54
+cells, about 2.4 ns, in the partition of one issue queue
+(``g_part[10].u_part``). The worst reg-to-reg path starts at the RN2 thread
+register (``rn2_tid_q``) and takes the same sums and the partition of the
+reorder buffer (``g_part[0].u_part``), 97 cells deep with 12 buffers. The
+partition arithmetic alone is close to a full cycle at the slow corner.
 
 ``sf_rob_tags`` (revision 2dd2662) holds the branch tags of accepted ops that
 have not reached dispatch. Its ports are flat, so it is synthesized without a
@@ -319,10 +337,10 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 
 The items below have no figure from the flow described above.
 
-* ``sf_freelist``, ``sf_dispatch``, ``sf_ckpt``, ``sf_rob`` and ``sf_busy``
-  have no unit figure (section 8).
-* ``sf_thread_sel`` and ``sf_rat`` were timed once each at revision
-  adc27bd. Later changes to their missing paths have not been re-timed.
+* ``sf_freelist``, ``sf_ckpt``, ``sf_rob`` and ``sf_busy`` have no unit
+  figure (section 8).
+* The misses of ``sf_thread_sel`` and ``sf_dispatch`` have not been re-timed
+  after a fix.
 * ``make synth`` on the whole engine has no result (section 7).
 * ``make pnr`` was not run on any unit.
 * Hold slack is reported with ideal clocks before placement, so it is not a
