@@ -151,6 +151,8 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_cfg``         19c81d1  38,933   4,175   1,229.6     193.8      1,448.9     none
 ``sf_rob_tags``    2dd2662  30,345   2,088   1,882.4     1,234.4    1,174.1     530.2
 ``sf_dispatch``    a5dfe67  57,573   1,873   -2,042.5    -3,200.7   1,162.7     47.6
+``sf_freelist``    a5dfe67  212,356  6,459   649.4       -40.1      1,075.0     476.7
+``sf_ckpt``        a5dfe67  156,641  19,545  1,334.1     681.6      1,634.6     none
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 Two later revisions of ``sf_thread_sel`` were timed with the same target,
@@ -177,6 +179,8 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_cfg``         ``make synth-cfg``                    19c81d1  221 s      21 s
 ``sf_rob_tags``    ``make synth-unit UNIT=sf_rob_tags``  2dd2662  542 s      91 s
 ``sf_dispatch``    ``make synth-dispatch``               a5dfe67  701 s      94 s
+``sf_freelist``    ``make synth-freelist``               a5dfe67  1,568 s    117 s
+``sf_ckpt``        ``make synth-ckpt``                   a5dfe67  470 s      113 s
 =================  ====================================  =======  =========  ======
 
 The worst path of ``sf_thread_sel`` starts at the allowance input
@@ -222,6 +226,17 @@ cells, about 2.4 ns, in the partition of one issue queue
 register (``rn2_tid_q``) and takes the same sums and the partition of the
 reorder buffer (``g_part[0].u_part``), 97 cells deep with 12 buffers. The
 partition arithmetic alone is close to a full cycle at the slow corner.
+
+The only miss of ``sf_freelist`` at revision a5dfe67 is -40.1 ps on the
+in-to-reg path from the floating-point flag of an allocation
+(``rename_alloc_fp``) to the push of a released register in the integer file
+(``u_int.push_valid_q``). The path is 39 cells deep with 5 buffers. It counts
+the pops of the file, sets the count of each popped register in a count bank
+(``g_count[5].u_count``), selects the zero flag of the released register and
+checks the lower lanes for the same register. Four push lanes miss, by 6.3 ps
+to 40.1 ps. ``sf_ckpt`` meets 400 MHz in every group, and its worst path
+runs from the thread of the TS group (``ts_tid``) to the checkpoint occupancy
+register, 23 cells deep.
 
 ``sf_rob_tags`` (revision 2dd2662) holds the branch tags of accepted ops that
 have not reached dispatch. Its ports are flat, so it is synthesized without a
@@ -329,6 +344,20 @@ the six lanes against every register and list slot, and ``abc`` had not
 finished it after 1,087 s. The integer file and the submodules were not
 reached.
 
+Revision 36b4f31 moves those compares into banks of 32 registers and 32 list
+slots, each its own module, and the run at revision a5dfe67 finished (section
+5). Of its 1,568 s of synthesis, ``abc`` took about 1,320 s. The table below
+gives where that time went.
+
+=========================  =======  ==========  ==================
+Module mapped by ``abc``   Calls    Total time  Time of one call
+=========================  =======  ==========  ==================
+``sf_freelist_count``      16       828 s       35 s to 81 s
+``sf_freelist_slots``      16       272 s       17 s to 20 s
+``sf_freelist_read``       18       129 s       up to 11 s
+``sf_freelist_file``       2        90 s        48 s and 42 s
+=========================  =======  ==========  ==================
+
 Earlier runs of ``sf_freelist`` and ``sf_rob`` had not finished their mapping
 after about an hour on the shared machine. Those runs kept no time-stamped log.
 
@@ -337,10 +366,9 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 
 The items below have no figure from the flow described above.
 
-* ``sf_freelist``, ``sf_ckpt``, ``sf_rob`` and ``sf_busy`` have no unit
-  figure (section 8).
-* The misses of ``sf_thread_sel`` and ``sf_dispatch`` have not been re-timed
-  after a fix.
+* ``sf_rob`` and ``sf_busy`` have no unit figure (section 8).
+* The misses of ``sf_thread_sel``, ``sf_dispatch`` and ``sf_freelist`` have
+  not been re-timed after a fix.
 * ``make synth`` on the whole engine has no result (section 7).
 * ``make pnr`` was not run on any unit.
 * Hold slack is reported with ideal clocks before placement, so it is not a
