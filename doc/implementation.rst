@@ -49,10 +49,12 @@ Hierarchical mapping hands every kept module to ``abc`` as one call, and the
 time of a call grows faster than the size of the module. A unit whose logic
 sits in one large module therefore maps slowly whatever the size threshold,
 because the threshold only decides which small modules are flattened into
-their parents. The Yosys summary at the end of a finished flow log
-(``build/syn/<unit>/flow.log``) gives the time spent in each pass. The Yosys
-log is left without time stamps, because the flow reads module names back
-from it when it sizes the hierarchy and a stamped name is not found.
+their parents. Every line of the flow log (``build/syn/<unit>/flow.log``)
+starts with the seconds since the start of the run, so the time of each pass
+and of each ``abc`` call on a kept module can be read from it, also for a run
+that was stopped. Yosys itself runs without time stamps, because the flow
+reads module names back from its log when it sizes the hierarchy and a
+stamped name is not found.
 
 3 Constraints
 =============

@@ -35,7 +35,9 @@ SYN_LOOP_SIDE_sf_iq_loop := u_queue[./](issued_q|valid_q)\[
 SYN_HIERARCHICAL ?= 1
 
 # Wall-clock limit of the synthesis step in seconds, none when empty. A run
-# stopped by it fails and leaves its flow log for inspection.
+# stopped by it fails and leaves its flow log for inspection. Each line of the
+# flow log starts with the seconds since the start of the run, so the time of
+# every pass and of every abc call can be read from it.
 SYN_TIME_LIMIT ?=
 
 .PHONY: synth synth-unit syn-time pnr $(addprefix synth-,$(SYN_UNITS)) syn-check-flow
@@ -82,15 +84,16 @@ synth-unit: syn-check-flow $(SYN_LIBS)
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<module>" >&2; exit 1; }
 	@rm -rf $(SYN_WORK) && mkdir -p $(SYN_WORK)
 	@echo "synth: $(UNIT) (top $(SYN_TOP), flow synthesis step)"
-	@start=$$(date +%s); status=0; \
-	TMPDIR=/tmp $(SYN_LIMIT_CMD) $(SYN_FLOW_MAKE) $(SYN_FLOW_VARS) synth \
-	  > $(SYN_WORK)/flow.log 2>&1 || status=$$?; \
+	@set -o pipefail; start=$$(date +%s); status=0; \
+	TMPDIR=/tmp $(SYN_LIMIT_CMD) $(SYN_FLOW_MAKE) $(SYN_FLOW_VARS) synth 2>&1 | \
+	  while IFS= read -r line; do printf '%6d %s\n' $$(( SECONDS )) "$$line"; done \
+	  > $(SYN_WORK)/flow.log || status=$$?; \
 	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
 	  echo "synth: $(UNIT) stopped at the limit of $(SYN_TIME_LIMIT) s, see $(SYN_WORK)/flow.log" >&2; \
-	  grep -E '^[0-9.]+ (Executing|Extracting)' $(SYN_WORK)/flow.log | tail -1 >&2; exit 1; fi; \
+	  grep -E '^ *[0-9]+ [0-9.]+ (Executing|Extracting)' $(SYN_WORK)/flow.log | tail -1 >&2; exit 1; fi; \
 	if [ $$status -ne 0 ]; then \
 	  echo "synth: flow synthesis failed, see $(SYN_WORK)/flow.log" >&2; \
-	  grep -m5 -iE '^(error|.*error:)' $(SYN_WORK)/flow.log >&2; exit 1; fi; \
+	  grep -m5 -iE '^ *[0-9]+ (error|.*error:)' $(SYN_WORK)/flow.log >&2; exit 1; fi; \
 	echo $$(( $$(date +%s) - start )) > $(SYN_WORK)/synth_seconds
 	@test -s $(SYN_NET) || { echo "synth: no netlist $(SYN_NET)" >&2; exit 1; }
 	@stat=$(SYN_WORK)/reports/$(SYN_BASE)/synth_stat.txt; \
