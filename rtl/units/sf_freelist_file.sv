@@ -183,17 +183,17 @@ module sf_freelist_file
   // ---------------------------------------------------------------------------
   cnt_t [NUM_THREADS-1:0] occ_d;
 
+  // Lanes are counted first, so the count takes one add and one subtract
+  // rather than a chain of twelve steps behind the late allocation lanes.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      occ_d[t] = occ_q[t];
+      logic [WIDTH-1:0] up;
+      logic [WIDTH-1:0] down;
       for (int i = 0; i < WIDTH; i++) begin
-        if (alloc_valid[i] && alloc_tid[i] == tid_t'(t)) begin
-          occ_d[t] = occ_d[t] + cnt_t'(1);
-        end
-        if (occ_valid[i] && occ_tid[i] == tid_t'(t)) begin
-          occ_d[t] = occ_d[t] - cnt_t'(1);
-        end
+        up[i]   = alloc_valid[i] && alloc_tid[i] == tid_t'(t);
+        down[i] = occ_valid[i] && occ_tid[i] == tid_t'(t);
       end
+      occ_d[t] = occ_q[t] - cnt_t'($countones(down)) + cnt_t'($countones(up));
     end
   end
 
