@@ -88,7 +88,10 @@ increments of the same group and of the group in DS. The later increment
 costs no rename slot and no recovery cycle. Releases from ``sf_release_if``
 subtract one.
 Every change to one register in one cycle is merged into one update, and a
-register whose count reaches zero is pushed in the next cycle. The updates
+register whose count reaches zero is pushed in the next cycle. The zero test
+leaves out the set of a same-cycle allocation, because a released register is
+mapped and cannot be popped in that cycle, and the free-list checker asserts
+that the two never meet. The updates
 are formed in banks of 32 registers (``sf_freelist_count``), and the slot
 writes and read ports of the list are separate modules (``sf_freelist_slots``
 and ``sf_freelist_read``), so that hierarchical synthesis maps each of them

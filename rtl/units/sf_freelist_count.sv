@@ -25,22 +25,27 @@ module sf_freelist_count
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // A pop sets the count to one, and the increments and releases of the
-  // same cycle land on top of it.
+  // same cycle land on top of it. A released register is mapped and so never
+  // popped in the same cycle, which lets the zero test leave the set out and
+  // keeps the late pop lanes off the push.
   always_comb begin
     for (int r = 0; r < REGS; r++) begin
       logic [WIDTH-1:0] set;
       logic [WIDTH-1:0] inc;
       logic [WIDTH-1:0] rel;
-      sum_t             sum;
+      sum_t             change;
+      sum_t             kept;
+      logic [ RC_W-1:0] popped;
       for (int i = 0; i < WIDTH; i++) begin
         set[i] = set_valid[i] && set_preg[i] == preg_t'(BASE + r);
         inc[i] = inc_valid[i] && inc_preg[i] == preg_t'(BASE + r);
         rel[i] = rel_valid[i] && rel_preg[i] == preg_t'(BASE + r);
       end
-      sum        = (set != '0) ? sum_t'(1) : sum_t'(count_q[r]);
-      sum        = sum + sum_t'($countones(inc)) - sum_t'($countones(rel));
-      zeroed[r]  = (rel != '0) && sum == '0;
-      count_d[r] = sum[RC_W-1:0];
+      change     = sum_t'($countones(inc)) - sum_t'($countones(rel));
+      kept       = sum_t'(count_q[r]) + change;
+      popped     = RC_W'(sum_t'(1) + change);
+      zeroed[r]  = (rel != '0) && kept == '0;
+      count_d[r] = (set != '0) ? popped : kept[RC_W-1:0];
     end
   end
 
