@@ -256,11 +256,20 @@ registers of a thread going offline. Backward walks go first and forward
 walks next, with the threads in rotation within each kind. A pending
 offline release goes first in one cycle of every four whatever else is
 pending, so mispredictions on other threads cannot hold an offline change
-past its bound. Retire leaves at least two release lanes free from the
-cycle after any walk or release becomes pending, so a release of the 63
-committed entries that can hold a register takes at most 33 turns (132
-cycles). The bound checker asserts that a pending offline release never
-waits four cycles for the walker.
+past its bound.
+
+Retire and the walker share the release lanes, and the walker takes the
+lanes above the last one that retire fills. Retire uses its full width in
+every cycle but the offline turn. In that cycle it leaves two lanes free if
+an offline release is pending or the walker was refused a lane since the
+previous turn. A thread that no walk or release names can therefore lose at
+most two retire lanes in one cycle of every four, which is one twelfth of the
+retire width on the main build and one eighth on the edge build, and only
+while the walker is short of lanes. A walker refused a lane gets two within
+eight cycles, and a release of the 63 committed entries that can hold a
+register takes at most 33 turns (132 cycles). The bound checker asserts the
+free lanes of the offline turn, the eight-cycle wait and that a pending
+offline release never waits four cycles for the walker.
 
 2.13 Issue Port Binding
 -----------------------

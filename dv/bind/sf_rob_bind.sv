@@ -71,5 +71,8 @@ bind sf_rob sf_rob_chk u_rob_chk (
     .accept_seq  (u_tags.accept_seq_q),
     .tag_depth   (u_tags.TAG_DEPTH),
     .wk_want_offline(u_walk.want_offline),
-    .offline_turn(u_walk.OFFLINE_TURN)
+    .offline_turn(u_walk.OFFLINE_TURN),
+    .lane_reserve(lane_reserve),
+    .lane_base   (rt2_count),
+    .wk_short    (u_walk.short_lanes)
 );

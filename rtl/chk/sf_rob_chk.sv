@@ -90,7 +90,12 @@ module sf_rob_chk
 
     // offline releases waiting for the walker
     input logic [NUM_THREADS-1:0] wk_want_offline,
-    input int                     offline_turn
+    input int                     offline_turn,
+
+    // release lanes shared by retire and the walker
+    input logic            lane_reserve,
+    input logic [SLOT_W:0] lane_base,
+    input logic            wk_short
 );
 
   // ---------------------------------------------------------------------------
@@ -107,6 +112,32 @@ module sf_rob_chk
   a_offline_turn :
   assert property (@(posedge clk) disable iff (!rst_n) offline_wait < offline_turn)
   else $error("an offline release waited %0d cycles for the walker", offline_wait);
+
+  // ---------------------------------------------------------------------------
+  // Walker lanes
+  // ---------------------------------------------------------------------------
+  logic        reserve_q;
+  int unsigned short_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_q  <= 1'b0;
+      short_wait <= 0;
+    end else begin
+      reserve_q <= lane_reserve;
+      if (int'(lane_base) <= WIDTH - 2) short_wait <= 0;
+      else if (wk_short || short_wait != 0) short_wait <= short_wait + 1;
+    end
+  end
+
+  a_lane_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_q |-> int'(lane_base) <= WIDTH - 2)
+  else $error("retire took a lane reserved for the walker");
+
+  // A walker refused a lane gets two within two turns.
+  a_lane_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) short_wait < 2 * offline_turn)
+  else $error("the walker waited %0d cycles for two release lanes", short_wait);
 
   // ---------------------------------------------------------------------------
   // Tag table holds every op ahead of dispatch

@@ -167,7 +167,7 @@ module sf_rob
   logic    [ NUM_THREADS-1:0]                  walk_pend_d;
   seg_t    [ NUM_THREADS-1:0]                  walk_seg_d;
   offs_t   [ NUM_THREADS-1:0]                  walk_off_d;
-  logic                                        walk_any;
+  logic                                        lane_reserve;
   logic    [ NUM_THREADS-1:0]                  walk_hold;
   logic    [ NUM_THREADS-1:0]                  walk_busy;
   logic    [ NUM_THREADS-1:0]                  idle_q;
@@ -329,7 +329,7 @@ module sf_rob
       .kill_valid    (kill_valid),
       .kill_seq      (kill_seq),
       .block         (block),
-      .walk_any      (walk_any),
+      .lane_reserve  (lane_reserve),
       .init          (ctl.init),
       .rt_take       (rt_take),
       .rt_clr_valid  (rt_clr_valid),
@@ -505,7 +505,7 @@ module sf_rob
       .walk_pend_d (walk_pend_d),
       .walk_seg_d  (walk_seg_d),
       .walk_off_d  (walk_off_d),
-      .walk_any    (walk_any),
+      .lane_reserve(lane_reserve),
       .walk_hold   (walk_hold),
       .walk_busy   (walk_busy)
   );

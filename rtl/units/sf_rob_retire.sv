@@ -35,7 +35,7 @@ module sf_rob_retire
     input logic [NUM_THREADS-1:0] kill_valid,
     input seq_t [NUM_THREADS-1:0] kill_seq,
     input logic [NUM_THREADS-1:0] block,
-    input logic                   walk_any,
+    input logic                   lane_reserve,
     input logic [NUM_THREADS-1:0] init,
 
     // RT1 results
@@ -142,7 +142,7 @@ module sf_rob_retire
     count_t                   used;
     count_t [NUM_THREADS-1:0] order_take;
     count_t [NUM_THREADS-1:0] order_base;
-    cap  = walk_any ? count_t'(WIDTH - 2) : count_t'(WIDTH);
+    cap  = lane_reserve ? count_t'(WIDTH - 2) : count_t'(WIDTH);
     used = '0;
     for (int k = 0; k < NUM_THREADS; k++) begin
       count_t avail;

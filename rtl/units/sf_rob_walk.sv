@@ -67,7 +67,7 @@ module sf_rob_walk
     output logic [NUM_THREADS-1:0]          walk_pend_d,
     output seg_t [NUM_THREADS-1:0]          walk_seg_d,
     output logic [NUM_THREADS-1:0][OFF_W:0] walk_off_d,
-    output logic                            walk_any,
+    output logic                            lane_reserve,
     output logic [NUM_THREADS-1:0]          walk_hold,
     output logic [NUM_THREADS-1:0]          walk_busy
 );
@@ -106,6 +106,7 @@ module sf_rob_walk
   logic     [NUM_THREADS-1:0] offline_done_q;
   tid_t                       rotate_q;
   logic     [     TURN_W-1:0] turn_q;
+  logic                       short_q;
 
   logic     [NUM_THREADS-1:0] walk_d;
   seg_t     [NUM_THREADS-1:0] walk_seg_n;
@@ -238,6 +239,7 @@ module sf_rob_walk
   // Processed prefix and its lanes
   // ---------------------------------------------------------------------------
   span_t taken;
+  logic  short_lanes;
 
   always_comb begin
     logic               stop;
@@ -249,6 +251,7 @@ module sf_rob_walk
     go           = 1'b0;
     lane         = '0;
     taken        = '0;
+    short_lanes  = 1'b0;
     rel_valid    = '0;
     rel_tag      = '0;
     occ_valid    = '0;
@@ -267,6 +270,9 @@ module sf_rob_walk
     for (int j = 0; j < WIDTH; j++) begin
       go   = !stop && (mode != MODE_NONE) && in_range[j] && (!need[j] || lanes < budget);
       lane = SLOT_W'(lane_base + (SLOT_W + 1)'(lanes));
+      if (!stop && (mode != MODE_NONE) && in_range[j] && need[j] && lanes >= budget) begin
+        short_lanes = 1'b1;
+      end
       if (!go) stop = 1'b1;
       if (go) begin
         taken = taken + 1'b1;
@@ -396,6 +402,7 @@ module sf_rob_walk
       offline_done_q <= '0;
       rotate_q       <= '0;
       turn_q         <= '0;
+      short_q        <= 1'b0;
       walk_seg_q     <= '0;
       walk_off_q     <= '0;
       end_seg_q      <= '0;
@@ -408,6 +415,7 @@ module sf_rob_walk
       offline_idx_q  <= offline_idx_d;
       offline_done_q <= offline_done_d;
       turn_q         <= turn_q + 1'b1;
+      short_q        <= short_lanes || (short_q && turn_q != '0);
       if (mode != MODE_NONE) rotate_q <= chosen + 1'b1;
       walk_seg_q <= walk_seg_n;
       walk_off_q <= walk_off_n;
@@ -436,7 +444,11 @@ module sf_rob_walk
   assign walk_pend_d  = walk_d;
   assign walk_seg_d   = walk_seg_n;
   assign walk_off_d   = walk_off_n;
-  assign walk_any     = (walk_q != '0) || (want_offline != '0);
+
+  // Retire leaves two lanes free only in the offline turn, and only when the
+  // walker ran short of lanes since the last turn or an offline release waits.
+  // Threads that no walk names keep the full width in every other cycle.
+  assign lane_reserve = (turn_q == TURN_W'(OFFLINE_TURN - 1)) && (short_q || want_offline != '0);
   // The done flag clears one cycle after the request drops, so it is gated
   // by the request to answer only while one is pending
   assign release_done = offline_done_q & release_req;

@@ -14,6 +14,7 @@ module tb_rob;
   localparam int NP = NUM_PORTS;
   localparam int HIST = 16;
   localparam int BR_CAP = 32;
+  localparam int LANE_TURN = 4;
   localparam int NPREG = (INT_PREGS > FP_PREGS) ? INT_PREGS : FP_PREGS;
 
   // ---------------------------------------------------------------------------
@@ -158,6 +159,7 @@ module tb_rob;
   int          n_kill_in_undo;
   int          n_undo_writes;
   int          n_walk_rel;
+  int          n_wide_in_walk;
   int          n_traps;
   int          n_stale;
   int          n_table_checks;
@@ -231,6 +233,7 @@ module tb_rob;
   logic          h_kill_v    [       HIST] [        T_N];
   seq_t          h_kill_s    [       HIST] [        T_N];
   logic          h_irq       [       HIST] [        T_N];
+  logic          h_walk      [       HIST];
   logic          h_flush     [       HIST] [        T_N];
   logic          h_report    [       HIST] [        T_N];
   thread_state_e h_state     [       HIST] [        T_N];
@@ -731,6 +734,7 @@ module tb_rob;
     int   rotate;
     bit   match_full;
     bit   match_less;
+    bit   may_reserve;
 
     rotate = c % T_N;
     for (int t = 0; t < T_N; t++) begin
@@ -787,8 +791,10 @@ module tb_rob;
       else if (got && (int'(rt[s].tid) != lanes_less[s].tid || rt[s].seq != lanes_less[s].seq))
         match_less = 1'b0;
     end
+    // The walker may hold back two lanes only in the cycle before its turn.
+    may_reserve = (c % LANE_TURN) == LANE_TURN - 1;
     if (match_full) chosen = lanes_full;
-    else if (match_less) chosen = lanes_less;
+    else if (match_less && may_reserve) chosen = lanes_less;
     else begin
       string got_s;
       string exp_s;
@@ -799,14 +805,16 @@ module tb_rob;
       foreach (lanes_full[s])
       exp_s = {exp_s, $sformatf(" t%0d:%0d", lanes_full[s].tid, lanes_full[s].seq)};
       fail($sformatf(
-           "RT1 of cycle %0d: retired [%s ] expected [%s ] (or the first %0d)",
+           "RT1 of cycle %0d: retired [%s ] expected [%s ]%s",
            c,
            got_s,
            exp_s,
-           W - 2
+           may_reserve ? $sformatf(" (or the first %0d)", W - 2) : ""
            ));
       return;
     end
+
+    if (h_walk[hi(c)] && chosen.size() > W - 2) n_wide_in_walk++;
 
     foreach (chosen[s]) begin
       RobOp    op;
@@ -1205,6 +1213,7 @@ module tb_rob;
       h_hold[hi(cyc)][t]   = recov.hold[t];
     end
     for (int p = 0; p < NB; p++) h_res_v[hi(cyc)][p] = recov.res_valid[p];
+    h_walk[hi(cyc)] = dut.u_walk.walk_q != '0;
 
     if (cyc >= 2) model_retire(cyc - 2);
     else if (rt_valid != '0) fail("retire right after reset");
@@ -1837,6 +1846,7 @@ module tb_rob;
       if (n_kill_in_walk == 0) fail("no kill arrived during a pending walk");
       if (n_kill_in_undo == 0 && !EDGE_BUILD) fail("no kill arrived during a backward walk");
       if (n_stale == 0) fail("no stale completion was sent");
+      if (n_wide_in_walk == 0) fail("no retire wider than the reserved width during a walk");
       if (n_table_checks == 0 || n_commit_checks == 0) fail("no recovery was checked");
     end
     if (test_name == "r4" && n_kill_in_walk == 0) fail("R4: the second kill missed the walk");
@@ -1844,9 +1854,9 @@ module tb_rob;
       fail("R10: the second kill missed the backward walk");
 
     $display(
-        "%s seed %0d: %0d cycles, %0d retired, %0d kills (%0d during walks, %0d during backward walks), %0d traps, %0d undo writes, %0d walker releases, %0d stale, %0d table checks, %0d committed table checks",
+        "%s seed %0d: %0d cycles, %0d retired, %0d kills (%0d during walks, %0d during backward walks), %0d traps, %0d undo writes, %0d walker releases, %0d wide retires during walks, %0d stale, %0d table checks, %0d committed table checks",
         test_name, seed, cyc, n_retired, n_kills, n_kill_in_walk, n_kill_in_undo, n_traps,
-        n_undo_writes, n_walk_rel, n_stale, n_table_checks, n_commit_checks);
+        n_undo_writes, n_walk_rel, n_wide_in_walk, n_stale, n_table_checks, n_commit_checks);
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
     $display("PASS %s", test_name);
     $finish;
