@@ -274,13 +274,12 @@ threads are those below the current ``MODE``, whatever their state.
 * A shadow weight is zero, or the shadow starvation bound is zero or above 32
   (RANGE).
 
-The limit rule means that the limits must be lowered from their reset
-values, and applied in mode 1, before ``MODE`` can be raised, and that in
-modes 2 and 4 an apply passes only with limits that share the pools. The occupancy registers show
-the per-thread counts that the allocating units report, without delay. A
-thread with no op in flight holds none of any resource, except that it can
-keep the ROB segment in which its last retired op lay, because a segment
-returns to the pool only when retire leaves it.
+The limit rule means that in modes 2 and 4 an apply passes only with limits
+that share the pools, and it sets the order of a mode raise (section 6). The
+occupancy registers show the per-thread counts that the allocating units
+report, without delay. A thread with no op in flight holds none of any
+resource, except that it can keep the ROB segment in which its last retired
+op lay, because a segment returns to the pool only when retire leaves it.
 
 5 Thread Control
 ================
@@ -341,11 +340,24 @@ A ``MODE`` write is refused with the MODE error when the value is not a
 supported mode. It is refused with the RESERVE_POOL error when the reserves
 in force of the threads that the new mode allows sum past a pool, and with
 the LIMIT_POOL error when their limits in force do. One write can set both
-bits. Otherwise ``MODE`` changes at the end of the access phase and
-``STATUS.MODE_CHANGE`` is set. The change completes when every thread is settled: ACTIVE and
-wanting to be online with ``park_req`` low, PARKED and wanting to be online
-with ``park_req`` high, or OFFLINE and not wanting to be online. In the
-cycle after, ``STATUS.MODE_CHANGE`` clears and ``IRQ_STATUS.DONE`` is set.
+bits.
+
+Limits reset to the whole pool, so after reset a ``MODE`` write that raises
+the mode is refused with the LIMIT_POOL error. Before a raise, software must
+bring the limits in force of every thread that the new mode allows within
+the pools, in the order below.
+
+1. Write shadow limits whose sum over the threads of the new mode fits each
+   pool.
+2. Write ``APPLY`` in the current mode and check that it passes.
+3. Write ``MODE``.
+
+A ``MODE`` write that passes its checks changes ``MODE`` at the end of the
+access phase and sets ``STATUS.MODE_CHANGE``. The change completes when every
+thread is settled: ACTIVE and wanting to be online with ``park_req`` low,
+PARKED and wanting to be online with ``park_req`` high, or OFFLINE and not
+wanting to be online. In the cycle after, ``STATUS.MODE_CHANGE`` clears and
+``IRQ_STATUS.DONE`` is set.
 Requests from the control unit that keep a thread unsettled keep the change
 in progress.
 
