@@ -5,7 +5,7 @@
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_COUNT ?= 30
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutants-check mutants-relocate
 
 # MUTANT_UNITS="iq rat" runs only the rows of those units
 mutants:
@@ -14,6 +14,14 @@ mutants:
 # Adds rows to the table, never rewrites the rows already drawn
 mutants-draw:
 	scripts/mutants.sh draw $(MUTANT_TABLE) $(MUTANT_COUNT)
+
+# Finds every row's line in seconds, without a build
+mutants-check:
+	scripts/mutants.sh check $(MUTANT_TABLE)
+
+# Brings the line column up to date after the RTL has moved
+mutants-relocate:
+	scripts/mutants.sh relocate $(MUTANT_TABLE)
 
 # Units whose own tests pass; their rows run in CI on the main build
 MUTANT_CI_UNITS ?= sf_cfg sf_ckpt sf_rat sf_freelist sf_iq sf_rob sf_busy sf_replay sf_thread_sel sf_dispatch

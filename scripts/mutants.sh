@@ -14,9 +14,14 @@ work=${MUTANT_DIR:-build/mutants}
 # that hits it is undecided, never killed, so the limit leaves room for a
 # cold build on a loaded machine.
 timeout_s=${MUTANT_TIMEOUT:-900}
+# A top-level row builds the whole engine, so it gets a longer limit and two
+# compile jobs of its own.
+top_timeout_s=${MUTANT_TOP_TIMEOUT:-3600}
+top_build_jobs=${MUTANT_TOP_BUILD_JOBS:-2}
 
-# Rows of these units only, named sf_iq or iq
+# Rows of these units only, named sf_iq or iq, or these rows only
 units=${MUTANT_UNITS:-}
+ids=${MUTANT_IDS:-}
 # Build suffix of the test targets (-main runs the main build only), and
 # parallel rows
 suffix=${MUTANT_SUFFIX:-}
@@ -88,8 +93,12 @@ draw() {
   if [ ! -f "$table" ]; then
     mkdir -p "$(dirname "$table")"
     {
-      echo "# Deliberate test bugs: each row is one RTL fault that a test must catch."
-      echo "# scripts/mutants.sh run applies a row to a copy of the repository only."
+      echo "# Deliberate test bugs, never design options: each row is one RTL fault that"
+      echo "# a test must catch. scripts/mutants.sh applies a row to a copy of the"
+      echo "# repository only, so the RTL itself never carries a fault."
+      echo "# A row is found by its original text, tried first at its line. A row whose"
+      echo "# text is missing or on several lines is not applied and fails the run."
+      echo "# A survivor carries \"equivalent: reason\" or \"gap: reason\" as its waiver."
       printf 'id\tfile\tline\told\tnew\tunit\ttest\twaiver\n'
     } > "$table"
   fi
@@ -129,18 +138,34 @@ copy_repo() {
   tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
 }
 
+# A test column names a unit test target, or test-top:NAME[,NAME] for
+# top-level tests, which run on the main build unless the suffix says edge.
 # Build failures are told apart from test failures by the compiler's own
-# messages, so that a fault that does not compile is never counted as killed.
+# messages, and a top-level test that ran out of wall-clock time or never
+# started is undecided, so neither is ever counted as killed.
 run_test() {
   local dir=$1 test=$2 log=$3
-  local status=0
-  timeout "$timeout_s" make -C "$dir" --no-print-directory "$test" BUILD_DIR=build > "$log" 2>&1 || status=$?
+  local status=0 target filter="" limit=$timeout_s build_jobs=1
+  if [[ $test == test-top:* ]]; then
+    local names=${test#test-top:}
+    target=test-top${suffix:--main}
+    filter="^(${names//,/|})\$"
+    limit=$top_timeout_s
+    build_jobs=$top_build_jobs
+  else
+    target=$test$suffix
+  fi
+  TOP_JOBS=1 TOP_FILTER=$filter timeout "$limit" \
+    make -C "$dir" -j"$build_jobs" --no-print-directory "$target" BUILD_DIR=build > "$log" 2>&1 \
+    || status=$?
   if [ "$status" -eq 124 ]; then
-    echo timeout
+    echo "timeout after $limit s"
   elif [ "$status" -eq 0 ]; then
     echo passed
   elif grep -qE 'Exiting due to|: error:|No rule to make target' "$log"; then
     echo build-error
+  elif grep -qE 'time-out after|no simulator|no commit trace|no verdict in the log' "$log"; then
+    echo "undecided: $(grep -m1 -E 'time-out after|no simulator|no commit trace|no verdict' "$log")"
   else
     echo failed
   fi
@@ -149,6 +174,9 @@ run_test() {
 run() {
   [ -f "$table" ] || die "no table $table"
   mkdir -p "$work"
+  rm -f "$work"/*.result
+
+  # Selection
   local rows=()
   while IFS=$'\t' read -r id file line old new unit test waiver; do
     [[ "$id" == \#* || "$id" == id || -z "$id" ]] && continue
@@ -159,30 +187,60 @@ run() {
       done
       [ "$wanted" -eq 1 ] || continue
     fi
+    [ -z "$ids" ] || [[ " $ids " == *" $id "* ]] || continue
     rows+=("$id")
   done < "$table"
   [ ${#rows[@]} -gt 0 ] || die "no rows selected"
 
+  # Rows that cannot be applied are reported here and never built
+  local build=main
+  [[ $suffix == -edge ]] && build=edge
+  declare -A place
+  python3 scripts/mutants_ops.py check "$table" "$build" dv/tb/known_failures.list "${rows[*]}" \
+    > "$work/check.tsv" || die "table check did not run"
+  local applied=()
+  while IFS=$'\t' read -r id status detail; do
+    if [ "$status" = ok ]; then
+      place[$id]=$detail
+      applied+=("$id")
+    else
+      echo "NOT APPLIED: $detail" > "$work/$id.result"
+      echo "mutants: $id NOT APPLIED: $detail" >&2
+    fi
+  done < "$work/check.tsv"
+  for id in "${rows[@]}"; do
+    [ -n "${place[$id]+set}" ] || [ -f "$work/$id.result" ] \
+      || echo "NOT APPLIED: no answer from the table check" > "$work/$id.result"
+  done
+
   # Each test must pass on the unchanged design before its mutants count
   declare -A baseline
-  local tests
-  tests=$(awk -F'\t' -v list=" ${rows[*]} " '!/^#/ && $1 != "id" && index(list, " " $1 " ") {print $7}' "$table" | sort -u)
-  copy_repo "$work/base"
+  local tests=()
+  mapfile -t tests < <(awk -F'\t' -v list=" ${applied[*]} " \
+    '!/^#/ && $1 != "id" && index(list, " " $1 " ") {print $7}' "$table" | sort -u)
   local running=0
-  for test in $tests; do
-    run_test "$work/base" "$test$suffix" "$work/base-$test.log" > "$work/base-$test.result" &
-    running=$((running + 1))
-    if [ "$running" -ge "$jobs" ]; then
-      wait -n || true
-      running=$((running - 1))
-    fi
-  done
-  wait
-  for test in $tests; do
-    baseline[$test$suffix]=$(cat "$work/base-$test.result")
-    echo "baseline $test$suffix: ${baseline[$test$suffix]}"
-  done
-  rm -rf "$work/base"
+  if [ ${#tests[@]} -gt 0 ]; then
+    copy_repo "$work/base"
+    for test in "${tests[@]}"; do
+      local key=${test//[:,]/_}
+      run_test "$work/base" "$test" "$work/base-$key.log" > "$work/base-$key.result" &
+      running=$((running + 1))
+      if [ "$running" -ge "$jobs" ]; then
+        wait -n || true
+        running=$((running - 1))
+      fi
+    done
+    wait
+    for test in "${tests[@]}"; do
+      local key=${test//[:,]/_}
+      baseline[$test]=$(cat "$work/base-$key.result")
+      echo "baseline $test$suffix: ${baseline[$test]}"
+    done
+    # Top-level rows reuse the baseline's programs and traces
+    rm -rf "$work/programs"
+    [ -d "$work/base/build/programs" ] && mv "$work/base/build/programs" "$work/programs"
+    rm -rf "$work/base"
+  fi
 
   # Rows run in parallel, each in its own copy
   run_row() {
@@ -192,31 +250,18 @@ run() {
       result="not-run (baseline $test ${baseline[$test]})"
     else
       copy_repo "$dir"
-      if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-try:
-    lines = open(path).read().split('\n')
-except OSError:
-    sys.exit(1)
-# A line that moved since the draw is found again by its text, if unique
-if number > len(lines) or lines[number - 1].strip() != old:
-    found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
-    if len(found) != 1:
-        sys.exit(1)
-    number = found[0]
-text = lines[number - 1]
-lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
-open(path, 'w').write('\n'.join(lines))
-PY
-      then
-        result=gone
+      if [[ $test == test-top:* ]] && [ -d "$work/programs" ]; then
+        mkdir -p "$dir/build"
+        cp -a "$work/programs" "$dir/build/programs"
+      fi
+      local reason
+      if ! reason=$(python3 scripts/mutants_ops.py apply "$dir/$file" "$line" "$old" "$new" 2>&1); then
+        result="NOT APPLIED: $reason"
       else
-        case $(run_test "$dir" "$test" "$log") in
-          failed)      result=killed ;;
-          passed)      result=survived ;;
-          timeout)     result="timeout after ${timeout_s} s" ;;
-          build-error) result=build-error ;;
+        result=$(run_test "$dir" "$test" "$log")
+        case $result in
+          failed) result=killed ;;
+          passed) result=survived ;;
         esac
       fi
       [ -n "${MUTANT_KEEP:-}" ] || rm -rf "$dir"
@@ -226,8 +271,8 @@ PY
 
   running=0
   while IFS=$'\t' read -r id file line old new unit test waiver; do
-    [[ " ${rows[*]} " == *" $id "* ]] || continue
-    run_row "$id" "$file" "$line" "$old" "$new" "$test$suffix" &
+    [ -n "${place[$id]+set}" ] || continue
+    run_row "$id" "$file" "${place[$id]}" "$old" "$new" "$test" &
     running=$((running + 1))
     if [ "$running" -ge "$jobs" ]; then
       wait -n || true
@@ -236,30 +281,70 @@ PY
   done < "$table"
   wait || true
 
-  local killed=0 survived=0 waived=0 other=0
-  while IFS=$'\t' read -r id file line old new unit test waiver; do
-    [[ " ${rows[*]} " == *" $id "* ]] || continue
-    local result
-    result=$(cat "$work/$id.result" 2>/dev/null || echo "no result")
-    if [ "$result" = survived ] && [ -n "$waiver" ]; then
-      result="survived, waived: $waiver"
-      waived=$((waived + 1))
-    elif [ "$result" = killed ]; then
-      killed=$((killed + 1))
-    elif [ "$result" = survived ]; then
-      survived=$((survived + 1))
-    else
-      other=$((other + 1))
-    fi
-    printf '%-5s %-14s %-20s %s\n' "$id" "$unit" "$test$suffix" "$result"
-  done < "$table"
-
-  echo "summary: ${#rows[@]} rows, $killed killed, $survived survived, $waived waived, $other not decided"
+  # Results
+  local killed=0 survived=0 waived=0 gaps=0 other=0 commit
+  commit=$(git rev-parse --short HEAD 2>/dev/null || echo "no git")
+  [ -z "$(git status --porcelain -- rtl dv 2>/dev/null)" ] || commit="$commit with local changes"
+  local shown
+  {
+    echo "# Written by scripts/mutants.sh run ($table, ${#rows[@]} rows, build $build, commit $commit)"
+    while IFS=$'\t' read -r id file line old new unit test waiver; do
+      [[ " ${rows[*]} " == *" $id "* ]] || continue
+      local result where=$line
+      result=$(cat "$work/$id.result" 2>/dev/null || echo "no result")
+      [ -n "${place[$id]+set}" ] && where=${place[$id]}
+      if [ "$result" = survived ] && [[ $waiver == equivalent:* ]]; then
+        result="survived, waived as ${waiver}"
+        waived=$((waived + 1))
+      elif [ "$result" = survived ] && [[ $waiver == gap:* ]]; then
+        result="survived, listed test ${waiver}"
+        gaps=$((gaps + 1))
+      elif [ "$result" = killed ]; then
+        killed=$((killed + 1))
+        [ -n "$waiver" ] && result="killed, the waiver column no longer holds"
+      elif [ "$result" = survived ]; then
+        survived=$((survived + 1))
+      else
+        other=$((other + 1))
+      fi
+      [ "$where" != "$line" ] && result="$result (line $where, table says $line)"
+      shown=$test$suffix
+      [[ $test == test-top:* ]] && shown=$test
+      printf '%-5s %-14s %-30s %s\n' "$id" "$unit" "$shown" "$result"
+    done < "$table"
+    echo "summary: ${#rows[@]} rows, $killed killed, $survived survived, $waived waived," \
+         "$gaps listed test gaps, $other not decided"
+  } > "$work/results.txt"
+  cat "$work/results.txt"
   [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
 }
 
+# -----------------------------------------------------------------------------
+# Check and relocate
+# -----------------------------------------------------------------------------
+# Finds every row's line without building anything, and fails on a row that
+# would not apply.
+check() {
+  [ -f "$table" ] || die "no table $table"
+  local report bad
+  report=$(python3 scripts/mutants_ops.py check "$table" main dv/tb/known_failures.list "") \
+    || die "table check did not run"
+  bad=$(awk -F'\t' '$2 != "ok"' <<< "$report")
+  awk -F'\t' '$2 == "ok" {n++} END {printf "mutants: %d rows apply\n", n}' <<< "$report"
+  [ -z "$bad" ] || { echo "$bad" | sed 's/\terror\t/: NOT APPLIED: /' >&2; exit 1; }
+}
+
+# Rewrites the line column of rows found at another line. The original and
+# faulty text are never touched.
+relocate() {
+  [ -f "$table" ] || die "no table $table"
+  python3 scripts/mutants_ops.py relocate "$table"
+}
+
 case $mode in
-  draw) draw ;;
-  run)  run ;;
-  *)    die "usage: $0 draw|run [table] [count]" ;;
+  draw)     draw ;;
+  run)      run ;;
+  check)    check ;;
+  relocate) relocate ;;
+  *)        die "usage: $0 draw|run|check|relocate [table] [count]" ;;
 esac

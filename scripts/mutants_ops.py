@@ -1,8 +1,11 @@
 # =============================================================================
-# mutants_ops.py : line classes and fault operators for mutants.sh
+# mutants_ops.py : fault operators and table rows for mutants.sh
 # =============================================================================
 
+import glob
+import os
 import re
+import sys
 
 CONTROL_WORDS = re.compile(r'valid|ready|kill|hold|state|_st_q|\bst_q\b|\bif\b|\bcase\b')
 COMPARISON = re.compile(r'==|!=|>=|(?<![<\-=])<(?![<=])|(?<![>\-=])>(?![>=])')
@@ -175,3 +178,153 @@ def mutate(name, text):
     if result is None or result == code:
         return None
     return result
+
+
+# -----------------------------------------------------------------------------
+# Rows of the table
+# -----------------------------------------------------------------------------
+COLUMNS = ['id', 'file', 'line', 'old', 'new', 'unit', 'test', 'waiver']
+WAIVER = re.compile(r'^(equivalent|gap): \S')
+TOP_TEST = re.compile(r'^test-top:([A-Za-z0-9_]+(,[A-Za-z0-9_]+)*)$')
+
+
+def normal(text):
+    return ' '.join(code_of(text).split())
+
+
+# The row's own line number is tried first, then the one line anywhere in the
+# file with the same code. Spacing and comments are ignored, so that a
+# reformat or a reworded comment does not lose the row.
+def locate(lines, number, old):
+    want = normal(old)
+    if not want:
+        return None, 'empty original text'
+    if 1 <= number <= len(lines) and normal(lines[number - 1]) == want:
+        return number, None
+    found = [index + 1 for index, text in enumerate(lines) if normal(text) == want]
+    if len(found) == 1:
+        return found[0], None
+    if not found:
+        return None, 'original text not found'
+    shown = ', '.join(str(number) for number in found[:4])
+    more = f' and {len(found) - 4} more' if len(found) > 4 else ''
+    return None, f'original text on lines {shown}{more}'
+
+
+def read_rows(table):
+    rows = []
+    for text in open(table).read().split('\n'):
+        if not text or text.startswith('#') or text.startswith('id\t'):
+            continue
+        fields = text.split('\t')
+        rows.append(dict(zip(COLUMNS, fields + [''] * (len(COLUMNS) - len(fields))),
+                         columns=len(fields)))
+    return rows
+
+
+def list_names(pattern_lists, build):
+    names = set()
+    for path in pattern_lists:
+        for text in open(path).read().split('\n'):
+            words = text.split()
+            if not words or words[0].startswith('#'):
+                continue
+            only = words[2] if len(words) > 2 and not words[2].startswith('+') else 'all'
+            if only in ('all', build):
+                names.add(words[0])
+    return names
+
+
+def known_names(path, build):
+    names = set()
+    for text in open(path).read().split('\n'):
+        words = text.split()
+        if len(words) >= 2 and not words[0].startswith('#') and words[1] in ('all', build):
+            names.add(words[0])
+    return names
+
+
+# One line per row: id, then "ok" and the line the fault goes on, or
+# "error" and the reason the row cannot run.
+def check_row(row, top_lists, known):
+    if row['columns'] not in (len(COLUMNS) - 1, len(COLUMNS)):
+        return 'error', f"{row['columns']} columns"
+    if not re.fullmatch(r'\d+', row['line']):
+        return 'error', f"line column '{row['line']}'"
+    if row['waiver'] and not WAIVER.match(row['waiver']):
+        return 'error', 'waiver column is neither "equivalent: ..." nor "gap: ..."'
+    if normal(row['new']) == normal(row['old']):
+        return 'error', 'fault leaves the line unchanged'
+    top = TOP_TEST.match(row['test'])
+    if row['test'].startswith('test-top') and not top:
+        return 'error', f"test column '{row['test']}'"
+    if top:
+        for name in top.group(1).split(','):
+            if name not in top_lists:
+                return 'error', f'no top-level test {name} in the main build'
+            if name in known:
+                return 'error', f'top-level test {name} is a listed known failure'
+    try:
+        lines = open(row['file']).read().split('\n')
+    except OSError:
+        return 'error', f"no file {row['file']}"
+    number, reason = locate(lines, int(row['line']), row['old'])
+    if number is None:
+        return 'error', reason
+    return 'ok', str(number)
+
+
+def apply_row(path, number, old, new):
+    lines = open(path).read().split('\n')
+    number, reason = locate(lines, number, old)
+    if number is None:
+        return reason
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + new.strip()
+    open(path, 'w').write('\n'.join(lines))
+    return None
+
+
+def main(argv):
+    mode = argv[1] if len(argv) > 1 else ''
+    if mode == 'check':
+        table, build, known_list, ids = argv[2], argv[3], argv[4], argv[5].split()
+        top_lists = list_names(sorted(glob.glob('dv/tb/tests*.list')), build)
+        known = known_names(known_list, build) if os.path.exists(known_list) else set()
+        for row in read_rows(table):
+            if not ids or row['id'] in ids:
+                status, detail = check_row(row, top_lists, known)
+                print(f"{row['id']}\t{status}\t{detail}")
+        return 0
+    if mode == 'apply':
+        reason = apply_row(argv[2], int(argv[3]), argv[4], argv[5])
+        if reason:
+            print(reason, file=sys.stderr)
+            return 1
+        return 0
+    if mode == 'relocate':
+        table = argv[2]
+        out = []
+        moved = 0
+        for text in open(table).read().split('\n'):
+            fields = text.split('\t')
+            if text and not text.startswith('#') and not text.startswith('id\t') and len(fields) >= 5:
+                try:
+                    lines = open(fields[1]).read().split('\n')
+                    number, _ = locate(lines, int(fields[2]), fields[3])
+                except (OSError, ValueError):
+                    number = None
+                if number is not None and str(number) != fields[2]:
+                    print(f'{fields[0]}: line {fields[2]} -> {number}')
+                    fields[2] = str(number)
+                    moved += 1
+            out.append('\t'.join(fields))
+        open(table, 'w').write('\n'.join(out))
+        print(f'mutants: {moved} rows moved')
+        return 0
+    print('usage: mutants_ops.py check|apply|relocate ...', file=sys.stderr)
+    return 2
+
+
+if __name__ == '__main__':
+    sys.exit(main(sys.argv))
