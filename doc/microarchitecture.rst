@@ -265,11 +265,11 @@ an offline release is pending or the walker was refused a lane since the
 previous turn. A thread that no walk or release names can therefore lose at
 most two retire lanes in one cycle of every four, which is one twelfth of the
 retire width on the main build and one eighth on the edge build, and only
-while the walker is short of lanes. A walker refused a lane gets two within
-eight cycles, and a release of the 63 committed entries that can hold a
-register takes at most 33 turns (132 cycles). The bound checker asserts the
-free lanes of the offline turn, the eight-cycle wait and that a pending
-offline release never waits four cycles for the walker.
+while the walker is short of lanes. A walker refused a lane finds two lanes
+free at most five cycles later, and a release of the 63 committed entries
+that can hold a register takes at most 33 turns (132 cycles). The bound
+checker asserts the free lanes of the offline turn, the five-cycle wait and
+that a pending offline release never waits four cycles for the walker.
 
 2.13 Issue Port Binding
 -----------------------

@@ -134,9 +134,9 @@ module sf_rob_chk
   assert property (@(posedge clk) disable iff (!rst_n) reserve_q |-> int'(lane_base) <= WIDTH - 2)
   else $error("retire took a lane reserved for the walker");
 
-  // A walker refused a lane gets two within two turns.
+  // A walker refused a lane sees two free within one turn and one cycle.
   a_lane_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) short_wait < 2 * offline_turn)
+  assert property (@(posedge clk) disable iff (!rst_n) short_wait <= offline_turn + 1)
   else $error("the walker waited %0d cycles for two release lanes", short_wait);
 
   // ---------------------------------------------------------------------------

@@ -107,6 +107,7 @@ module sf_rob_walk
   tid_t                       rotate_q;
   logic     [     TURN_W-1:0] turn_q;
   logic                       short_q;
+  logic                       lane_turn;
 
   logic     [NUM_THREADS-1:0] walk_d;
   seg_t     [NUM_THREADS-1:0] walk_seg_n;
@@ -415,7 +416,7 @@ module sf_rob_walk
       offline_idx_q  <= offline_idx_d;
       offline_done_q <= offline_done_d;
       turn_q         <= turn_q + 1'b1;
-      short_q        <= short_lanes || (short_q && turn_q != '0);
+      short_q        <= short_lanes || (short_q && !lane_turn);
       if (mode != MODE_NONE) rotate_q <= chosen + 1'b1;
       walk_seg_q <= walk_seg_n;
       walk_off_q <= walk_off_n;
@@ -446,9 +447,12 @@ module sf_rob_walk
   assign walk_off_d   = walk_off_n;
 
   // Retire leaves two lanes free only in the offline turn, and only when the
-  // walker ran short of lanes since the last turn or an offline release waits.
-  // Threads that no walk names keep the full width in every other cycle.
-  assign lane_reserve = (turn_q == TURN_W'(OFFLINE_TURN - 1)) && (short_q || want_offline != '0);
+  // walker ran short of lanes since the previous offer or an offline release
+  // waits. Threads that no walk names keep the full width otherwise. A
+  // shortage in the offer cycle itself counts toward the next offer.
+  assign lane_turn    = turn_q == TURN_W'(OFFLINE_TURN - 1);
+  assign lane_reserve = lane_turn && (short_q || want_offline != '0);
+
   // The done flag clears one cycle after the request drops, so it is gated
   // by the request to answer only while one is pending
   assign release_done = offline_done_q & release_req;
