@@ -303,6 +303,16 @@ and ``sf_cfg`` gates ``pready``, ``pslverr``, ``cfg_irq``, ``park_ack`` and
 ``offline_ack`` the same way. A write whose access phase falls in reset is not
 performed.
 
+2.15 Reorder Buffer Banks
+-------------------------
+
+Each ROB segment keeps its entries in its own instance of ``sf_rob_bank``.
+A bank decodes every write, completion and clear that names one of its
+eight entries, and it reports which clear lanes free a load or store credit.
+Every read across all entries (the RT1 window, the RT2 lanes and the walker
+window) is an instance of ``sf_rob_read``. Hierarchical synthesis therefore
+maps the entry logic one segment at a time and each read port on its own.
+
 3 Wakeup-Select Loop
 ====================
 

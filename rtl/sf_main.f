@@ -47,6 +47,8 @@ rtl/units/sf_iq.sv
 rtl/units/sf_rat_table.sv
 rtl/units/sf_rat.sv
 rtl/units/sf_replay.sv
+rtl/units/sf_rob_read.sv
+rtl/units/sf_rob_bank.sv
 rtl/units/sf_rob_entries.sv
 rtl/units/sf_rob_segs.sv
 rtl/units/sf_rob_retire.sv

@@ -74,21 +74,71 @@ module sf_rob_retire
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  seq_t    [NUM_THREADS-1:0]            next_seq_q;
-  tid_t                                 rotate_q;
-  logic    [      WIDTH-1:0]            rt2_valid_q;
-  tid_t    [      WIDTH-1:0]            rt2_tid_q;
-  rob_id_t [      WIDTH-1:0]            rt2_rob_q;
-  count_t                               rt2_count_q;
-  logic    [      WIDTH-1:0]            rt_valid_q;
-  retire_t [      WIDTH-1:0]            rt_q;
-  logic    [NUM_THREADS-1:0][ SLOT_W:0] retired_q;
+  seq_t    [NUM_THREADS-1:0]           next_seq_q;
+  tid_t                                rotate_q;
+  logic    [      WIDTH-1:0]           rt2_valid_q;
+  tid_t    [      WIDTH-1:0]           rt2_tid_q;
+  rob_id_t [      WIDTH-1:0]           rt2_rob_q;
+  count_t                              rt2_count_q;
+  logic    [      WIDTH-1:0]           rt_valid_q;
+  retire_t [      WIDTH-1:0]           rt_q;
+  logic    [NUM_THREADS-1:0][SLOT_W:0] retired_q;
+
+  // ---------------------------------------------------------------------------
+  // RT1 window of each thread
+  // ---------------------------------------------------------------------------
+  localparam int FLAG_W = 4;
+  localparam int HEAD_W = CAUSE_W + BRTAG_W;
+
+  rob_id_t [NUM_THREADS-1:0][ WIDTH-1:0]             window;
+  logic    [    ENTRIES-1:0][FLAG_W-1:0]             flag_data;
+  logic    [    ENTRIES-1:0][HEAD_W-1:0]             head_data;
+  logic    [NUM_THREADS-1:0][ WIDTH-1:0][FLAG_W-1:0] flags;
+  logic    [NUM_THREADS-1:0][HEAD_W-1:0]             head_info;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < WIDTH; j++) begin
+        span_t spot;
+        seg_t  seg;
+        spot = span_t'(head_off[t]) + span_t'(j);
+        seg = (spot < span_t'(SEG_ENTRIES)) ? head_seg[t] : seg_next[head_seg[t]];
+        window[t][j] = {seg, spot[OFF_W-1:0]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      flag_data[e] = {ent_done[e], ent_exc[e], ent_serial[e], ent_mispredict[e]};
+      head_data[e] = {ent_cause[e], ent_br_tag[e]};
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_window
+    for (genvar j = 0; j < WIDTH; j++) begin : g_slot
+      sf_rob_read #(
+          .DATA_W(FLAG_W)
+      ) u_flags (
+          .data (flag_data),
+          .index(window[t][j]),
+          .value(flags[t][j])
+      );
+    end
+
+    sf_rob_read #(
+        .DATA_W(HEAD_W)
+    ) u_head (
+        .data (head_data),
+        .index(window[t][0]),
+        .value(head_info[t])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // RT1 completed prefixes
   // ---------------------------------------------------------------------------
-  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0] window;
-  count_t  [NUM_THREADS-1:0]            ready;
+  count_t [NUM_THREADS-1:0] ready;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -101,31 +151,27 @@ module sf_rob_retire
       stop      = 1'b0;
       run       = '0;
       for (int j = 0; j < WIDTH; j++) begin
-        span_t   spot;
-        seg_t    seg;
-        rob_id_t e;
-        logic    ok;
-        spot = span_t'(head_off[t]) + span_t'(j);
-        seg = (spot < span_t'(SEG_ENTRIES)) ? head_seg[t] : seg_next[head_seg[t]];
-        e = {seg, spot[OFF_W-1:0]};
-        window[t][j] = e;
-        ok = has_seg[t] && (in_flight > seq_t'(j)) && ent_done[e] && !ent_exc[e] &&
-             !(ent_serial[e] && j != 0);
+        logic done;
+        logic exc;
+        logic serial;
+        logic mispredict;
+        logic ok;
+        {done, exc, serial, mispredict} = flags[t][j];
+        ok = has_seg[t] && (in_flight > seq_t'(j)) && done && !exc && !(serial && j != 0);
         if (!ok) stop = 1'b1;
         if (!stop) run = run + 1'b1;
         // Ops behind a mispredicted branch are about to be killed.
-        if (ok && ent_mispredict[e]) stop = 1'b1;
+        if (ok && mispredict) stop = 1'b1;
       end
 
       to_kill = kill_seq[t] - next_seq_q[t];
       if (kill_valid[t] && to_kill < seq_t'(run)) run = count_t'(to_kill);
       if (block[t]) run = '0;
-      ready[t] = run;
+      ready[t]                        = run;
 
-      head_valid[t]  = has_seg[t] && (in_flight != '0);
-      head_exc[t]    = head_valid[t] && ent_exc[window[t][0]];
-      head_cause[t]  = ent_cause[window[t][0]];
-      head_br_tag[t] = ent_br_tag[window[t][0]];
+      head_valid[t]                   = has_seg[t] && (in_flight != '0);
+      head_exc[t]                     = head_valid[t] && flags[t][0][2];
+      {head_cause[t], head_br_tag[t]} = head_info[t];
     end
   end
 
@@ -206,38 +252,82 @@ module sf_rob_retire
   retire_t [      WIDTH-1:0]           report;
   logic    [NUM_THREADS-1:0][SLOT_W:0] report_count;
 
+  // One read per lane of every field that RT2 needs
+  typedef struct packed {
+    logic    alloc;
+    logic    store;
+    logic    load;
+    seq_t    seq;
+    brtag_t  br_tag;
+    areg_t   dst;
+    preg_t   pdst;
+    preg_t   pold;
+    fflags_t fflags;
+  } rt2_word_t;
+
+  localparam int RT2_W = $bits(rt2_word_t);
+
+  logic      [ENTRIES-1:0][RT2_W-1:0] rt2_data;
+  rt2_word_t [  WIDTH-1:0]            rt2_word;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      rt2_data[e] = rt2_word_t'{
+          alloc: ent_alloc[e],
+          store: ent_store[e],
+          load: ent_load[e],
+          seq: ent_seq[e],
+          br_tag: ent_br_tag[e],
+          dst: ent_adst[e],
+          pdst: ent_pdst[e].preg,
+          pold: ent_pold[e],
+          fflags: ent_fflags[e]
+      };
+    end
+  end
+
+  for (genvar s = 0; s < WIDTH; s++) begin : g_rt2
+    sf_rob_read #(
+        .DATA_W(RT2_W)
+    ) u_read (
+        .data (rt2_data),
+        .index(rt2_rob_q[s]),
+        .value(rt2_word[s])
+    );
+  end
+
   always_comb begin
     report_count = '0;
     rt2_busy     = '0;
     for (int s = 0; s < WIDTH; s++) begin
-      rob_id_t e;
-      areg_t   dst;
-      logic    maps;
-      e = rt2_rob_q[s];
-      dst = ent_adst[e];
+      rt2_word_t word;
+      areg_t     dst;
+      logic      maps;
+      word = rt2_word[s];
+      dst = word.dst;
       maps = dst.valid && (dst.fp || dst.idx != '0);
 
       cw_valid[s] = rt2_valid_q[s] && maps;
       cw_tid[s] = rt2_tid_q[s];
       cw_areg[s] = dst;
-      cw_preg[s] = ent_pdst[e].preg;
+      cw_preg[s] = word.pdst;
 
-      rel_valid[s] = rt2_valid_q[s] && maps && (ent_pold[e] != '0);
-      rel_tag[s] = '{fp: dst.fp, preg: ent_pold[e]};
-      occ_valid[s] = rt2_valid_q[s] && ent_alloc[e];
+      rel_valid[s] = rt2_valid_q[s] && maps && (word.pold != '0);
+      rel_tag[s] = '{fp: dst.fp, preg: word.pold};
+      occ_valid[s] = rt2_valid_q[s] && word.alloc;
       occ_tid[s] = rt2_tid_q[s];
       occ_fp[s] = dst.fp;
 
       report_valid[s] = rt2_valid_q[s];
       report[s] = '{
           tid: rt2_tid_q[s],
-          seq: ent_seq[e],
-          br_tag: ent_br_tag[e],
+          seq: word.seq,
+          br_tag: word.br_tag,
           dst: dst,
-          pdst: ent_pdst[e].preg,
-          store: ent_store[e],
-          load: ent_load[e],
-          fflags: ent_fflags[e]
+          pdst: word.pdst,
+          store: word.store,
+          load: word.load,
+          fflags: word.fflags
       };
       if (rt2_valid_q[s]) begin
         report_count[rt2_tid_q[s]] = report_count[rt2_tid_q[s]] + 1'b1;

@@ -180,7 +180,6 @@ module sf_rob_walk
     remain   = '0;
     spot     = '0;
     in_range = '0;
-    need     = '0;
     q        = '0;
     r        = '0;
     s        = walk_seg_q[chosen];
@@ -227,11 +226,56 @@ module sf_rob_walk
 
     for (int j = 0; j < WIDTH; j++) begin
       in_range[j] = span_t'(j) < remain;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entries under the window
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic  pend;
+    logic  undo;
+    logic  alloc;
+    areg_t adst;
+    ptag_t pdst;
+    preg_t pold;
+  } spot_word_t;
+
+  localparam int SPOT_W = $bits(spot_word_t);
+
+  logic       [ENTRIES-1:0][SPOT_W-1:0] spot_data;
+  spot_word_t [  WIDTH-1:0]             spot_word;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      spot_data[e] = spot_word_t'{
+          pend: ent_pend[e],
+          undo: ent_undo[e],
+          alloc: ent_alloc[e],
+          adst: ent_adst[e],
+          pdst: ent_pdst[e],
+          pold: ent_pold[e]
+      };
+    end
+  end
+
+  for (genvar j = 0; j < WIDTH; j++) begin : g_spot
+    sf_rob_read #(
+        .DATA_W(SPOT_W)
+    ) u_read (
+        .data (spot_data),
+        .index(spot[j]),
+        .value(spot_word[j])
+    );
+  end
+
+  always_comb begin
+    for (int j = 0; j < WIDTH; j++) begin
       if (mode == MODE_OFFLINE) begin
         need[j] = cm_map[chosen][MAP_W'(map_base+map_pos_t'(j))] != '0;
       end else begin
-        need[j] = ent_pend[spot[j]] && writes_map(ent_adst[spot[j]]) &&
-            ent_pdst[spot[j]].preg != '0;
+        need[j] = spot_word[j].pend && writes_map(spot_word[j].adst) &&
+            spot_word[j].pdst.preg != '0;
       end
     end
   end
@@ -288,17 +332,17 @@ module sf_rob_walk
           clr_valid[j] = 1'b1;
           if (need[j]) begin
             rel_valid[lane] = 1'b1;
-            rel_tag[lane]   = ent_pdst[spot[j]];
-            occ_valid[lane] = ent_alloc[spot[j]];
+            rel_tag[lane]   = spot_word[j].pdst;
+            occ_valid[lane] = spot_word[j].alloc;
             occ_tid[lane]   = chosen;
-            occ_fp[lane]    = ent_pdst[spot[j]].fp;
+            occ_fp[lane]    = spot_word[j].pdst.fp;
           end
-          if (mode == MODE_UNDO && ent_pend[spot[j]] && ent_undo[spot[j]] && writes_map(
-                  ent_adst[spot[j]]
+          if (mode == MODE_UNDO && spot_word[j].pend && spot_word[j].undo && writes_map(
+                  spot_word[j].adst
               )) begin
             undo_valid[j] = 1'b1;
-            undo_areg[j]  = ent_adst[spot[j]];
-            undo_preg[j]  = ent_pold[spot[j]];
+            undo_areg[j]  = spot_word[j].adst;
+            undo_preg[j]  = spot_word[j].pold;
           end
         end
         if (need[j]) lanes = lanes + 1'b1;

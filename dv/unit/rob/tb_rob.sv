@@ -32,43 +32,43 @@ module tb_rob;
   sf_ctl_if ctl ();
   sf_stat_if stat ();
 
-  logic       [ NP-1:0] wb_valid;
-  tid_t       [ NP-1:0] wb_tid;
-  rob_id_t    [ NP-1:0] wb_rob;
-  logic       [ NP-1:0] wb_exc;
-  cause_t     [ NP-1:0] wb_cause;
-  fflags_t    [ NP-1:0] wb_fflags;
-  logic       [ NL-1:0] ld_resp_valid;
-  ld_resp_e   [ NL-1:0] ld_resp_kind;
-  tid_t       [ NL-1:0] ld_resp_tid;
-  rob_id_t    [ NL-1:0] ld_resp_rob;
-  logic       [ NL-1:0] ld_resp_exc;
-  cause_t     [ NL-1:0] ld_resp_cause;
-  logic       [ NL-1:0] refill_valid;
-  tid_t       [ NL-1:0] refill_tid;
-  rob_id_t    [ NL-1:0] refill_rob;
-  logic       [ NL-1:0] refill_exc;
-  cause_t     [ NL-1:0] refill_cause;
-  logic       [ NB-1:0] br_valid;
-  tid_t       [ NB-1:0] br_tid;
-  seq_t       [ NB-1:0] br_seq;
-  rob_id_t    [ NB-1:0] br_rob;
-  logic       [ NB-1:0] br_ckpt_valid;
-  ckpt_id_t   [ NB-1:0] br_ckpt;
-  logic       [ NB-1:0] br_mispredict;
-  logic       [  W-1:0] rt_valid;
-  retire_t    [  W-1:0] rt;
-  logic       [T_N-1:0] trap_valid;
-  trap_kind_e [T_N-1:0] trap_kind;
-  cause_t     [T_N-1:0] trap_cause;
-  seq_t       [T_N-1:0] trap_seq;
-  brtag_t     [T_N-1:0] trap_brtag;
-  logic       [T_N-1:0] irq_req;
-  logic       [T_N-1:0] irq_ack;
+  logic       [ NP-1:0]            wb_valid;
+  tid_t       [ NP-1:0]            wb_tid;
+  rob_id_t    [ NP-1:0]            wb_rob;
+  logic       [ NP-1:0]            wb_exc;
+  cause_t     [ NP-1:0]            wb_cause;
+  fflags_t    [ NP-1:0]            wb_fflags;
+  logic       [ NL-1:0]            ld_resp_valid;
+  ld_resp_e   [ NL-1:0]            ld_resp_kind;
+  tid_t       [ NL-1:0]            ld_resp_tid;
+  rob_id_t    [ NL-1:0]            ld_resp_rob;
+  logic       [ NL-1:0]            ld_resp_exc;
+  cause_t     [ NL-1:0]            ld_resp_cause;
+  logic       [ NL-1:0]            refill_valid;
+  tid_t       [ NL-1:0]            refill_tid;
+  rob_id_t    [ NL-1:0]            refill_rob;
+  logic       [ NL-1:0]            refill_exc;
+  cause_t     [ NL-1:0]            refill_cause;
+  logic       [ NB-1:0]            br_valid;
+  tid_t       [ NB-1:0]            br_tid;
+  seq_t       [ NB-1:0]            br_seq;
+  rob_id_t    [ NB-1:0]            br_rob;
+  logic       [ NB-1:0]            br_ckpt_valid;
+  ckpt_id_t   [ NB-1:0]            br_ckpt;
+  logic       [ NB-1:0]            br_mispredict;
+  logic       [  W-1:0]            rt_valid;
+  retire_t    [  W-1:0]            rt;
+  logic       [T_N-1:0]            trap_valid;
+  trap_kind_e [T_N-1:0]            trap_kind;
+  cause_t     [T_N-1:0]            trap_cause;
+  seq_t       [T_N-1:0]            trap_seq;
+  brtag_t     [T_N-1:0]            trap_brtag;
+  logic       [T_N-1:0]            irq_req;
+  logic       [T_N-1:0]            irq_ack;
 
   // Ops are accepted at the engine input in the cycle they are dispatched
-  logic   [T_N-1:0][WIDTH-1:0] acc_valid;
-  brtag_t [T_N-1:0][WIDTH-1:0] acc_br_tag;
+  logic       [T_N-1:0][WIDTH-1:0] acc_valid;
+  brtag_t     [T_N-1:0][WIDTH-1:0] acc_br_tag;
 
   always_comb begin
     int lane[T_N];
@@ -726,11 +726,11 @@ module tb_rob;
   // Model of RT1 in cycle c, checked against the report of c+2
   // ---------------------------------------------------------------------------
   function automatic void model_retire(int c);
-    RobOp window     [T_N] [$];
-    int   ready      [T_N];
-    RobOp lanes_full [  $];
-    RobOp lanes_less [  $];
-    RobOp chosen     [  $];
+    RobOp window      [T_N] [$];
+    int   ready       [T_N];
+    RobOp lanes_full  [  $];
+    RobOp lanes_less  [  $];
+    RobOp chosen      [  $];
     int   rotate;
     bit   match_full;
     bit   match_less;
@@ -809,7 +809,9 @@ module tb_rob;
            c,
            got_s,
            exp_s,
-           may_reserve ? $sformatf(" (or the first %0d)", W - 2) : ""
+           may_reserve ? $sformatf(
+               " (or the first %0d)", W - 2
+           ) : ""
            ));
       return;
     end

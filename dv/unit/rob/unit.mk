@@ -5,6 +5,8 @@
 UNIT_TESTS += test-rob
 
 ROB_UNIT_SRC := rtl/if/*.sv \
+                rtl/units/sf_rob_read.sv \
+                rtl/units/sf_rob_bank.sv \
                 rtl/units/sf_rob_entries.sv \
                 rtl/units/sf_rob_segs.sv \
                 rtl/units/sf_rob_retire.sv \
