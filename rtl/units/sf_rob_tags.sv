@@ -31,9 +31,9 @@ module sf_rob_tags
   typedef logic [TAG_W-1:0] index_t;
   typedef logic [SLOT_W:0] count_t;
 
-  brtag_t                   tag_q        [NUM_THREADS][TAG_DEPTH];
-  seq_t   [NUM_THREADS-1:0] accept_seq_q;
-  count_t [NUM_THREADS-1:0] accept_n;
+  brtag_t [NUM_THREADS-1:0][TAG_DEPTH-1:0] tag_q;
+  seq_t   [NUM_THREADS-1:0]                accept_seq_q;
+  count_t [NUM_THREADS-1:0]                accept_n;
 
   // ---------------------------------------------------------------------------
   // Accepted prefix
@@ -67,12 +67,14 @@ module sf_rob_tags
     end
   end
 
+  // Each entry picks the lane that lands on it, so the table is plain flops
+  // rather than a memory with a write port per lane.
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int j = 0; j < WIDTH; j++) begin
-        if (count_t'(j) < accept_n[t]) begin
-          tag_q[t][index_t'(accept_seq_q[t]+seq_t'(j))] <= acc_br_tag[t][j];
-        end
+      for (int e = 0; e < TAG_DEPTH; e++) begin
+        index_t lane;
+        lane = index_t'(e) - index_t'(accept_seq_q[t]);
+        if (lane < index_t'(accept_n[t])) tag_q[t][e] <= acc_br_tag[t][lane[SLOT_W-1:0]];
       end
     end
   end
