@@ -268,11 +268,11 @@ an offline release is pending or the walker was refused a lane since the
 previous turn. A thread that no walk or release names can therefore lose at
 most two retire lanes in one cycle of every four, which is one twelfth of the
 retire width on the main build and one eighth on the edge build, and only
-while the walker is short of lanes. A walker refused a lane gets two within
-eight cycles, and a release of the 63 committed entries that can hold a
-register takes at most 33 turns (132 cycles). The bound checker asserts the
-free lanes of the offline turn, the eight-cycle wait and that a pending
-offline release never waits four cycles for the walker.
+while the walker is short of lanes. A walker refused a lane finds two lanes
+free at most five cycles later, and a release of the 63 committed entries
+that can hold a register takes at most 33 turns (132 cycles). The bound
+checker asserts the free lanes of the offline turn, the five-cycle wait and
+that a pending offline release never waits four cycles for the walker.
 
 2.13 Issue Port Binding
 -----------------------
@@ -305,6 +305,16 @@ the first cycle of a reset. ``sf_engine`` gates ``is_valid``, ``kill_valid``,
 and ``sf_cfg`` gates ``pready``, ``pslverr``, ``cfg_irq``, ``park_ack`` and
 ``offline_ack`` the same way. A write whose access phase falls in reset is not
 performed.
+
+2.15 Reorder Buffer Banks
+-------------------------
+
+Each ROB segment keeps its entries in its own instance of ``sf_rob_bank``.
+A bank decodes every write, completion and clear that names one of its
+eight entries, and it reports which clear lanes free a load or store credit.
+Every read across all entries (the RT1 window, the RT2 lanes and the walker
+window) is an instance of ``sf_rob_read``. Hierarchical synthesis therefore
+maps the entry logic one segment at a time and each read port on its own.
 
 3 Wakeup-Select Loop
 ====================
