@@ -203,6 +203,25 @@ module sf_rat
   // ---------------------------------------------------------------------------
   // Mappings from before this group
   // ---------------------------------------------------------------------------
+  // The first source of the group in RN1 is resolved against the
+  // destinations of this group and registered, so the count read of a move
+  // source leaves from a flop. It carries the same mapping as the other
+  // lookups, which take the group ahead from its DS register.
+  preg_t [WIDTH-1:0] rn1_src1_preg;
+  preg_t [WIDTH-1:0] rn2_src1_preg_q;
+
+  always_comb begin
+    for (int j = 0; j < WIDTH; j++) begin
+      rn1_src1_preg[j] = rn1_lookup[j][LK_SRC1].ahead_hit ?
+                         dst_preg[rn1_lookup[j][LK_SRC1].ahead_slot] :
+                         rn1_lookup[j][LK_SRC1].table_preg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rn2_src1_preg_q <= rn1_src1_preg;
+  end
+
   always_comb begin
     for (int j = 0; j < WIDTH; j++) begin
       for (int k = 0; k < LOOKUPS; k++) begin
@@ -210,6 +229,7 @@ module sf_rat
                          ds_dst_preg_q[rn2_q[j].lookup[k].ahead_slot] :
                          rn2_q[j].lookup[k].table_preg;
       end
+      ext_preg[j][LK_SRC1] = rn2_src1_preg_q[j];
     end
   end
 
@@ -240,7 +260,9 @@ module sf_rat
     for (int j = 0; j < WIDTH; j++) begin
       logic  [WIDTH-1:0] older;
       logic  [WIDTH-1:0] ahead;
-      logic  [      4:0] total;
+      logic  [      4:0] taken;
+      logic  [      4:0] room;
+      logic              fits;
       slot_t             producer;
       older = '0;
       for (int m = 0; m < j; m++) begin
@@ -251,7 +273,12 @@ module sf_rat
         ahead[m] = ds_inc_valid_q[m] && ds_inc_tag_q[m].fp == rn2_q[j].dst_fp &&
                    ds_inc_tag_q[m].preg == ext_preg[j][LK_SRC1];
       end
-      total       = 5'(rename.rc_count[j]) + 5'($countones(older)) + 5'($countones(ahead));
+
+      // The increments are summed from flops into the room left under the
+      // limit, so the late count from the free list passes only a compare.
+      taken       = 5'($countones(older)) + 5'($countones(ahead));
+      room        = (taken < 5'(RC_MAX)) ? 5'(RC_MAX) - taken : '0;
+      fits        = 5'(rename.rc_count[j]) < room;
       producer    = rn2_q[j].lookup[LK_SRC1].group_slot;
 
       elim[j]     = 1'b0;
@@ -263,8 +290,8 @@ module sf_rat
         end else if (ext_preg[j][LK_SRC1] == '0) begin
           elim[j] = 1'b1;
         end else begin
-          elim[j]     = total < 5'(RC_MAX);
-          elim_inc[j] = total < 5'(RC_MAX);
+          elim[j]     = fits;
+          elim_inc[j] = fits;
         end
       end
     end
