@@ -85,17 +85,19 @@ is killed in DS, because the walker releases that mapping like any other.
 ``rc_count`` reads counts as they stand after all earlier cycles, which lack
 the increments of the group in DS, so the elimination check adds the
 increments of the same group and of the group in DS. The later increment
-costs no rename slot and no recovery cycle. Releases from ``sf_release_if``
-subtract one.
+costs no rename slot and no recovery cycle. The count read and the
+allocation form one path through both units in RN2, so ``rc_tag`` is driven
+from a register and ``rc_count`` passes only a compare in ``sf_rat`` before
+it reaches ``alloc_valid``. Releases from ``sf_release_if`` subtract one.
+
 Every change to one register in one cycle is merged into one update, and a
 register whose count reaches zero is pushed in the next cycle. The zero test
-leaves out the set of a same-cycle allocation, because a released register is
-mapped and cannot be popped in that cycle, and the free-list checker asserts
-that the two never meet. The updates
-are formed in banks of 32 registers (``sf_freelist_count``), and the slot
-writes and read ports of the list are separate modules (``sf_freelist_slots``
-and ``sf_freelist_read``), so that hierarchical synthesis maps each of them
-on its own.
+leaves out the set of a same-cycle allocation, because a released register
+is mapped and cannot be popped in that cycle, and the free-list checker
+asserts that the two never meet. The updates are formed in banks of 32
+registers (``sf_freelist_count``), and the slot writes and read ports of the
+list are separate modules (``sf_freelist_slots`` and ``sf_freelist_read``),
+so that hierarchical synthesis maps each of them on its own.
 
 ``sf_regcnt_if.int_occ`` counts the registers allocated by a thread's ops
 that are past RN2 and neither retired nor walked. ``occ_valid`` on the
