@@ -350,8 +350,8 @@ the whole unit, so the whole unit adds about one buffer level to step 4.
 Each thread offers its window, the ``WIDTH`` oldest ops of its staging
 buffer. In the first pass every window is checked as if its thread were
 first in the group. A thread is eligible when the first op of its window
-passes and the thread is active, not held and not killed. The eligible
-thread first in the thread order of section 4.3 takes rank 0 and fills slots
+passes and the thread may pick (section 4.2). The eligible
+thread first in the thread order of section 4.4 takes rank 0 and fills slots
 from slot 0. The next eligible thread takes rank 1 and follows it in a second
 pass, against the room that the rank 0 thread leaves, so a group holds at most
 two threads. A thread takes the longest prefix of its window whose ops all
@@ -362,9 +362,8 @@ with a room. The counts (ops, registers, credits, checkpoints, queue entries
 and lanes ahead of each op) depend on the window alone and are formed in
 parallel. Each room reaches the checks as a thermometer, whose bit ``v`` is
 set while the room exceeds ``v``, so a check is one bit picked by its count.
-The allowance less the thread's take in the group ahead is a compare of the
-allowance with that take plus ``v``, and the smaller of two rooms is an AND
-of their thermometers. The room of the second pass is formed behind every
+The room comes from a register (section 4.2), and the smaller of two rooms
+is an AND of their thermometers. The room of the second pass is formed behind every
 thread that can take rank 0 and for every length of its pick, with the pool
 thermometers shifted down by the use of that length. The end of the pick
 and the rank then select one, so no count is added after the first pass.
@@ -376,11 +375,65 @@ over is formed for every room of the preferred queue and picked by it. The
 staging buffer forms its next head, count and sequence number for every
 length of the pick, and the end of the pick selects one.
 
-These forms give the same picks as a serial count of the window in every
-cycle. ``make test-thread_sel`` reports the same number of ops picked in
-every test before and after them.
+These forms give the same picks as a serial count of the window against the
+same room.
 
-4.2 Stall Reasons
+The picks of each thread are registered with its window, its first sequence
+number and the ranks. The group is assembled from these registers in RN1,
+where the rank 0 thread fills slots from slot 0 and the rank 1 thread
+follows it, and the queue and port of each slot are formed there. The port
+alternation state advances with the valid slots of the group in RN1, and
+the fences are those of the pick cycle.
+
+4.2 Registered Room
+-------------------
+
+The allowances of ``sf_allow_if`` arrive too late to pick from in the same
+cycle. Thread select therefore forms, from the allowances of cycle ``c``,
+the room that they leave after the takes of the group in RN1, and registers
+it as thermometers. The group of cycle ``c+1`` picks from that register,
+shifted down by the takes of the group picked in cycle ``c``. The takes of
+each thread in a group are registered per thread when it is picked, so the
+shift starts from registers. The own room of a thread reaches two groups'
+takes (``2*WIDTH`` bits), and the pools reach three, because the second pass
+shifts them again by the use of the first thread. The ROB segment pool and
+the room of each thread's tail segment are carried in the same way.
+
+Every thread's own takes in the two groups between the allowance and the
+pick are subtracted exactly, and the whole takes of both groups come off the
+pools, so no pool is over-committed. The shared part of an allowance, which
+the takes of other threads reduce, lags three groups, so the guard band of
+``sf_partition`` must cover three groups' largest take.
+
+Kill, hold and thread state also arrive late. They gate a thread's picks
+only after the ranks are set, and the ranks use the same gates one cycle
+old. A thread may pick when it was active and neither held nor killed in
+the cycle before, no configuration changed in the cycle before, and it is
+active and neither held nor killed now. The table below lists what the
+registered room and the late gates cost against an allowance used in the
+cycle it arrives.
+
+==========================================  ====================================
+Event                                       Cost
+==========================================  ====================================
+Resource given back by retire or a kill     seen by thread select one cycle later
+Kill or hold of a thread                    the thread picks nothing in the
+                                            following cycle, and it may hold
+                                            room in the second pass of its
+                                            group in the cycle it arrives
+Change of state, limit or reserve           no thread picks in the following
+                                            cycle
+==========================================  ====================================
+
+The first row costs slots in steady state where a resource that is given
+back limits the rate. The rate test of ``make test-thread_sel``
+(``rename_rate``, main build) measured 5.42 ops renamed per cycle against
+5.43 with the allowance used in the cycle it arrives. The guard band of
+three groups costs more where the shared part is small: the same target
+picked 20,806 ops in ``random_shared`` against 26,590 with a guard band of
+two groups, and 8,073 in ``r7_credit_return`` against 12,834.
+
+4.3 Stall Reasons
 -----------------
 
 For each thread and cycle, thread select reports the first reason for which
@@ -390,8 +443,11 @@ reports recovery, and one with nothing staged reports no ops staged. A thread
 that took every staged op reports none. Otherwise the reason is that of the
 first op not taken, in the pass that decided the thread's picks (the first
 pass for a thread without a rank), and a thread that was eligible but got no
-rank reports slots. The checks of an op are ordered as in the table below, and
-the first that fails gives the reason.
+rank reports slots. A thread that may not pick in the cycle after its kill
+or hold reports recovery, and in the cycle after a change of configuration
+every thread reports slots. The reason is formed in RN1 from registers and
+is valid in the same cycle as the group. The checks of an op are ordered as
+in the table below, and the first that fails gives the reason.
 
 =====  ==================  ====================================================
 Order  Reason              The op fails when
@@ -413,7 +469,7 @@ The unit test ``stall_reasons`` of ``make test-thread_sel`` closes resources
 of each thread by zero limits while one thread runs free, and compares every
 thread's reason with this order.
 
-4.3 Thread Order and Starvation
+4.4 Thread Order and Starvation
 -------------------------------
 
 The thread order for a group is formed in the cycle before from registered
@@ -426,13 +482,14 @@ count, so that it gets a slot within the bound even behind every other
 starving thread.
 
 The thread select checker asserts the bound in every test that binds it. It
-counts a thread as ready when, in addition, its oldest op fits both its own
-allowance and the free pools after the group ahead, because a pool held empty
-outside the engine (load and store credits not yet granted) is no wait of
-thread select. A bound below the thread count is checked as the thread count,
+counts a thread as ready when, in addition, its oldest op fits the room that
+thread select derived from its own allowance and the free pools, because a
+pool held empty outside the engine (load and store credits not yet granted)
+is no wait of thread select. A cycle in which the thread may not pick counts
+as waiting. A bound below the thread count is checked as the thread count,
 because every thread may fill a group in turn.
 
-4.4 Timing
+4.5 Timing
 ----------
 
 The table below gives the worst setup slack of ``sf_thread_sel`` alone at the

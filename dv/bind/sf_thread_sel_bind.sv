@@ -28,8 +28,8 @@ bind sf_thread_sel sf_thread_sel_chk u_sf_thread_sel_chk (
     .br_room     (br_room),
     .allow       (allow.allow),
     .pool        (allow.pool),
-    .lag         (lag),
-    .lag_all     (lag_all),
-    .lag_segs    (lag_segs),
-    .tail        (tail)
+    .own_room    (own),
+    .pool_room   (pool),
+    .tail_room   (tail_above),
+    .segs_room   (pool_segs)
 );

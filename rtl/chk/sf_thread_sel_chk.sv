@@ -9,7 +9,7 @@ module sf_thread_sel_chk
     input logic rst_n,
 
     // ---------------------------------------------------------------------------
-    // Group being picked
+    // Group in RN1, picked in the cycle before
     // ---------------------------------------------------------------------------
     input logic    [      WIDTH-1:0] g_valid,
     input tid_t    [      WIDTH-1:0] g_tid,
@@ -18,12 +18,12 @@ module sf_thread_sel_chk
     input logic    [      WIDTH-1:0] g_ckpt,
     input queue_t  [      WIDTH-1:0] g_queue,
     input port_t   [      WIDTH-1:0] g_port,
-    input logic    [NUM_THREADS-1:0] rank0,
-    input logic    [NUM_THREADS-1:0] rank1,
 
     // ---------------------------------------------------------------------------
-    // Thread state
+    // Pick cycle: ranks and thread state
     // ---------------------------------------------------------------------------
+    input logic    [NUM_THREADS-1:0] rank0,
+    input logic    [NUM_THREADS-1:0] rank1,
     input logic [NUM_THREADS-1:0]                          active,
     input logic [NUM_THREADS-1:0]                          hold,
     input logic [NUM_THREADS-1:0]                          kill_valid,
@@ -42,15 +42,41 @@ module sf_thread_sel_chk
     input num_t    [NUM_THREADS-1:0]            br_room,
 
     // ---------------------------------------------------------------------------
-    // Allowances and the group ahead
+    // Pick cycle: allowances and the room thread select saw
     // ---------------------------------------------------------------------------
     input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow,
     input cnt_t [    NUM_RES-1:0]              pool,
-    input num_t  [NUM_THREADS-1:0][NUM_RES-1:0] lag,
-    input num_t  [    NUM_RES-1:0]              lag_all,
-    input num_t                                 lag_segs,
-    input room_t [NUM_THREADS-1:0]              tail
+    input therm_t [NUM_THREADS-1:0][NUM_RES-1:0]            own_room,
+    input logic   [    NUM_RES-1:0][2*WIDTH-1:0]            pool_room,
+    input therm_t [NUM_THREADS-1:0]                          tail_room,
+    input logic   [            1:0]                          segs_room
 );
+
+  // ===========================================================================
+  // Pick cycle state, one cycle old
+  // ===========================================================================
+  // The group reaches RN1 one cycle after its pick, so everything it is
+  // checked against is delayed by one cycle here.
+  logic    [NUM_THREADS-1:0]                          active_q;
+  logic    [NUM_THREADS-1:0]                          hold_q;
+  logic    [NUM_THREADS-1:0]                          kill_q;
+  logic    [NUM_THREADS-1:0]                          idle_q;
+  logic    [  NUM_PORTS-1:0]                          fence_q;
+  cnt_t    [NUM_THREADS-1:0][NUM_RES-1:0]             allow_q;
+  cnt_t    [NUM_THREADS-1:0][NUM_RES-1:0]             allow_qq;
+  cnt_t    [    NUM_RES-1:0]                          pool_q;
+  logic    [NUM_THREADS-1:0]                          ready_q;
+
+  always_ff @(posedge clk) begin
+    active_q <= active;
+    hold_q   <= hold;
+    kill_q   <= kill_valid;
+    idle_q   <= idle;
+    fence_q  <= fence;
+    allow_q  <= allow;
+    allow_qq <= allow_q;
+    pool_q   <= pool;
+  end
 
   typedef logic [NUM_RES-1:0] takes_t;
 
@@ -90,7 +116,7 @@ module sf_thread_sel_chk
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (g_port[i] == port_t'(p)) begin
             if (PORT_QUEUE[p] != int'(g_queue[i])) steer_ok[i] = 1'b0;
-            if (PORT_SIBLING[p] >= 0 && fence[p] && !fence[(PORT_SIBLING[p] >= 0) ? PORT_SIBLING[p] : p]) begin
+            if (PORT_SIBLING[p] >= 0 && fence_q[p] && !fence_q[(PORT_SIBLING[p] >= 0) ? PORT_SIBLING[p] : p]) begin
               steer_ok[i] = 1'b0;
             end
           end
@@ -128,12 +154,12 @@ module sf_thread_sel_chk
   for (genvar i = 0; i < WIDTH; i++) begin : g_slot
     a_no_held_pick :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !g_valid[i] || (active[g_tid[i]] && !hold[g_tid[i]] && !kill_valid[g_tid[i]]));
+      !g_valid[i] || (active_q[g_tid[i]] && !hold_q[g_tid[i]] && !kill_q[g_tid[i]]));
 
     a_serial_alone :
     assert property (@(posedge clk) disable iff (!rst_n)
       !(g_valid[i] && g_dec[i].serial) ||
-      (i == 0 && g_valid[WIDTH-1:1] == '0 && idle[g_tid[i]]));
+      (i == 0 && g_valid[WIDTH-1:1] == '0 && idle_q[g_tid[i]]));
 
     a_ckpt_branch :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,11 +183,31 @@ module sf_thread_sel_chk
   // ===========================================================================
   // No pick beyond the allowance or the pool
   // ===========================================================================
+  // Thread select picks from the allowance of the cycle before the pick,
+  // less its own takes in the two groups picked since. The pool of the pick
+  // cycle less the takes of the group ahead must hold the whole group.
+  num_t [NUM_THREADS-1:0][NUM_RES-1:0] own_1_q;
+  num_t [NUM_THREADS-1:0][NUM_RES-1:0] own_2_q;
+  num_t [    NUM_RES-1:0]              total_1_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_1_q   <= '0;
+      own_2_q   <= '0;
+      total_1_q <= '0;
+    end else begin
+      own_1_q   <= own;
+      own_2_q   <= own_1_q;
+      total_1_q <= total;
+    end
+  end
+
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     for (genvar r = 0; r < NUM_RES; r++) begin : g_res
       a_within_allowance :
       assert property (@(posedge clk) disable iff (!rst_n)
-        own[t][r] == '0 || (cnt_t'(own[t][r]) + cnt_t'(lag[t][r]) <= allow[t][r]));
+        own[t][r] == '0 ||
+        (cnt_t'(own[t][r]) + cnt_t'(own_1_q[t][r]) + cnt_t'(own_2_q[t][r]) <= allow_qq[t][r]));
     end
 
     a_in_ready :
@@ -174,18 +220,19 @@ module sf_thread_sel_chk
   for (genvar r = 1; r < NUM_RES; r++) begin : g_pool
     a_within_pool :
     assert property (@(posedge clk) disable iff (!rst_n)
-      total[r] == '0 || (cnt_t'(total[r]) + cnt_t'(lag_all[r]) <= pool[r]));
+      total[r] == '0 || (cnt_t'(total[r]) + cnt_t'(total_1_q[r]) <= pool_q[r]));
   end
 
   // ===========================================================================
   // Starvation bound
   // ===========================================================================
   // A thread is ready when it is active, not held or killed, and its oldest
-  // op is not held by its own serialization or branch cap and fits both its
-  // allowance and the free pools after the group ahead. A pool held empty
-  // outside the engine (credits not yet granted) is no wait of thread select.
-  // A bound below the thread count is met as the thread count, because every
-  // thread may fill a group in turn.
+  // op is not held by its own serialization or branch cap and fits the room
+  // that thread select derived from its allowance and the free pools. A
+  // pool held empty outside the engine (credits not yet granted) is no wait
+  // of thread select. A bound below the thread count is met as the thread
+  // count, because every thread may fill a group in turn. Readiness is taken
+  // in the pick cycle and service from the group in RN1.
   logic [NUM_THREADS-1:0]      ready;
   logic [NUM_THREADS-1:0]      served;
   logic [NUM_THREADS-1:0][6:0] wait_q;
@@ -194,7 +241,7 @@ module sf_thread_sel_chk
   assign bound = (int'(starve_bound) < NUM_THREADS) ? 7'(NUM_THREADS) : 7'(starve_bound);
 
   function automatic logic room_for(int t, int r);
-    return (cnt_t'(lag[t][r]) < allow[t][r]) && (cnt_t'(lag_all[r]) < pool[r]);
+    return own_room[t][r][0] && pool_room[r][0];
   endfunction
 
   always_comb begin
@@ -207,8 +254,8 @@ module sf_thread_sel_chk
       fits = 1'b1;
 
       // ROB entry in the tail segment or in a new one
-      if (cnt_t'(lag[t][RES_ROB]) >= allow[t][RES_ROB]) fits = 1'b0;
-      if (tail[t] == '0 && cnt_t'(lag_segs) >= pool[RES_ROB]) fits = 1'b0;
+      if (!own_room[t][RES_ROB][0]) fits = 1'b0;
+      if (!tail_room[t][0] && !segs_room[0]) fits = 1'b0;
 
       for (int r = RES_IREG; r < NUM_RES; r++) begin
         if (r != RES_CKPT && r != RES_Q0 + Q_INT_A && r != RES_Q0 + Q_INT_B && need[r] &&
@@ -238,10 +285,12 @@ module sf_thread_sel_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wait_q <= '0;
+      ready_q <= '0;
+      wait_q  <= '0;
     end else begin
+      ready_q <= ready;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (!ready[t] || served[t]) wait_q[t] <= '0;
+        if (!ready_q[t] || served[t]) wait_q[t] <= '0;
         else if (wait_q[t] != '1) wait_q[t] <= wait_q[t] + 1'b1;
       end
     end

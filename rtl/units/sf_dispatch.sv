@@ -348,7 +348,7 @@ module sf_dispatch
     end
 
     sf_partition #(
-        .GUARD(2 * group_take(r))
+        .GUARD(3 * group_take(r))
     ) u_part (
         .clk     (clk),
         .rst_n   (rst_n),

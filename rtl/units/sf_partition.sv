@@ -50,12 +50,12 @@ module sf_partition
   // ---------------------------------------------------------------------------
   // Shared part
   // ---------------------------------------------------------------------------
-  // The counts miss the group ahead and the group being picked. When the free
-  // part beyond the reserves covers every active thread's headroom past its
-  // reserve, no set of takes can reach a reserve, so the whole part is
-  // offered. Otherwise it is offered less the largest take of those two
-  // groups. Each thread's own lagging take is subtracted exactly by thread
-  // select, so no guard band touches a reserve.
+  // The counts miss the groups picked since they were taken and the group
+  // being picked. When the free part beyond the reserves covers every
+  // active thread's headroom past its reserve, no set of takes can reach a
+  // reserve, so the whole part is offered. Otherwise it is offered less the
+  // largest take of those groups. Each thread's own lagging takes are
+  // subtracted exactly by thread select, so no guard band touches a reserve.
   always_comb begin
     if (shared >= spare_all) share = shared;
     else if (shared > sum_t'(GUARD)) share = shared - sum_t'(GUARD);

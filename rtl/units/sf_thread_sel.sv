@@ -35,7 +35,6 @@ module sf_thread_sel
   logic    [NUM_THREADS-1:0]               fb_open;
   num_t    [NUM_THREADS-1:0]               br_room;
   logic    [NUM_THREADS-1:0]               active;
-  num_t    [NUM_THREADS-1:0]               take_n;
   logic    [NUM_THREADS-1:0][   WIDTH-1:0] take_f;
   logic    [NUM_THREADS-1:0]               fb_set;
   seq_t    [NUM_THREADS-1:0]               fb_set_seq;
@@ -75,101 +74,179 @@ module sf_thread_sel
   end
 
   // ===========================================================================
-  // Group ahead, still missing from the allowances
+  // Group ahead
   // ===========================================================================
-  logic   [      WIDTH-1:0]              ts_valid_q;
-  tid_t   [      WIDTH-1:0]              ts_tid_q;
-  seq_t   [      WIDTH-1:0]              ts_seq_q;
-  uop_t   [      WIDTH-1:0]              ts_uop_q;
-  logic   [      WIDTH-1:0]              ts_ckpt_q;
-  queue_t [      WIDTH-1:0]              ts_queue_q;
-  port_t  [      WIDTH-1:0]              ts_port_q;
-  takes_t [      WIDTH-1:0]              ts_takes_q;
-  room_t  [NUM_THREADS-1:0]              tail_q;
-
-  num_t   [NUM_THREADS-1:0][NUM_RES-1:0] lag;
-  num_t   [    NUM_RES-1:0]              lag_all;
-  logic   [NUM_THREADS-1:0]              lag_seg;
-  num_t                                  lag_segs;
+  // Takes of each thread in the group picked last cycle, now in RN1
+  num_t  [NUM_THREADS-1:0][NUM_RES-1:0] lag_q;
+  num_t  [NUM_THREADS-1:0][NUM_RES-1:0] lag_d;
+  num_t  [    NUM_RES-1:0]              lag_all;
+  logic  [NUM_THREADS-1:0]              lag_seg;
+  num_t                                 lag_segs;
+  room_t [NUM_THREADS-1:0]              tail_base_q;
 
   always_comb begin
-    lag      = '0;
     lag_all  = '0;
     lag_segs = '0;
-    for (int i = 0; i < WIDTH; i++) begin
-      for (int r = 0; r < NUM_RES; r++) begin
-        if (ts_valid_q[i] && ts_takes_q[i][r]) begin
-          lag[ts_tid_q[i]][r] = lag[ts_tid_q[i]][r] + 1'b1;
-          lag_all[r]          = lag_all[r] + 1'b1;
-        end
-      end
-    end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      lag_seg[t] = room_t'(lag[t][RES_ROB]) > tail_q[t];
+      for (int r = 0; r < NUM_RES; r++) lag_all[r] = lag_all[r] + lag_q[t][r];
+      lag_seg[t] = room_t'(lag_q[t][RES_ROB]) > tail_base_q[t];
       lag_segs   = lag_segs + num_t'(lag_seg[t]);
+    end
+  end
+
+  // ===========================================================================
+  // Registered room
+  // ===========================================================================
+  // The allowances arrive too late to pick from in the same cycle. The room
+  // that they leave after the group ahead is registered as thermometers and
+  // used in the next cycle, shifted down by the takes of the group picked
+  // meanwhile, so resources given back are seen one cycle later. The pools
+  // reach one group further than the own room, because the second pass
+  // shifts them again by the use of the first thread.
+  localparam int SPAN = 2 * WIDTH;
+  localparam int POOL_SPAN = 3 * WIDTH;
+  localparam int SEG_SPAN = RANKS + 2;
+
+  typedef logic [SPAN-1:0] span_t;
+  typedef logic [POOL_SPAN-1:0] pool_span_t;
+
+  span_t      [NUM_THREADS-1:0][NUM_RES-1:0] own_base_d;
+  span_t      [NUM_THREADS-1:0][NUM_RES-1:0] own_base_q;
+  pool_span_t [    NUM_RES-1:0]              pool_base_d;
+  pool_span_t [    NUM_RES-1:0]              pool_base_q;
+  logic       [   SEG_SPAN-1:0]              segs_base_d;
+  logic       [   SEG_SPAN-1:0]              segs_base_q;
+  room_t      [NUM_THREADS-1:0]              tail_base_d;
+  logic                                      int_b_first_q;
+
+  // count exceeds the lagging take plus v
+  function automatic logic exceeds(cnt_t count, num_t lagging, int v);
+    return int'(count) > int'(lagging) + v;
+  endfunction
+
+  // tail segment room after n more entries, a group never passing one segment
+  function automatic room_t tail_after(room_t room, num_t n);
+    return (room_t'(n) <= room) ? room - room_t'(n) : room + room_t'(SEG_ENTRIES) - room_t'(n);
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < NUM_RES; r++) begin
+      for (int i = 0; i < POOL_SPAN; i++) pool_base_d[r][i] = exceeds(allow.pool[r], lag_all[r], i);
+    end
+    for (int s = 0; s < SEG_SPAN; s++) segs_base_d[s] = exceeds(allow.pool[RES_ROB], lag_segs, s);
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        for (int i = 0; i < SPAN; i++) own_base_d[t][r][i] = exceeds(allow.allow[t][r], lag_q[t][r], i);
+      end
+      tail_base_d[t] = tail_after(room_t'(allow.tail_room[t]), lag_q[t][RES_ROB]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lag_q         <= '0;
+      own_base_q    <= '0;
+      pool_base_q   <= '0;
+      segs_base_q   <= '0;
+      tail_base_q   <= '0;
+      int_b_first_q <= 1'b0;
+    end else begin
+      lag_q         <= lag_d;
+      own_base_q    <= own_base_d;
+      pool_base_q   <= pool_base_d;
+      segs_base_q   <= segs_base_d;
+      tail_base_q   <= tail_base_d;
+      int_b_first_q <= allow.int_b_first;
     end
   end
 
   // ===========================================================================
   // Room for this group
   // ===========================================================================
-  // Allowances cover every group up to the one ahead. Each thread's own take
-  // in that group comes off its allowance, and the whole group's take comes
-  // off the free pools, so the pools are never over-committed. Room reaches
-  // the slot runs as thermometers, so that taking the lagging takes off and
-  // the minimum of two rooms are a compare with a registered count and an
-  // AND. The pools reach twice the window, because the second pass shifts
-  // them by the use of the first thread.
-  localparam int SPAN = 2 * WIDTH;
-
-  typedef logic [SPAN-1:0] span_t;
-
+  // Room reaches the slot runs as thermometers, bit v set while the room
+  // exceeds v, so the minimum of two rooms is an AND.
   therm_t [NUM_THREADS-1:0][NUM_RES-1:0] own;
   span_t  [    NUM_RES-1:0]              pool;
   logic   [            1:0]              pool_segs;
   room_t  [NUM_THREADS-1:0]              tail;
   therm_t [NUM_THREADS-1:0]              tail_above;
   logic   [NUM_THREADS-1:0]              pref_b;
-  logic   [NUM_THREADS-1:0]              go;
-
-  // saturated room less the lagging take exceeds v
-  function automatic logic room_above(cnt_t room, num_t lagging, int v);
-    return int'(room_sat(room)) > int'(lagging) + v;
-  endfunction
 
   always_comb begin
     for (int r = 0; r < NUM_RES; r++) begin
-      for (int i = 0; i < SPAN; i++) pool[r][i] = room_above(allow.pool[r], lag_all[r], i);
+      pool[r] = '0;
+      for (int n = 0; n <= WIDTH; n++) begin
+        if (lag_all[r] == num_t'(n)) pool[r] = pool_base_q[r][n+:SPAN];
+      end
     end
-    for (int s = 0; s < 2; s++) pool_segs[s] = room_above(allow.pool[RES_ROB], lag_segs, s);
+    pool_segs = '0;
+    for (int n = 0; n <= RANKS; n++) begin
+      if (lag_segs == num_t'(n)) pool_segs = segs_base_q[n+:2];
+    end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
-      room_t tr;
-      room_t lr;
       for (int r = 0; r < NUM_RES; r++) begin
-        for (int v = 0; v < WIDTH; v++) own[t][r][v] = room_above(allow.allow[t][r], lag[t][r], v);
+        own[t][r] = '0;
+        for (int n = 0; n <= WIDTH; n++) begin
+          if (lag_q[t][r] == num_t'(n)) own[t][r] = own_base_q[t][r][n+:WIDTH];
+        end
       end
 
-      // tail segment room after the thread's ops in the group ahead
-      tr = room_t'(allow.tail_room[t]);
-      lr = room_t'(lag[t][RES_ROB]);
-      tail[t] = (lr <= tr) ? tr - lr : tr + room_t'(SEG_ENTRIES) - lr;
+      tail[t] = tail_after(tail_base_q[t], lag_q[t][RES_ROB]);
       for (int v = 0; v < WIDTH; v++) tail_above[t][v] = int'(tail[t]) > v;
 
       // less occupied integer queue, unless the thread has no room in it
-      if (allow.int_b_first) begin
+      if (int_b_first_q) begin
         pref_b[t] = own[t][RES_Q0+Q_INT_B][0] || !own[t][RES_Q0+Q_INT_A][0];
       end else begin
         pref_b[t] = !own[t][RES_Q0+Q_INT_A][0] && own[t][RES_Q0+Q_INT_B][0];
       end
+    end
+  end
 
-      go[t] = active[t] && !recov.hold[t] && !kill.valid[t];
+  // ===========================================================================
+  // Threads that may pick
+  // ===========================================================================
+  // Kill, hold and thread state arrive late, so they only gate a thread's
+  // picks after the ranks are set, and a thread stopped in this cycle can
+  // still cost the other thread of the group some room. The ranks use the
+  // same gates one cycle old. The registered room of a thread is stale in
+  // the cycle after its kill or hold, and every room is stale in the cycle
+  // after a change of configuration, so no thread picks in those cycles.
+  logic          [NUM_THREADS-1:0]              go;
+  logic          [NUM_THREADS-1:0]              open;
+  logic          [NUM_THREADS-1:0]              active_q;
+  logic          [NUM_THREADS-1:0]              recov_q;
+  logic                                         stale_q;
+  thread_state_e [NUM_THREADS-1:0]              state_q;
+  cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] limit_q;
+  cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] reserve_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      go[t]   = active[t] && !recov.hold[t] && !kill.valid[t];
+      open[t] = active_q[t] && !recov_q[t] && !stale_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) tail_q <= '0;
-    else tail_q <= tail;
+    if (!rst_n) begin
+      active_q  <= '0;
+      recov_q   <= '0;
+      stale_q   <= 1'b1;
+      state_q   <= {NUM_THREADS{TS_OFFLINE}};
+      limit_q   <= '0;
+      reserve_q <= '0;
+    end else begin
+      active_q  <= active;
+      recov_q   <= recov.hold | kill.valid;
+      stale_q   <= (ctl.state != state_q) || (ctl.limit != limit_q) ||
+                   (ctl.reserve != reserve_q) || (ctl.init != '0);
+      state_q   <= ctl.state;
+      limit_q   <= ctl.limit;
+      reserve_q <= ctl.reserve;
+    end
   end
 
   // ===========================================================================
@@ -210,7 +287,7 @@ module sf_thread_sel
     end
 
     sf_thread_sel_run u_run (
-        .op_valid  (win_valid[t] & {WIDTH{go[t]}}),
+        .op_valid  (win_valid[t] & {WIDTH{open[t]}}),
         .op_dec    (win_dec[t]),
         .slots     ('1),
         .lanes     ('1),
@@ -286,6 +363,7 @@ module sf_thread_sel
   logic   [NUM_THREADS-1:0][WIDTH-1:0] ckpt2;
   logic   [NUM_THREADS-1:0][WIDTH-1:0] fb2;
   stall_e [NUM_THREADS-1:0]            why2;
+  num_t   [NUM_THREADS-1:0][NUM_RES-1:0] used2;
 
   // The room behind every thread that can take rank 0 is formed for every
   // length of its pick, from counts ready before the pick ends, and the end
@@ -363,7 +441,6 @@ module sf_thread_sel
     therm_t [NUM_QUEUES-1:0] cap_q;
     therm_t                  cap_rob;
     therm_t                  br_above;
-    num_t   [   NUM_RES-1:0] used;
     room_t                   lanes_used;
     // verilator lint_off UNUSEDSIGNAL
     num_t   [WIDTH:0][NUM_RES-1:0] used_pre;
@@ -380,7 +457,7 @@ module sf_thread_sel
     end
 
     sf_thread_sel_run u_run (
-        .op_valid  (win_valid[t] & {WIDTH{go[t]}}),
+        .op_valid  (win_valid[t] & {WIDTH{open[t]}}),
         .op_dec    (win_dec[t]),
         .slots     (slots2),
         .lanes     (lanes2),
@@ -401,7 +478,7 @@ module sf_thread_sel
         .to_b      (to_b2[t]),
         .ckpt      (ckpt2[t]),
         .fallback  (fb2[t]),
-        .used      (used),
+        .used      (used2[t]),
         .lanes_used(lanes_used),
         .reason    (why2[t]),
         .pre_used  (used_pre),
@@ -416,15 +493,24 @@ module sf_thread_sel
   logic [NUM_THREADS-1:0][WIDTH-1:0] to_b_f;
   logic [NUM_THREADS-1:0][WIDTH-1:0] ckpt_f;
   logic [NUM_THREADS-1:0][WIDTH-1:0] fb_f;
+  num_t                              shift_d;
 
   always_comb begin
+    shift_d = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      take_f[t] = rank0[t] ? take1[t] : (rank1[t] ? take2[t] : '0);
+      take_f[t] = '0;
+      lag_d[t]  = '0;
+      if (go[t] && rank0[t]) begin
+        take_f[t] = take1[t];
+        lag_d[t]  = used1[t];
+        shift_d   = used1[t][RES_ROB];
+      end else if (go[t] && rank1[t]) begin
+        take_f[t] = take2[t];
+        lag_d[t]  = used2[t];
+      end
       to_b_f[t] = rank0[t] ? to_b1[t] : to_b2[t];
-      ckpt_f[t] = rank0[t] ? ckpt1[t] : ckpt2[t];
+      ckpt_f[t] = (rank0[t] ? ckpt1[t] : ckpt2[t]) & take_f[t];
       fb_f[t]   = (rank0[t] ? fb1[t] : fb2[t]) & take_f[t];
-      take_n[t] = '0;
-      for (int k = 0; k < WIDTH; k++) take_n[t] = take_n[t] + num_t'(take_f[t][k]);
 
       fb_set[t]     = |fb_f[t];
       fb_set_seq[t] = head_seq[t];
@@ -432,6 +518,46 @@ module sf_thread_sel
         if (fb_f[t][k]) fb_set_seq[t] = head_seq[t] + seq_t'(k);
       end
     end
+  end
+
+  // ===========================================================================
+  // Group register, RN1
+  // ===========================================================================
+  // The windows and picks are registered per thread, and the group is
+  // assembled from them in RN1, so that the rank select drives no data.
+  uop_t    [NUM_THREADS-1:0][WIDTH-1:0] pick_uop_q;
+  op_dec_t [NUM_THREADS-1:0][WIDTH-1:0] pick_dec_q;
+  seq_t    [NUM_THREADS-1:0]            pick_seq_q;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] pick_q;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] pick_to_b_q;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] pick_ckpt_q;
+  logic    [NUM_THREADS-1:0]            first_q;
+  logic    [NUM_THREADS-1:0]            second_q;
+  num_t                                 shift_q;
+  logic    [  NUM_PORTS-1:0]            fence_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_q   <= '0;
+      first_q  <= '0;
+      second_q <= '0;
+      shift_q  <= '0;
+      fence_q  <= '0;
+    end else begin
+      pick_q   <= take_f;
+      first_q  <= rank0 & go;
+      second_q <= rank1 & go;
+      shift_q  <= shift_d;
+      fence_q  <= ctl.fence;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_uop_q  <= win_uop;
+    pick_dec_q  <= win_dec;
+    pick_seq_q  <= head_seq;
+    pick_to_b_q <= to_b_f;
+    pick_ckpt_q <= ckpt_f;
   end
 
   // ===========================================================================
@@ -477,22 +603,22 @@ module sf_thread_sel
     r1_seq  = '0;
     r1_tid  = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (rank0[t]) begin
-        r0_take = r0_take | take_f[t];
-        r0_uop  = r0_uop | win_uop[t];
-        r0_dec  = r0_dec | win_dec[t];
-        r0_to_b = r0_to_b | to_b_f[t];
-        r0_ckpt = r0_ckpt | ckpt_f[t];
-        r0_seq  = r0_seq | head_seq[t];
+      if (first_q[t]) begin
+        r0_take = r0_take | pick_q[t];
+        r0_uop  = r0_uop | pick_uop_q[t];
+        r0_dec  = r0_dec | pick_dec_q[t];
+        r0_to_b = r0_to_b | pick_to_b_q[t];
+        r0_ckpt = r0_ckpt | pick_ckpt_q[t];
+        r0_seq  = r0_seq | pick_seq_q[t];
         r0_tid  = r0_tid | tid_t'(t);
       end
-      if (rank1[t]) begin
-        r1_take = r1_take | take_f[t];
-        r1_uop  = r1_uop | win_uop[t];
-        r1_dec  = r1_dec | win_dec[t];
-        r1_to_b = r1_to_b | to_b_f[t];
-        r1_ckpt = r1_ckpt | ckpt_f[t];
-        r1_seq  = r1_seq | head_seq[t];
+      if (second_q[t]) begin
+        r1_take = r1_take | pick_q[t];
+        r1_uop  = r1_uop | pick_uop_q[t];
+        r1_dec  = r1_dec | pick_dec_q[t];
+        r1_to_b = r1_to_b | pick_to_b_q[t];
+        r1_ckpt = r1_ckpt | pick_ckpt_q[t];
+        r1_seq  = r1_seq | pick_seq_q[t];
         r1_tid  = r1_tid | tid_t'(t);
       end
     end
@@ -509,7 +635,7 @@ module sf_thread_sel
       g_ckpt[i]  = r0_ckpt[i];
       if (!r0_take[i]) begin
         for (int s = 0; s <= i; s++) begin
-          if (used0[RES_ROB] == num_t'(s)) begin
+          if (shift_q == num_t'(s)) begin
             g_valid[i] = r1_take[i-s];
             g_tid[i]   = r1_tid;
             g_seq[i]   = r1_seq + seq_t'(i - s);
@@ -604,7 +730,7 @@ module sf_thread_sel
       else if (c == OC_FPU) p = PORT_FP + port_t'(PAIR_FP && turn[ALT_FP]);
       else if (alt_of[i][ALT_B]) p = PORT_B + port_t'(PAIR_B && turn[ALT_B]);
       else p = PORT_A + port_t'(PAIR_A && turn[ALT_A]);
-      g_port[i] = unfenced(p, ctl.fence);
+      g_port[i] = unfenced(p, fence_q);
 
       flip = flip ^ alt_of[i];
       if (g_valid[i]) kept = kept ^ alt_of[i];
@@ -613,38 +739,20 @@ module sf_thread_sel
   end
 
   // ===========================================================================
-  // Group register, RN1
+  // Group outputs
   // ===========================================================================
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ts_valid_q <= '0;
-      ts_takes_q <= '0;
-      alt_q      <= '0;
-    end else begin
-      ts_valid_q <= g_valid;
-      alt_q      <= alt_d;
-      for (int i = 0; i < WIDTH; i++) begin
-        ts_takes_q[i] <= op_takes(g_dec[i], g_ckpt[i], g_queue[i]);
-      end
-    end
+    if (!rst_n) alt_q <= '0;
+    else alt_q <= alt_d;
   end
 
-  always_ff @(posedge clk) begin
-    ts_tid_q   <= g_tid;
-    ts_seq_q   <= g_seq;
-    ts_uop_q   <= g_uop;
-    ts_ckpt_q  <= g_ckpt & g_valid;
-    ts_queue_q <= g_queue;
-    ts_port_q  <= g_port;
-  end
-
-  assign ts.valid = ts_valid_q;
-  assign ts.tid   = ts_tid_q;
-  assign ts.seq   = ts_seq_q;
-  assign ts.uop   = ts_uop_q;
-  assign ts.ckpt  = ts_ckpt_q;
-  assign ts.queue = ts_queue_q;
-  assign ts.port  = ts_port_q;
+  assign ts.valid = g_valid;
+  assign ts.tid   = g_tid;
+  assign ts.seq   = g_seq;
+  assign ts.uop   = g_uop;
+  assign ts.ckpt  = g_ckpt & g_valid;
+  assign ts.queue = g_queue;
+  assign ts.port  = g_port;
 
   // ===========================================================================
   // Thread order and starvation
@@ -676,38 +784,72 @@ module sf_thread_sel
   // ===========================================================================
   // Status
   // ===========================================================================
-  stall_e [NUM_THREADS-1:0] stall_d;
-  stall_e [NUM_THREADS-1:0] stall_q;
-  logic   [NUM_THREADS-1:0] fallback_q;
+  // The stall reason of a pick is formed from registers in the next cycle,
+  // while its group is in RN1, so it leaves the picks out of the worst path.
+  stall_e [NUM_THREADS-1:0]               why1_q;
+  stall_e [NUM_THREADS-1:0]               why2_q;
+  logic   [NUM_THREADS-1:0]               rank0_q;
+  logic   [NUM_THREADS-1:0]               rank1_q;
+  logic   [NUM_THREADS-1:0]               eligible_q;
+  logic   [NUM_THREADS-1:0]               go_q;
+  logic   [NUM_THREADS-1:0]               open_q;
+  logic   [NUM_THREADS-1:0]               held_q;
+  logic   [NUM_THREADS-1:0]               was_active_q;
+  logic   [NUM_THREADS-1:0][STAGED_W-1:0] staged_q;
+  logic   [NUM_THREADS-1:0]               fallback_q;
+  stall_e [NUM_THREADS-1:0]               stall;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      why1_q       <= {NUM_THREADS{STALL_NONE}};
+      why2_q       <= {NUM_THREADS{STALL_NONE}};
+      rank0_q      <= '0;
+      rank1_q      <= '0;
+      eligible_q   <= '0;
+      go_q         <= '0;
+      open_q       <= '0;
+      held_q       <= '0;
+      was_active_q <= '0;
+      staged_q     <= '0;
+      fallback_q   <= '0;
+    end else begin
+      why1_q       <= why1;
+      why2_q       <= why2;
+      rank0_q      <= rank0;
+      rank1_q      <= rank1;
+      eligible_q   <= eligible;
+      go_q         <= go;
+      open_q       <= open;
+      held_q       <= recov_q;
+      was_active_q <= active;
+      staged_q     <= staged;
+      fallback_q   <= fb_set;
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       stall_e why;
-      why = rank1[t] ? why2[t] : why1[t];
-      if (rank0[t] || rank1[t] || !eligible[t]) begin
+      num_t   n;
+      n = '0;
+      for (int k = 0; k < WIDTH; k++) n = n + num_t'(pick_q[t][k]);
+
+      why = rank1_q[t] ? why2_q[t] : why1_q[t];
+      if (rank0_q[t] || rank1_q[t] || !eligible_q[t]) begin
         why = (why == STALL_NONE) ? STALL_SLOTS : why;
       end else begin
         why = STALL_SLOTS;
       end
-      if (!active[t]) stall_d[t] = (staged[t] != '0) ? STALL_STATE : STALL_NONE;
-      else if (kill.valid[t] || recov.hold[t]) stall_d[t] = STALL_RECOV;
-      else if (staged[t] == '0) stall_d[t] = STALL_EMPTY;
-      else if (STAGED_W'(take_n[t]) == staged[t]) stall_d[t] = STALL_NONE;
-      else stall_d[t] = why;
+      if (!was_active_q[t]) stall[t] = (staged_q[t] != '0) ? STALL_STATE : STALL_NONE;
+      else if (!go_q[t]) stall[t] = STALL_RECOV;
+      else if (staged_q[t] == '0) stall[t] = STALL_EMPTY;
+      else if (STAGED_W'(n) == staged_q[t]) stall[t] = STALL_NONE;
+      else if (!open_q[t] && held_q[t]) stall[t] = STALL_RECOV;
+      else stall[t] = why;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stall_q    <= {NUM_THREADS{STALL_NONE}};
-      fallback_q <= '0;
-    end else begin
-      stall_q    <= stall_d;
-      fallback_q <= fb_set;
-    end
-  end
-
-  assign stat.stall         = stall_q;
+  assign stat.stall         = stall;
   assign stat.ckpt_fallback = fallback_q;
 
 endmodule

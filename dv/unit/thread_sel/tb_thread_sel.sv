@@ -305,6 +305,8 @@ module tb_thread_sel;
   int   s_inflight [NT];
   bit   s_hold    [NT];
   bit   s_kill    [NT];
+  bit   s_after   [NT];
+  bit   was_held  [NT];
   bit   s_active  [NT];
   logic [NUM_PORTS-1:0] s_fence;
   int   s_taken   [NT][NUM_RES];
@@ -656,6 +658,9 @@ module tb_thread_sel;
         if (got != STALL_EMPTY) tb_error($sformatf("thread %0d empty but stall reason %0d", t, got));
       end else if (thread_n[t] == s_staged[t]) begin
         if (got != STALL_NONE) tb_error($sformatf("thread %0d got every op but stall reason %0d", t, got));
+      end else if (s_after[t]) begin
+        if (thread_n[t] != 0) tb_error($sformatf("thread %0d picked in the cycle after its hold", t));
+        if (got != STALL_RECOV) tb_error($sformatf("thread %0d after its hold but stall reason %0d", t, got));
       end else if (got == STALL_NONE || got == STALL_EMPTY || got == STALL_RECOV || got == STALL_STATE) begin
         tb_error($sformatf("thread %0d got %0d of %0d ops but stall reason %0d", t, thread_n[t], s_staged[t], got));
       end else if (s_stall_want[t] != STALL_NONE && thread_n[t] == 0) begin
@@ -718,6 +723,9 @@ module tb_thread_sel;
       s_inflight[t] = inflight[t];
       s_hold[t]     = hold_v[t];
       s_kill[t]     = kill_v[t];
+      // thread select picks nothing in the cycle after a kill or hold
+      s_after[t]    = was_held[t];
+      was_held[t]   = hold_v[t] || kill_v[t];
       s_active[t]   = (c_state[t] == TS_ACTIVE);
       s_staged[t]   = staged[t].size();
       s_stall_want[t] = stall_want[t];
