@@ -61,14 +61,34 @@ comes online (``sf_ctl_if.init``) restarts at zero.
 2.3 Allowances
 --------------
 
-``sf_dispatch`` computes, per thread and resource, the allowance from
-registered counts (``sf_regcnt_if`` for registers, ``sf_ckpt_if`` for
-checkpoints, ``sf_rob_ds_if`` for segments, ``sf_iq_ds_if`` for queue
-entries, its own credit pools) and registers it into ``sf_allow_if``. The
-counts include every group that has left RN2. Thread select subtracts the
-exact takes of each thread in the groups that the registered counts do not
-include yet (those in RN1, RN2 and DS), so that no pool is over-committed and
-no guard band is applied to a thread's own reserve.
+``sf_dispatch`` computes the allowance of each thread and resource in two
+parts from registered counts (``sf_regcnt_if`` for registers, ``sf_ckpt_if``
+for checkpoints, ``sf_rob_ds_if`` for segments, ``sf_iq_ds_if`` for queue
+entries, its own credit pools). The counts include every group that has left
+RN2 and the group in RN1. In a first cycle the occupancy and free sums are
+formed, and each thread's headroom under its limit and its unmet reserve are
+registered in ``sf_partition``. In a second cycle the partition forms each
+thread's reach into the shared part, and both parts are registered into
+``sf_allow_if``. The parts reach thread select covering the groups up to the
+one picked three cycles before, and thread select takes the later takes off
+them as the table below gives.
+
+===============  ==============================================  ===============
+Field            Content                                         Lagging takes
+                                                                 subtracted
+===============  ==============================================  ===============
+``allow``        headroom under the limit, ROB in entries (tail  the thread's own
+                 room plus whole segments)
+``reach``        unmet reserve plus the shared part, ROB in      every thread's
+                 segments
+``pool``         free units, ROB in segments                     every thread's
+===============  ==============================================  ===============
+
+The allowance is the smaller of the headroom and the reach, and thread
+select forms it itself. The guard band of ``sf_partition`` covers the
+largest take of one group, because the take of the other thread of the
+group being picked does not come off a thread's reach. No pool is
+over-committed, and no guard band is applied to a thread's own reserve.
 
 2.4 Rename and Free Lists
 -------------------------
@@ -388,50 +408,65 @@ the fences are those of the pick cycle.
 4.2 Registered Room
 -------------------
 
-The allowances of ``sf_allow_if`` arrive too late to pick from in the same
-cycle. Thread select therefore forms, from the allowances of cycle ``c``,
-the room that they leave after the takes of the group in RN1, and registers
-it as thermometers. The group of cycle ``c+1`` picks from that register,
-shifted down by the takes of the group picked in cycle ``c``. The takes of
-each thread in a group are registered per thread when it is picked, so the
-shift starts from registers. The own room of a thread reaches two groups'
-takes (``2*WIDTH`` bits), and the pools reach three, because the second pass
-shifts them again by the use of the first thread. The ROB segment pool and
-the room of each thread's tail segment are carried in the same way.
+The allowances of ``sf_allow_if`` (section 2.3) cover the groups up to the
+one picked three cycles before they arrive, and they arrive too late to pick
+from in the same cycle. From the allowances of cycle ``c`` thread select
+forms the room that they leave after the takes of the groups picked in
+cycles ``c-2`` and ``c-1``, and registers it as thermometers. The group of
+cycle ``c+1`` picks from that register, shifted down by the takes of the
+group picked in cycle ``c``. The takes of each thread in a group are
+registered per thread when it is picked, so the shift starts from
+registers.
 
-Every thread's own takes in the two groups between the allowance and the
-pick are subtracted exactly, and the whole takes of both groups come off the
-pools, so no pool is over-committed. The shared part of an allowance, which
-the takes of other threads reduce, lags three groups, so the guard band of
-``sf_partition`` must cover three groups' largest take.
+A thread's own takes come off its headroom, and the takes of every thread
+come off its reach and off the pools. The room of a thread is the AND of its
+headroom and reach thermometers and the pool thermometer. The headroom and
+reach thermometers are ``2*WIDTH`` bits long, and the pools ``3*WIDTH``,
+because the second pass shifts them again by the use of the first thread. A
+new ROB segment needs one from the segment pool and from the thread's reach,
+both in segments, and the room of each thread's tail segment is carried
+with the takes in entries.
 
 Kill, hold and thread state also arrive late. They gate a thread's picks
 only after the ranks are set, and the ranks use the same gates one cycle
-old. A thread may pick when it was active and neither held nor killed in
-the cycle before, no configuration changed in the cycle before, and it is
-active and neither held nor killed now. The table below lists what the
-registered room and the late gates cost against an allowance used in the
-cycle it arrives.
+old. A thread may pick when it is active and neither held nor killed now,
+was active in the cycle before, was neither held nor killed in the two
+cycles before, and no state, limit or reserve changed in the two cycles
+before. The table below lists what the pipelined allowance, the registered
+room and the late gates cost against an allowance formed from the counts of
+the cycle before the pick.
 
 ==========================================  ====================================
 Event                                       Cost
 ==========================================  ====================================
-Resource given back by retire or a kill     seen by thread select one cycle later
-Kill or hold of a thread                    the thread picks nothing in the
-                                            following cycle, and it may hold
+Resource given back by retire or a kill     seen by thread select two cycles
+                                            later
+Take of another thread in the three         comes off a thread's reach exactly,
+groups before the pick                      where a guard band of two groups'
+                                            largest take did
+Kill or hold of a thread                    the thread picks nothing in the two
+                                            following cycles, and it may hold
                                             room in the second pass of its
                                             group in the cycle it arrives
-Change of state, limit or reserve           no thread picks in the following
-                                            cycle
+Change of state, limit or reserve           no thread picks in the two
+                                            following cycles
 ==========================================  ====================================
 
 The first row costs slots in steady state where a resource that is given
-back limits the rate. The rate test of ``make test-thread_sel``
-(``rename_rate``, main build) measured 5.42 ops renamed per cycle against
-5.43 with the allowance used in the cycle it arrives. The guard band of
-three groups costs more where the shared part is small: the same target
-picked 20,806 ops in ``random_shared`` against 26,590 with a guard band of
-two groups, and 8,073 in ``r7_credit_return`` against 12,834.
+back limits the rate. The second costs room only while other threads take
+more than a guard band would have held back. The table below gives the ops
+picked by ``make test-thread_sel`` (main build, seed 1) with the allowance
+of the pick cycle (revision a5dfe67) and with the pipelined allowance.
+
+=====================  ================  ================
+Test                   Pick cycle        Pipelined
+=====================  ================  ================
+``rename_rate``        5.43 per cycle    5.41 per cycle
+``random_shared``      27,835            26,783
+``r6_kill_giveback``   18,204            16,557
+``r7_credit_return``   12,875            13,089
+``stall_reasons``      6,834             7,020
+=====================  ================  ================
 
 4.3 Stall Reasons
 -----------------
@@ -443,9 +478,9 @@ reports recovery, and one with nothing staged reports no ops staged. A thread
 that took every staged op reports none. Otherwise the reason is that of the
 first op not taken, in the pass that decided the thread's picks (the first
 pass for a thread without a rank), and a thread that was eligible but got no
-rank reports slots. A thread that may not pick in the cycle after its kill
-or hold reports recovery, and in the cycle after a change of configuration
-every thread reports slots. The reason is formed in RN1 from registers and
+rank reports slots. A thread that may not pick in the two cycles after its
+kill or hold reports recovery, and in the two cycles after a change of
+configuration every thread reports slots. The reason is formed in RN1 from registers and
 is valid in the same cycle as the group. The checks of an op are ordered as
 in the table below, and the first that fails gives the reason.
 

@@ -27,9 +27,10 @@ bind sf_thread_sel sf_thread_sel_chk u_sf_thread_sel_chk (
     .fb_open     (fb_open),
     .br_room     (br_room),
     .allow       (allow.allow),
+    .reach       (allow.reach),
     .pool        (allow.pool),
     .own_room    (own),
     .pool_room   (pool),
     .tail_room   (tail_above),
-    .segs_room   (pool_segs)
+    .segs_room   (new_seg)
 );

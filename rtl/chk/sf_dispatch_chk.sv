@@ -205,11 +205,21 @@ module sf_dispatch_chk
   // ===========================================================================
   // Allowances never pass the limit
   // ===========================================================================
+  // A partition is formed from the occupancy and limits of the cycle before.
+  cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] occ_q;
+  cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] limit_q;
+
+  always_ff @(posedge clk) begin
+    occ_q   <= occ;
+    limit_q <= limit;
+  end
+
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     for (genvar r = 0; r < NUM_RES; r++) begin : g_res
       a_within_limit :
       assert property (@(posedge clk) disable iff (!rst_n)
-        part[r][t] == '0 || (limit[t][r] > occ[r][t] && part[r][t] <= limit[t][r] - occ[r][t]));
+        part[r][t] == '0 ||
+        (limit_q[t][r] > occ_q[r][t] && part[r][t] <= limit_q[t][r] - occ_q[r][t]));
     end
   end
 

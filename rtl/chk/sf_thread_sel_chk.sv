@@ -45,11 +45,12 @@ module sf_thread_sel_chk
     // Pick cycle: allowances and the room thread select saw
     // ---------------------------------------------------------------------------
     input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow,
+    input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] reach,
     input cnt_t [    NUM_RES-1:0]              pool,
     input therm_t [NUM_THREADS-1:0][NUM_RES-1:0]            own_room,
     input logic   [    NUM_RES-1:0][2*WIDTH-1:0]            pool_room,
     input therm_t [NUM_THREADS-1:0]                          tail_room,
-    input logic   [            1:0]                          segs_room
+    input logic   [NUM_THREADS-1:0]                          segs_room
 );
 
   // ===========================================================================
@@ -64,6 +65,8 @@ module sf_thread_sel_chk
   logic    [  NUM_PORTS-1:0]                          fence_q;
   cnt_t    [NUM_THREADS-1:0][NUM_RES-1:0]             allow_q;
   cnt_t    [NUM_THREADS-1:0][NUM_RES-1:0]             allow_qq;
+  cnt_t    [NUM_THREADS-1:0][NUM_RES-1:0]             reach_q;
+  cnt_t    [NUM_THREADS-1:0][NUM_RES-1:0]             reach_qq;
   cnt_t    [    NUM_RES-1:0]                          pool_q;
   logic    [NUM_THREADS-1:0]                          ready_q;
 
@@ -75,6 +78,8 @@ module sf_thread_sel_chk
     fence_q  <= fence;
     allow_q  <= allow;
     allow_qq <= allow_q;
+    reach_q  <= reach;
+    reach_qq <= reach_q;
     pool_q   <= pool;
   end
 
@@ -183,22 +188,33 @@ module sf_thread_sel_chk
   // ===========================================================================
   // No pick beyond the allowance or the pool
   // ===========================================================================
-  // Thread select picks from the allowance of the cycle before the pick,
-  // less its own takes in the two groups picked since. The pool of the pick
-  // cycle less the takes of the group ahead must hold the whole group.
+  // The allowance of the cycle before the pick covers the groups up to the
+  // fourth before it. A thread's take must fit its headroom less its own
+  // takes in the three groups since, and its reach less every thread's
+  // takes in them. The pool of the pick cycle less the takes of the two
+  // groups ahead must hold the whole group.
   num_t [NUM_THREADS-1:0][NUM_RES-1:0] own_1_q;
   num_t [NUM_THREADS-1:0][NUM_RES-1:0] own_2_q;
+  num_t [NUM_THREADS-1:0][NUM_RES-1:0] own_3_q;
   num_t [    NUM_RES-1:0]              total_1_q;
+  num_t [    NUM_RES-1:0]              total_2_q;
+  num_t [    NUM_RES-1:0]              total_3_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       own_1_q   <= '0;
       own_2_q   <= '0;
+      own_3_q   <= '0;
       total_1_q <= '0;
+      total_2_q <= '0;
+      total_3_q <= '0;
     end else begin
       own_1_q   <= own;
       own_2_q   <= own_1_q;
+      own_3_q   <= own_2_q;
       total_1_q <= total;
+      total_2_q <= total_1_q;
+      total_3_q <= total_2_q;
     end
   end
 
@@ -207,7 +223,16 @@ module sf_thread_sel_chk
       a_within_allowance :
       assert property (@(posedge clk) disable iff (!rst_n)
         own[t][r] == '0 ||
-        (cnt_t'(own[t][r]) + cnt_t'(own_1_q[t][r]) + cnt_t'(own_2_q[t][r]) <= allow_qq[t][r]));
+        (int'(own[t][r]) + int'(own_1_q[t][r]) + int'(own_2_q[t][r]) + int'(own_3_q[t][r]) <=
+         int'(allow_qq[t][r])));
+    end
+
+    for (genvar r = 1; r < NUM_RES; r++) begin : g_reach
+      a_within_reach :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        own[t][r] == '0 ||
+        (int'(own[t][r]) + int'(total_1_q[r]) + int'(total_2_q[r]) + int'(total_3_q[r]) <=
+         int'(reach_qq[t][r])));
     end
 
     a_in_ready :
@@ -220,7 +245,8 @@ module sf_thread_sel_chk
   for (genvar r = 1; r < NUM_RES; r++) begin : g_pool
     a_within_pool :
     assert property (@(posedge clk) disable iff (!rst_n)
-      total[r] == '0 || (cnt_t'(total[r]) + cnt_t'(total_1_q[r]) <= pool_q[r]));
+      total[r] == '0 ||
+      (int'(total[r]) + int'(total_1_q[r]) + int'(total_2_q[r]) <= int'(pool_q[r])));
   end
 
   // ===========================================================================
@@ -255,7 +281,7 @@ module sf_thread_sel_chk
 
       // ROB entry in the tail segment or in a new one
       if (!own_room[t][RES_ROB][0]) fits = 1'b0;
-      if (!tail_room[t][0] && !segs_room[0]) fits = 1'b0;
+      if (!tail_room[t][0] && !segs_room[t]) fits = 1'b0;
 
       for (int r = RES_IREG; r < NUM_RES; r++) begin
         if (r != RES_CKPT && r != RES_Q0 + Q_INT_A && r != RES_Q0 + Q_INT_B && need[r] &&

@@ -335,6 +335,7 @@ module sf_dispatch
   // Partitions
   // ===========================================================================
   cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] part;
+  cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] part_reach;
 
   for (genvar r = 0; r < NUM_RES; r++) begin : g_part
     cnt_t [NUM_THREADS-1:0] limit;
@@ -348,7 +349,7 @@ module sf_dispatch
     end
 
     sf_partition #(
-        .GUARD(3 * group_take(r))
+        .GUARD(group_take(r))
     ) u_part (
         .clk     (clk),
         .rst_n   (rst_n),
@@ -358,26 +359,38 @@ module sf_dispatch
         .reserve (reserve),
         .counting(counting),
         .active  (active),
-        .allow   (part[r])
+        .head    (part[r]),
+        .reach   (part_reach[r])
     );
   end
 
   // ===========================================================================
   // Allowance register
   // ===========================================================================
-  // ROB allowances go out in entries: the tail room plus whole segments.
+  // The partitions take a cycle behind the occupancy sums, so the tail room
+  // and the pools are delayed by as much to go out with the allowances. The
+  // ROB headroom goes out in entries (the tail room plus whole segments),
+  // and the ROB reach in segments.
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] allow_d;
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] allow_q;
+  cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] reach_d;
+  cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] reach_q;
+  seg_room_t [NUM_THREADS-1:0]              tail_sum_q;
   seg_room_t [NUM_THREADS-1:0]              tail_q;
+  cnt_t      [    NUM_RES-1:0]              pool_sum_q;
   cnt_t      [    NUM_RES-1:0]              pool_q;
   logic                                     int_b_first_q;
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] occ_q;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_RES; r++) allow_d[t][r] = part[r][t];
+      for (int r = 0; r < NUM_RES; r++) begin
+        allow_d[t][r] = part[r][t];
+        reach_d[t][r] = part_reach[r][t];
+      end
       allow_d[t][RES_ROB] = active[t] ?
-          clamp_cnt(sum_t'(tail_room[t]) + sum_t'(part[RES_ROB][t]) * sum_t'(SEG_ENTRIES)) : '0;
+          clamp_cnt(sum_t'(tail_sum_q[t]) + sum_t'(part[RES_ROB][t]) * sum_t'(SEG_ENTRIES)) : '0;
+      reach_d[t][RES_ROB] = active[t] ? part_reach[RES_ROB][t] : '0;
     end
   end
 
@@ -398,14 +411,20 @@ module sf_dispatch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       allow_q       <= '0;
+      reach_q       <= '0;
+      tail_sum_q    <= '0;
       tail_q        <= '0;
+      pool_sum_q    <= '0;
       pool_q        <= '0;
       int_b_first_q <= 1'b0;
       occ_q         <= '0;
     end else begin
       allow_q       <= allow_d;
-      tail_q        <= tail_room;
-      pool_q        <= free;
+      reach_q       <= reach_d;
+      tail_sum_q    <= tail_room;
+      tail_q        <= tail_sum_q;
+      pool_sum_q    <= free;
+      pool_q        <= pool_sum_q;
       int_b_first_q <= int_b_first;
       for (int t = 0; t < NUM_THREADS; t++) begin
         for (int r = 0; r < NUM_RES; r++) occ_q[t][r] <= occ[r][t];
@@ -414,6 +433,7 @@ module sf_dispatch
   end
 
   assign allow.allow       = allow_q;
+  assign allow.reach       = reach_q;
   assign allow.tail_room   = tail_q;
   assign allow.pool        = pool_q;
   assign allow.int_b_first = int_b_first_q;

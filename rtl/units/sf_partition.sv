@@ -5,8 +5,8 @@
 module sf_partition
   import sf_build_pkg::*, sf_pkg::*;
 #(
-    // largest take of the resource by the groups that the counts miss
-    parameter int GUARD = 12
+    // largest take of the resource by one group
+    parameter int GUARD = 6
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -16,57 +16,88 @@ module sf_partition
     input  cnt_t [NUM_THREADS-1:0] reserve,
     input  logic [NUM_THREADS-1:0] counting,
     input  logic [NUM_THREADS-1:0] active,
-    output cnt_t [NUM_THREADS-1:0] allow
+    output cnt_t [NUM_THREADS-1:0] head,
+    output cnt_t [NUM_THREADS-1:0] reach
 );
 
   localparam int SUM_W = CNT_W + $clog2(NUM_THREADS) + 2;
-  localparam int CNT_MAX = (1 << CNT_W) - 1;
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // ---------------------------------------------------------------------------
-  // Headroom and unmet reserves
-  // ---------------------------------------------------------------------------
-  cnt_t [NUM_THREADS-1:0] head;
+  // ===========================================================================
+  // Headroom and unmet reserves, registered
+  // ===========================================================================
+  // The allowance takes two cycles. The first forms each thread's headroom
+  // under its limit and its unmet reserve next to the occupancy sums.
+  cnt_t [NUM_THREADS-1:0] head_d;
+  cnt_t [NUM_THREADS-1:0] unmet_d;
   cnt_t [NUM_THREADS-1:0] unmet;
+  cnt_t                   free_q;
+  logic [NUM_THREADS-1:0] counting_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      head_d[t]  = (active[t] && limit[t] > occ[t]) ? limit[t] - occ[t] : '0;
+      unmet_d[t] = (counting[t] && reserve[t] > occ[t]) ? reserve[t] - occ[t] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head       <= '0;
+      unmet      <= '0;
+      free_q     <= '0;
+      counting_q <= '0;
+    end else begin
+      head       <= head_d;
+      unmet      <= unmet_d;
+      free_q     <= free;
+      counting_q <= counting;
+    end
+  end
+
+  // ===========================================================================
+  // Sums over the threads
+  // ===========================================================================
+  // The free units less the other threads' unmet reserves are summed per
+  // thread, so that the reach of a thread is one subtraction from them.
   sum_t                   unmet_all;
-  sum_t                   spare_all;
-  sum_t                   shared;
-  sum_t                   share;
-  logic                   covered;
+  sum_t                   need_all;
+  sum_t [NUM_THREADS-1:0] others;
 
   always_comb begin
     unmet_all = '0;
-    spare_all = '0;
+    need_all  = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      head[t]   = (active[t] && limit[t] > occ[t]) ? limit[t] - occ[t] : '0;
-      unmet[t]  = (counting[t] && reserve[t] > occ[t]) ? reserve[t] - occ[t] : '0;
       unmet_all = unmet_all + sum_t'(unmet[t]);
-      if (head[t] > unmet[t]) spare_all = spare_all + sum_t'(head[t]) - sum_t'(unmet[t]);
+      need_all  = need_all + ((head[t] > unmet[t]) ? sum_t'(head[t]) : sum_t'(unmet[t]));
+      others[t] = '0;
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (u != t) others[t] = others[t] + sum_t'(unmet[u]);
+      end
     end
-    shared = sum_t'(free) - unmet_all;
   end
 
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
   // Shared part
-  // ---------------------------------------------------------------------------
-  // The counts miss the groups picked since they were taken and the group
-  // being picked. When the free part beyond the reserves covers every
-  // active thread's headroom past its reserve, no set of takes can reach a
-  // reserve, so the whole part is offered. Otherwise it is offered less the
-  // largest take of those groups. Each thread's own lagging takes are
-  // subtracted exactly by thread select, so no guard band touches a reserve.
-  always_comb begin
-    if (shared >= spare_all) share = shared;
-    else if (shared > sum_t'(GUARD)) share = shared - sum_t'(GUARD);
-    else share = '0;
-  end
+  // ===========================================================================
+  // When the free part beyond the reserves covers every active thread's
+  // headroom past its reserve, no set of takes can reach a reserve, so the
+  // whole part is offered. Otherwise it is offered less the largest take of
+  // the group being picked. Thread select takes the lagging takes of every
+  // thread off the reach and a thread's own off its headroom, so the groups
+  // picked since the counts need no guard band here.
+  logic covered;
+  logic whole;
+  logic guarded;
 
-  assign covered = !shared[SUM_W-1];
+  assign covered = sum_t'(free_q) >= unmet_all;
+  assign whole   = sum_t'(free_q) >= need_all;
+  assign guarded = sum_t'(free_q) > unmet_all + sum_t'(GUARD);
 
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
   // Reserves that free entries cover
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
   // A thread whose reserve appears or grows while other threads hold more
   // than their reserves charges the others at once, but renames from it only
   // once the free entries cover every unmet reserve. Threads covered before
@@ -80,18 +111,23 @@ module sf_partition
       reserve_q <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        ok_q[t] <= counting[t] && (reserve[t] <= reserve_q[t]) && (ok_q[t] || covered);
+        ok_q[t] <= counting_q[t] && (reserve[t] <= reserve_q[t]) && (ok_q[t] || covered);
       end
       reserve_q <= reserve;
     end
   end
 
+  // ===========================================================================
+  // Reach into the shared part
+  // ===========================================================================
+  // The allowance is the smaller of the headroom and the reach, and thread
+  // select takes the minimum itself.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      sum_t reach;
-      reach = ((covered || ok_q[t]) ? sum_t'(unmet[t]) : '0) + share;
-      if (reach > sum_t'(head[t])) reach = sum_t'(head[t]);
-      allow[t] = (reach > sum_t'(CNT_MAX)) ? cnt_t'(CNT_MAX) : cnt_t'(reach);
+      if (!covered) reach[t] = ok_q[t] ? unmet[t] : '0;
+      else if (whole) reach[t] = cnt_t'(sum_t'(free_q) - others[t]);
+      else if (guarded) reach[t] = cnt_t'(sum_t'(free_q) - others[t] - sum_t'(GUARD));
+      else reach[t] = unmet[t];
     end
   end
 

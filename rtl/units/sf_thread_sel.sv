@@ -97,12 +97,15 @@ module sf_thread_sel
   // ===========================================================================
   // Registered room
   // ===========================================================================
-  // The allowances arrive too late to pick from in the same cycle. The room
-  // that they leave after the group ahead is registered as thermometers and
-  // used in the next cycle, shifted down by the takes of the group picked
-  // meanwhile, so resources given back are seen one cycle later. The pools
-  // reach one group further than the own room, because the second pass
-  // shifts them again by the use of the first thread.
+  // The allowances cover the groups up to the one picked three cycles ago.
+  // The room that they leave after the two groups picked since is
+  // registered as thermometers and used in the next cycle, shifted down by
+  // the takes of the group picked meanwhile. A thread's own takes come off
+  // its headroom, and the takes of every thread come off its reach and the
+  // pools, whose reach into the shared part other threads' takes reduce.
+  // The pools reach one group further than the own room, because the second
+  // pass shifts them again by the use of the first thread. The ROB reach is
+  // in segments, like the ROB pool.
   localparam int SPAN = 2 * WIDTH;
   localparam int POOL_SPAN = 3 * WIDTH;
   localparam int SEG_SPAN = RANKS + 2;
@@ -110,8 +113,13 @@ module sf_thread_sel
   typedef logic [SPAN-1:0] span_t;
   typedef logic [POOL_SPAN-1:0] pool_span_t;
 
+  num_t       [NUM_THREADS-1:0][NUM_RES-1:0] lag_qq;
+  num_t       [    NUM_RES-1:0]              lag_all_q;
+  num_t                                      lag_segs_q;
   span_t      [NUM_THREADS-1:0][NUM_RES-1:0] own_base_d;
   span_t      [NUM_THREADS-1:0][NUM_RES-1:0] own_base_q;
+  span_t      [NUM_THREADS-1:0][NUM_RES-1:0] reach_base_d;
+  span_t      [NUM_THREADS-1:0][NUM_RES-1:0] reach_base_q;
   pool_span_t [    NUM_RES-1:0]              pool_base_d;
   pool_span_t [    NUM_RES-1:0]              pool_base_q;
   logic       [   SEG_SPAN-1:0]              segs_base_d;
@@ -119,9 +127,9 @@ module sf_thread_sel
   room_t      [NUM_THREADS-1:0]              tail_base_d;
   logic                                      int_b_first_q;
 
-  // count exceeds the lagging take plus v
-  function automatic logic exceeds(cnt_t count, num_t lagging, int v);
-    return int'(count) > int'(lagging) + v;
+  // count exceeds the lagging takes plus v
+  function automatic logic exceeds(cnt_t count, num_t older, num_t newer, int v);
+    return int'(count) > int'(older) + int'(newer) + v;
   endfunction
 
   // tail segment room after n more entries, a group never passing one segment
@@ -131,29 +139,49 @@ module sf_thread_sel
 
   always_comb begin
     for (int r = 0; r < NUM_RES; r++) begin
-      for (int i = 0; i < POOL_SPAN; i++) pool_base_d[r][i] = exceeds(allow.pool[r], lag_all[r], i);
+      for (int i = 0; i < POOL_SPAN; i++) begin
+        pool_base_d[r][i] = exceeds(allow.pool[r], lag_all_q[r], lag_all[r], i);
+      end
     end
-    for (int s = 0; s < SEG_SPAN; s++) segs_base_d[s] = exceeds(allow.pool[RES_ROB], lag_segs, s);
+    for (int s = 0; s < SEG_SPAN; s++) begin
+      segs_base_d[s] = exceeds(allow.pool[RES_ROB], lag_segs_q, lag_segs, s);
+    end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        for (int i = 0; i < SPAN; i++) own_base_d[t][r][i] = exceeds(allow.allow[t][r], lag_q[t][r], i);
+        for (int i = 0; i < SPAN; i++) begin
+          own_base_d[t][r][i] = exceeds(allow.allow[t][r], lag_qq[t][r], lag_q[t][r], i);
+          if (r == RES_ROB) begin
+            reach_base_d[t][r][i] = exceeds(allow.reach[t][r], lag_segs_q, lag_segs, i);
+          end else begin
+            reach_base_d[t][r][i] = exceeds(allow.reach[t][r], lag_all_q[r], lag_all[r], i);
+          end
+        end
       end
-      tail_base_d[t] = tail_after(room_t'(allow.tail_room[t]), lag_q[t][RES_ROB]);
+      tail_base_d[t] = tail_after(tail_after(room_t'(allow.tail_room[t]), lag_qq[t][RES_ROB]),
+                                  lag_q[t][RES_ROB]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lag_q         <= '0;
+      lag_qq        <= '0;
+      lag_all_q     <= '0;
+      lag_segs_q    <= '0;
       own_base_q    <= '0;
+      reach_base_q  <= '0;
       pool_base_q   <= '0;
       segs_base_q   <= '0;
       tail_base_q   <= '0;
       int_b_first_q <= 1'b0;
     end else begin
       lag_q         <= lag_d;
+      lag_qq        <= lag_q;
+      lag_all_q     <= lag_all;
+      lag_segs_q    <= lag_segs;
       own_base_q    <= own_base_d;
+      reach_base_q  <= reach_base_d;
       pool_base_q   <= pool_base_d;
       segs_base_q   <= segs_base_d;
       tail_base_q   <= tail_base_d;
@@ -171,6 +199,8 @@ module sf_thread_sel
   logic   [            1:0]              pool_segs;
   room_t  [NUM_THREADS-1:0]              tail;
   therm_t [NUM_THREADS-1:0]              tail_above;
+  logic   [NUM_THREADS-1:0]              new_seg;
+  logic   [NUM_THREADS-1:0]              reach_seg;
   logic   [NUM_THREADS-1:0]              pref_b;
 
   always_comb begin
@@ -187,11 +217,23 @@ module sf_thread_sel
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        own[t][r] = '0;
+        therm_t head_room;
+        therm_t reach_room;
+        head_room  = '0;
+        reach_room = '0;
         for (int n = 0; n <= WIDTH; n++) begin
-          if (lag_q[t][r] == num_t'(n)) own[t][r] = own_base_q[t][r][n+:WIDTH];
+          if (lag_q[t][r] == num_t'(n)) head_room = own_base_q[t][r][n+:WIDTH];
+          if (lag_all[r] == num_t'(n)) reach_room = reach_base_q[t][r][n+:WIDTH];
         end
+        own[t][r] = (r == RES_ROB) ? head_room : head_room & reach_room;
       end
+
+      // a new ROB segment from the pool and from the thread's reach
+      reach_seg[t] = 1'b0;
+      for (int n = 0; n <= RANKS; n++) begin
+        if (lag_segs == num_t'(n)) reach_seg[t] = reach_base_q[t][RES_ROB][n];
+      end
+      new_seg[t] = pool_segs[0] && reach_seg[t];
 
       tail[t] = tail_after(tail_base_q[t], lag_q[t][RES_ROB]);
       for (int v = 0; v < WIDTH; v++) tail_above[t][v] = int'(tail[t]) > v;
@@ -212,13 +254,15 @@ module sf_thread_sel
   // picks after the ranks are set, and a thread stopped in this cycle can
   // still cost the other thread of the group some room. The ranks use the
   // same gates one cycle old. The registered room of a thread is stale in
-  // the cycle after its kill or hold, and every room is stale in the cycle
-  // after a change of configuration, so no thread picks in those cycles.
+  // the two cycles after its kill or hold, and every room is stale in the
+  // two cycles after a change of configuration, so no thread picks in them.
   logic          [NUM_THREADS-1:0]              go;
   logic          [NUM_THREADS-1:0]              open;
   logic          [NUM_THREADS-1:0]              active_q;
   logic          [NUM_THREADS-1:0]              recov_q;
+  logic          [NUM_THREADS-1:0]              recov_qq;
   logic                                         stale_q;
+  logic                                         stale_qq;
   thread_state_e [NUM_THREADS-1:0]              state_q;
   cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] limit_q;
   cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] reserve_q;
@@ -226,7 +270,7 @@ module sf_thread_sel
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       go[t]   = active[t] && !recov.hold[t] && !kill.valid[t];
-      open[t] = active_q[t] && !recov_q[t] && !stale_q;
+      open[t] = active_q[t] && !recov_q[t] && !recov_qq[t] && !stale_q && !stale_qq;
     end
   end
 
@@ -234,13 +278,17 @@ module sf_thread_sel
     if (!rst_n) begin
       active_q  <= '0;
       recov_q   <= '0;
+      recov_qq  <= '0;
       stale_q   <= 1'b1;
+      stale_qq  <= 1'b1;
       state_q   <= {NUM_THREADS{TS_OFFLINE}};
       limit_q   <= '0;
       reserve_q <= '0;
     end else begin
       active_q  <= active;
       recov_q   <= recov.hold | kill.valid;
+      recov_qq  <= recov_q;
+      stale_qq  <= stale_q;
       stale_q   <= (ctl.state != state_q) || (ctl.limit != limit_q) ||
                    (ctl.reserve != reserve_q) || (ctl.init != '0);
       state_q   <= ctl.state;
@@ -281,7 +329,7 @@ module sf_thread_sel
         cap_q[q] = own[t][RES_Q0+q] & pool[RES_Q0+q][WIDTH-1:0] & below(INS_MAX);
       end
       for (int v = 0; v < WIDTH; v++) begin
-        cap_rob[v]  = own[t][RES_ROB][v] && (pool_segs[0] || tail_above[t][v]);
+        cap_rob[v]  = own[t][RES_ROB][v] && (new_seg[t] || tail_above[t][v]);
         br_above[v] = v < int'(br_room[t]);
       end
     end
@@ -451,7 +499,7 @@ module sf_thread_sel
     always_comb begin
       for (int q = 0; q < NUM_QUEUES; q++) cap_q[q] = own[t][RES_Q0+q] & pool2[RES_Q0+q] & ins2[q];
       for (int v = 0; v < WIDTH; v++) begin
-        cap_rob[v]  = own[t][RES_ROB][v] && (pool2_segs || tail_above[t][v]);
+        cap_rob[v]  = own[t][RES_ROB][v] && ((pool2_segs && reach_seg[t]) || tail_above[t][v]);
         br_above[v] = v < int'(br_room[t]);
       end
     end
@@ -820,7 +868,7 @@ module sf_thread_sel
       eligible_q   <= eligible;
       go_q         <= go;
       open_q       <= open;
-      held_q       <= recov_q;
+      held_q       <= recov_q | recov_qq;
       was_active_q <= active;
       staged_q     <= staged;
       fallback_q   <= fb_set;

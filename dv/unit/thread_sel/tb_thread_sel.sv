@@ -307,6 +307,7 @@ module tb_thread_sel;
   bit   s_kill    [NT];
   bit   s_after   [NT];
   bit   was_held  [NT];
+  bit   was_held2 [NT];
   bit   s_active  [NT];
   logic [NUM_PORTS-1:0] s_fence;
   int   s_taken   [NT][NUM_RES];
@@ -659,7 +660,7 @@ module tb_thread_sel;
       end else if (thread_n[t] == s_staged[t]) begin
         if (got != STALL_NONE) tb_error($sformatf("thread %0d got every op but stall reason %0d", t, got));
       end else if (s_after[t]) begin
-        if (thread_n[t] != 0) tb_error($sformatf("thread %0d picked in the cycle after its hold", t));
+        if (thread_n[t] != 0) tb_error($sformatf("thread %0d picked just after its hold", t));
         if (got != STALL_RECOV) tb_error($sformatf("thread %0d after its hold but stall reason %0d", t, got));
       end else if (got == STALL_NONE || got == STALL_EMPTY || got == STALL_RECOV || got == STALL_STATE) begin
         tb_error($sformatf("thread %0d got %0d of %0d ops but stall reason %0d", t, thread_n[t], s_staged[t], got));
@@ -723,8 +724,9 @@ module tb_thread_sel;
       s_inflight[t] = inflight[t];
       s_hold[t]     = hold_v[t];
       s_kill[t]     = kill_v[t];
-      // thread select picks nothing in the cycle after a kill or hold
-      s_after[t]    = was_held[t];
+      // thread select picks nothing in the two cycles after a kill or hold
+      s_after[t]    = was_held[t] || was_held2[t];
+      was_held2[t]  = was_held[t];
       was_held[t]   = hold_v[t] || kill_v[t];
       s_active[t]   = (c_state[t] == TS_ACTIVE);
       s_staged[t]   = staged[t].size();
