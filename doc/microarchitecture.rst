@@ -393,7 +393,10 @@ can go there stay below that queue's room. The other queue then holds its
 bound ops and the ALU ops that spilled over, and the number that spilled
 over is formed for every room of the preferred queue and picked by it. The
 staging buffer forms its next head, count and sequence number for every
-length of the pick, and the end of the pick selects one.
+length of the pick, and the end of the pick selects one. The valid bits and
+decode of each window are registered, and the next window is formed in the
+same way from the staged ops and the ops arriving in the cycle, so a pick
+starts from flops.
 
 These forms give the same picks as a serial count of the window against the
 same room.
@@ -538,6 +541,7 @@ State                               In to reg     Reg to reg    Cells     Worst
 Serial counts of the window         -1,978 ps     not recorded  over 40k  -1,978 ps
 Thermometers, shift after rank      -1,246 ps     -1,110 ps     120,073   -1,246 ps
 Room formed for every pick length   -1,195 ps     -1,068 ps     140,303   -1,195 ps
+Registered room, group in RN1       +890 ps       -716 ps       153,630   -716 ps
 ==================================  ============  ============  ========  ==========
 
 The worst path with the pool shift after the rank starts at an allowance
@@ -552,6 +556,14 @@ pick (section 4.1) removes the shift from the path but not the fanout of the
 rank select. With it the worst path runs from a pool allowance input through
 6 cells of the first-pass run of thread 2, 18 cells of rank select that
 include a chain of 11 buffers, and 15 cells of the second-pass run, to the
-registered stall reason, 65 cells in all. The thermometers and the counts formed for every room of the
-preferred integer queue also triple the cell count, which layout must allow
-for.
+registered stall reason, 65 cells in all. The thermometers and the counts
+formed for every room of the preferred integer queue also triple the cell
+count, which layout must allow for.
+
+The registered room of section 4.2 was measured at revision 2b6f543, with
+one cycle of allowance lag. No input then reaches the picks, and the
+reg-to-out and in-to-out groups meet 400 MHz with +821 ps and +735 ps. The
+worst path, 71 cells with 17 buffers, starts at the staging head pointer of
+thread 2 and runs through the window select (718 ps), the first-pass run
+(to 1,467 ps), the rank select (to 1,975 ps) and the second-pass run (to
+2,710 ps) into the next sequence number of the staging buffer (3,208 ps).

@@ -24,6 +24,7 @@ bind sf_thread_sel sf_thread_sel_chk u_sf_thread_sel_chk (
     .starve_bound(ctl.starve_bound),
     .win_valid   (win_valid),
     .win_dec     (win_dec),
+    .win_uop     (win_uop),
     .fb_open     (fb_open),
     .br_room     (br_room),
     .allow       (allow.allow),

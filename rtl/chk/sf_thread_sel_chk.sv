@@ -38,6 +38,7 @@ module sf_thread_sel_chk
     // ---------------------------------------------------------------------------
     input logic    [NUM_THREADS-1:0][WIDTH-1:0] win_valid,
     input op_dec_t [NUM_THREADS-1:0][WIDTH-1:0] win_dec,
+    input uop_t    [NUM_THREADS-1:0][WIDTH-1:0] win_uop,
     input logic    [NUM_THREADS-1:0]            fb_open,
     input num_t    [NUM_THREADS-1:0]            br_room,
 
@@ -172,6 +173,19 @@ module sf_thread_sel_chk
 
     a_steering :
     assert property (@(posedge clk) disable iff (!rst_n) steer_ok[i]);
+  end
+
+  // registered window against the staging buffer
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_window
+    for (genvar k = 0; k < WIDTH; k++) begin : g_op
+      a_window_valid :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        win_valid[t][k] == (k < int'(staged[t])));
+
+      a_window_decode :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !win_valid[t][k] || win_dec[t][k] == op_decode(win_uop[t][k]));
+    end
   end
 
   a_ckpt_per_group :

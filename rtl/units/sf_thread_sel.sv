@@ -560,10 +560,11 @@ module sf_thread_sel
       ckpt_f[t] = (rank0[t] ? ckpt1[t] : ckpt2[t]) & take_f[t];
       fb_f[t]   = (rank0[t] ? fb1[t] : fb2[t]) & take_f[t];
 
+      // at most one branch of a pick goes without a checkpoint
       fb_set[t]     = |fb_f[t];
-      fb_set_seq[t] = head_seq[t];
+      fb_set_seq[t] = '0;
       for (int k = 0; k < WIDTH; k++) begin
-        if (fb_f[t][k]) fb_set_seq[t] = head_seq[t] + seq_t'(k);
+        if (fb_f[t][k]) fb_set_seq[t] = fb_set_seq[t] | (head_seq[t] + seq_t'(k));
       end
     end
   end

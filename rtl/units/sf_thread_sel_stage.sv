@@ -75,15 +75,17 @@ module sf_thread_sel_stage
   // ---------------------------------------------------------------------------
   // Window of the oldest ops
   // ---------------------------------------------------------------------------
+  // The valid bits and decode of the window are registered, so that a pick
+  // starts from flops. The ops themselves are read through the head pointer.
+  logic    [WIDTH-1:0] win_valid_q;
+  op_dec_t [WIDTH-1:0] win_dec_q;
+
   always_comb begin
-    for (int k = 0; k < WIDTH; k++) begin
-      ptr_t p;
-      p            = wrap(int'(head_q) + k);
-      win_valid[k] = count_t'(k) < count_q;
-      win_uop[k]   = stg_uop_q[p];
-      win_dec[k]   = stg_dec_q[p];
-    end
+    for (int k = 0; k < WIDTH; k++) win_uop[k] = stg_uop_q[wrap(int'(head_q) + k)];
   end
+
+  assign win_valid = win_valid_q;
+  assign win_dec   = win_dec_q;
 
   assign head_seq  = head_seq_q;
   assign staged    = count_q;
@@ -93,7 +95,8 @@ module sf_thread_sel_stage
   // ---------------------------------------------------------------------------
   // Input acceptance
   // ---------------------------------------------------------------------------
-  num_t accept_n;
+  num_t                accept_n;
+  op_dec_t [WIDTH-1:0] in_dec;
 
   // Ready is gated by the reset input so that no lane transfers during reset.
   assign in_ready = rst_n && active && !init && !kill_valid && (count_q <= count_t'(WIDTH));
@@ -108,11 +111,15 @@ module sf_thread_sel_stage
     end
   end
 
+  always_comb begin
+    for (int j = 0; j < WIDTH; j++) in_dec[j] = op_decode(in_uop[j]);
+  end
+
   always_ff @(posedge clk) begin
     for (int j = 0; j < WIDTH; j++) begin
       if (num_t'(j) < accept_n) begin
         stg_uop_q[wrap(int'(head_q)+int'(count_q)+j)] <= in_uop[j];
-        stg_dec_q[wrap(int'(head_q)+int'(count_q)+j)] <= op_decode(in_uop[j]);
+        stg_dec_q[wrap(int'(head_q)+int'(count_q)+j)] <= in_dec[j];
       end
     end
   end
@@ -130,16 +137,55 @@ module sf_thread_sel_stage
   count_t count_next;
 
   // The picks arrive late as a prefix of the window, so every outcome is
-  // formed ahead and the end of the prefix selects one.
+  // formed ahead and the one-hot end of the prefix selects one.
+  logic [WIDTH:0] stop;
+
   always_comb begin
-    head_next  = head_q;
-    seq_next   = head_seq_q;
-    count_next = count_q + count_t'(accept_n);
-    for (int k = 1; k <= WIDTH; k++) begin
-      if (take[k-1]) begin
-        head_next  = wrap(int'(head_q) + k);
-        seq_next   = head_seq_q + seq_t'(k);
-        count_next = count_q + count_t'(accept_n) - count_t'(k);
+    stop[0] = !take[0];
+    for (int e = 1; e < WIDTH; e++) stop[e] = take[e-1] && !take[e];
+    stop[WIDTH] = take[WIDTH-1];
+
+    head_next  = '0;
+    seq_next   = '0;
+    count_next = '0;
+    for (int e = 0; e <= WIDTH; e++) begin
+      if (stop[e]) begin
+        head_next  = head_next | wrap(int'(head_q) + e);
+        seq_next   = seq_next | (head_seq_q + seq_t'(e));
+        count_next = count_next | (count_q + count_t'(accept_n) - count_t'(e));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next window
+  // ---------------------------------------------------------------------------
+  // Op m behind the head is staged or arrives now. The next window starts
+  // at the end of the pick, or stays at the head on a kill.
+  logic    [2*WIDTH-1:0] ext_valid;
+  op_dec_t [2*WIDTH-1:0] ext_dec;
+  logic    [  WIDTH-1:0] win_valid_d;
+  op_dec_t [  WIDTH-1:0] win_dec_d;
+
+  always_comb begin
+    for (int m = 0; m < 2 * WIDTH; m++) begin
+      ext_valid[m] = count_t'(m) < count_q + count_t'(accept_n);
+      ext_dec[m]   = stg_dec_q[wrap(int'(head_q) + m)];
+      if (count_t'(m) >= count_q) begin
+        for (int j = 0; j < WIDTH; j++) begin
+          if (int'(count_q) + j == m) ext_dec[m] = in_dec[j];
+        end
+      end
+    end
+
+    win_valid_d = '0;
+    win_dec_d   = '0;
+    for (int e = 0; e <= WIDTH; e++) begin
+      if (stop[e]) begin
+        for (int k = 0; k < WIDTH; k++) begin
+          win_valid_d[k] = win_valid_d[k] | ext_valid[e+k];
+          win_dec_d[k]   = win_dec_d[k] | ext_dec[e+k];
+        end
       end
     end
   end
@@ -175,6 +221,26 @@ module sf_thread_sel_stage
         head_seq_q <= seq_next;
         count_q    <= count_next;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      win_valid_q <= '0;
+    end else if (kill_valid) begin
+      for (int k = 0; k < WIDTH; k++) win_valid_q[k] <= count_t'(k) < kept;
+    end else if (!active) begin
+      win_valid_q <= '0;
+    end else begin
+      win_valid_q <= win_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (kill_valid || !active) begin
+      for (int k = 0; k < WIDTH; k++) win_dec_q[k] <= stg_dec_q[wrap(int'(head_q) + k)];
+    end else begin
+      win_dec_q <= win_dec_d;
     end
   end
 
