@@ -65,9 +65,13 @@ comes online (``sf_ctl_if.init``) restarts at zero.
 parts from registered counts (``sf_regcnt_if`` for registers, ``sf_ckpt_if``
 for checkpoints, ``sf_rob_ds_if`` for segments, ``sf_iq_ds_if`` for queue
 entries, its own credit pools). The counts include every group that has left
-RN2 and the group in RN1. In a first cycle the occupancy and free sums are
-formed, and each thread's headroom under its limit and its unmet reserve are
-registered in ``sf_partition``. In a second cycle the partition forms each
+RN2 and the group in RN1. The group in DS is counted from the copy that
+``sf_dispatch`` keeps of it rather than from the queue lanes it writes, so
+an eliminated move stays counted in its queue for its cycle in DS. In a
+first cycle the occupancy and free sums are formed, and each thread's
+headroom under its limit and its unmet reserve are registered in
+``sf_partition``. The small counts of the groups in the rename pipeline
+come off the limit last, because they arrive last. In a second cycle the partition forms each
 thread's reach into the shared part, and both parts are registered into
 ``sf_allow_if``. The parts reach thread select covering the groups up to the
 one picked three cycles before, and thread select takes the later takes off
@@ -464,10 +468,10 @@ of the pick cycle (revision a5dfe67) and with the pipelined allowance.
 =====================  ================  ================
 Test                   Pick cycle        Pipelined
 =====================  ================  ================
-``rename_rate``        5.43 per cycle    5.41 per cycle
-``random_shared``      27,835            26,783
-``r6_kill_giveback``   18,204            16,557
-``r7_credit_return``   12,875            13,089
+``rename_rate``        5.43 per cycle    5.43 per cycle
+``random_shared``      27,835            26,510
+``r6_kill_giveback``   18,204            16,497
+``r7_credit_return``   12,875            13,472
 ``stall_reasons``      6,834             7,020
 =====================  ================  ================
 
@@ -518,6 +522,11 @@ oldest op is not held by serialization or its branch cap, and it gets no
 slot. It is starving when its wait reaches the bound in force less the thread
 count, so that it gets a slot within the bound even behind every other
 starving thread.
+
+The branch cap includes the rule that a thread renames no second branch
+without a checkpoint while one is open. A thread whose oldest op is such a
+branch waits until the open branch resolves, however long its operands take
+(a load miss, for example), and the bound does not cover that wait.
 
 The thread select checker asserts the bound in every test that binds it. It
 counts a thread as ready when, in addition, its oldest op fits the room that

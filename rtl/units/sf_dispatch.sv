@@ -132,7 +132,13 @@ module sf_dispatch
   num_t [NUM_THREADS-1:0][NUM_RES-1:0] rn2_cnt;
   num_t [NUM_THREADS-1:0][NUM_RES-1:0] ds_cnt;
   num_t [NUM_THREADS-1:0]              ds_ops;
+  logic [WIDTH-1:0]                    ds_kept;
+  num_t [    NUM_RES-1:0]              rn1_all;
 
+  // The DS group is counted from this unit's own DS copy rather than from
+  // the lanes written, because the lanes come too late for the sums. An
+  // eliminated move is then counted in its queue for the one cycle it
+  // spends in DS.
   always_comb begin
     rn1_cnt = '0;
     rn2_cnt = '0;
@@ -148,21 +154,18 @@ module sf_dispatch
         end
       end
 
-      // entries the queues take in DS, by lane
-      if (iq_ds.valid[i]) begin
-        for (int q = 0; q < NUM_QUEUES; q++) begin
-          if (iq_ds.queue[i] == queue_t'(q)) begin
-            ds_cnt[iq_ds.tid[i]][RES_Q0+q] = ds_cnt[iq_ds.tid[i]][RES_Q0+q] + 1'b1;
-          end
+      // queue entries and credits of live ops in DS
+      ds_kept[i] = ds_valid_q[i] && !killed(ds_tid_q[i], ds_seq_q[i]);
+      if (ds_kept[i]) begin
+        for (int r = RES_LDC; r < NUM_RES; r++) begin
+          ds_cnt[ds_tid_q[i]][r] = ds_cnt[ds_tid_q[i]][r] + num_t'(ds_takes_q[i][r]);
         end
       end
-
-      // credits held by live ops written into the ROB this cycle
-      if (ds_live[i]) begin
-        ds_cnt[rn.tid[i]][RES_LDC] = ds_cnt[rn.tid[i]][RES_LDC] + num_t'(ds_takes_q[i][RES_LDC]);
-        ds_cnt[rn.tid[i]][RES_STC] = ds_cnt[rn.tid[i]][RES_STC] + num_t'(ds_takes_q[i][RES_STC]);
-      end
-      if (rn.valid[i]) ds_ops[rn.tid[i]] = ds_ops[rn.tid[i]] + 1'b1;
+      if (ds_valid_q[i]) ds_ops[ds_tid_q[i]] = ds_ops[ds_tid_q[i]] + 1'b1;
+    end
+    for (int r = 0; r < NUM_RES; r++) begin
+      rn1_all[r] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) rn1_all[r] = rn1_all[r] + rn1_cnt[t][r];
     end
   end
 
@@ -173,7 +176,7 @@ module sf_dispatch
   // The ROB counts cover DS writes of earlier cycles, so the segments of the
   // DS, RN2 and RN1 groups are added here in order.
   seg_room_t [NUM_THREADS-1:0] tail_room;
-  cnt_t      [NUM_THREADS-1:0] seg_occ;
+  cnt_t      [NUM_THREADS-1:0] seg_new_of;
   sum_t                        seg_new;
 
   always_comb begin
@@ -194,7 +197,7 @@ module sf_dispatch
         end
       end
       tail_room[t] = room;
-      seg_occ[t]   = rob_ds.seg_occ[t] + segs;
+      seg_new_of[t] = segs;
       seg_new      = seg_new + sum_t'(segs);
     end
   end
@@ -254,81 +257,92 @@ module sf_dispatch
   // ===========================================================================
   // Occupancy and free units after every group up to RN1
   // ===========================================================================
-  cnt_t [    NUM_RES-1:0][NUM_THREADS-1:0] occ;
-  cnt_t [    NUM_RES-1:0]                  free;
-  logic [NUM_THREADS-1:0]                  counting;
-  logic [NUM_THREADS-1:0]                  active;
+  // Each occupancy is kept as the unit's count and the small count of takes
+  // still in the rename pipeline, and the pools subtract the sum of the
+  // small counts, so that no wide adder waits for the pipeline counts.
+  localparam int PEND_W = $clog2(3 * WIDTH + 1);
+  localparam int PEND_ALL_W = PEND_W + $clog2(NUM_THREADS);
+
+  typedef logic [PEND_W-1:0] pend_t;
+  typedef logic [PEND_ALL_W-1:0] pend_all_t;
+
+  cnt_t      [    NUM_RES-1:0][NUM_THREADS-1:0] occ;
+  cnt_t      [    NUM_RES-1:0][NUM_THREADS-1:0] occ_base;
+  pend_t     [    NUM_RES-1:0][NUM_THREADS-1:0] pend;
+  pend_all_t [    NUM_RES-1:0]                  pend_all;
+  cnt_t      [    NUM_RES-1:0]                  free;
+  logic      [NUM_THREADS-1:0]                  counting;
+  logic      [NUM_THREADS-1:0]                  active;
+
+  // units taken in RN1 and RN2, and in DS where the unit count misses them
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pend[RES_ROB][t]  = pend_t'(seg_new_of[t]);
+      pend[RES_CKPT][t] = pend_t'(rn1_cnt[t][RES_CKPT]);
+      for (int r = RES_IREG; r < NUM_RES; r++) begin
+        if (r != RES_CKPT) begin
+          pend[r][t] = pend_t'(rn1_cnt[t][r]) + pend_t'(rn2_cnt[t][r]) +
+                       ((r >= RES_LDC) ? pend_t'(ds_cnt[t][r]) : '0);
+        end
+      end
+    end
+    for (int r = 0; r < NUM_RES; r++) begin
+      pend_all[r] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) pend_all[r] = pend_all[r] + pend_all_t'(pend[r][t]);
+    end
+  end
 
   always_comb begin
     sum_t holding;
+    sum_t int_held;
+    sum_t fp_held;
     sum_t int_spec;
     sum_t fp_spec;
     sum_t int_real;
     sum_t fp_real;
-    sum_t ckpt_free;
-    sum_t ld_pool;
-    sum_t st_pool;
-    sum_t [NUM_QUEUES-1:0] q_free;
 
-    holding = '0;
+    holding  = '0;
+    int_held = '0;
+    fp_held  = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       counting[t] = (ctl.state[t] == TS_ACTIVE) || (ctl.state[t] == TS_STOPPING);
       active[t]   = (ctl.state[t] == TS_ACTIVE);
       holding     = holding + sum_t'(ctl.state[t] != TS_OFFLINE);
+      int_held    = int_held + sum_t'(regcnt.int_occ[t]);
+      fp_held     = fp_held + sum_t'(regcnt.fp_occ[t]);
+
+      occ_base[RES_ROB][t]  = rob_ds.seg_occ[t];
+      occ_base[RES_IREG][t] = regcnt.int_occ[t];
+      occ_base[RES_FREG][t] = regcnt.fp_occ[t];
+      occ_base[RES_CKPT][t] = ckpt.occ[t];
+      occ_base[RES_LDC][t]  = rob_ds.ld_occ[t];
+      occ_base[RES_STC][t]  = rob_ds.st_occ[t];
+      for (int q = 0; q < NUM_QUEUES; q++) occ_base[RES_Q0+q][t] = iq_ds.occ[q][t];
+      for (int r = 0; r < NUM_RES; r++) begin
+        occ[r][t] = clamp_cnt(sum_t'(occ_base[r][t]) + sum_t'(pend[r][t]));
+      end
     end
 
     // The speculative pools leave room for every online or parked thread's
     // committed mappings at their largest. Eliminated moves can keep
     // registers out of the free lists after their counts are given back, so
     // the real free count less the pops still owed caps the pool as well.
-    int_spec  = sum_t'(INT_PREGS - 1) - holding * sum_t'(NUM_AREGS - 1);
-    fp_spec   = sum_t'(FP_PREGS - 1) - holding * sum_t'(NUM_AREGS);
-    int_real  = sum_t'(regcnt.int_free);
-    fp_real   = sum_t'(regcnt.fp_free);
-    ckpt_free = sum_t'(ckpt.free_cnt);
-    ld_pool   = sum_t'(ld_free_q);
-    st_pool   = sum_t'(st_free_q);
-    for (int q = 0; q < NUM_QUEUES; q++) q_free[q] = sum_t'(iq_ds.free_cnt[q]);
-
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      sum_t o;
-      occ[RES_ROB][t] = seg_occ[t];
-
-      o = sum_t'(regcnt.int_occ[t]) + sum_t'(rn2_cnt[t][RES_IREG]) + sum_t'(rn1_cnt[t][RES_IREG]);
-      occ[RES_IREG][t] = clamp_cnt(o);
-      int_spec = int_spec - o;
-      int_real = int_real - sum_t'(rn2_cnt[t][RES_IREG]) - sum_t'(rn1_cnt[t][RES_IREG]);
-
-      o = sum_t'(regcnt.fp_occ[t]) + sum_t'(rn2_cnt[t][RES_FREG]) + sum_t'(rn1_cnt[t][RES_FREG]);
-      occ[RES_FREG][t] = clamp_cnt(o);
-      fp_spec = fp_spec - o;
-      fp_real = fp_real - sum_t'(rn2_cnt[t][RES_FREG]) - sum_t'(rn1_cnt[t][RES_FREG]);
-
-      occ[RES_CKPT][t] = clamp_cnt(sum_t'(ckpt.occ[t]) + sum_t'(rn1_cnt[t][RES_CKPT]));
-      ckpt_free = ckpt_free - sum_t'(rn1_cnt[t][RES_CKPT]);
-
-      occ[RES_LDC][t] = clamp_cnt(sum_t'(rob_ds.ld_occ[t]) + sum_t'(ds_cnt[t][RES_LDC]) +
-                                  sum_t'(rn2_cnt[t][RES_LDC]) + sum_t'(rn1_cnt[t][RES_LDC]));
-      occ[RES_STC][t] = clamp_cnt(sum_t'(rob_ds.st_occ[t]) + sum_t'(ds_cnt[t][RES_STC]) +
-                                  sum_t'(rn2_cnt[t][RES_STC]) + sum_t'(rn1_cnt[t][RES_STC]));
-      ld_pool = ld_pool - sum_t'(rn1_cnt[t][RES_LDC]);
-      st_pool = st_pool - sum_t'(rn1_cnt[t][RES_STC]);
-
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        o = sum_t'(ds_cnt[t][RES_Q0+q]) + sum_t'(rn2_cnt[t][RES_Q0+q]) +
-            sum_t'(rn1_cnt[t][RES_Q0+q]);
-        occ[RES_Q0+q][t] = clamp_cnt(sum_t'(iq_ds.occ[q][t]) + o);
-        q_free[q] = q_free[q] - o;
-      end
-    end
+    int_spec = sum_t'(INT_PREGS - 1) - holding * sum_t'(NUM_AREGS - 1) - int_held -
+        sum_t'(pend_all[RES_IREG]);
+    fp_spec = sum_t'(FP_PREGS - 1) - holding * sum_t'(NUM_AREGS) - fp_held -
+        sum_t'(pend_all[RES_FREG]);
+    int_real = sum_t'(regcnt.int_free) - sum_t'(pend_all[RES_IREG]);
+    fp_real = sum_t'(regcnt.fp_free) - sum_t'(pend_all[RES_FREG]);
 
     free[RES_ROB]  = clamp_cnt(sum_t'(rob_ds.seg_free) - seg_new);
     free[RES_IREG] = clamp_cnt((int_spec < int_real) ? int_spec : int_real);
     free[RES_FREG] = clamp_cnt((fp_spec < fp_real) ? fp_spec : fp_real);
-    free[RES_CKPT] = clamp_cnt(ckpt_free);
-    free[RES_LDC]  = clamp_cnt(ld_pool);
-    free[RES_STC]  = clamp_cnt(st_pool);
-    for (int q = 0; q < NUM_QUEUES; q++) free[RES_Q0+q] = clamp_cnt(q_free[q]);
+    free[RES_CKPT] = clamp_cnt(sum_t'(ckpt.free_cnt) - sum_t'(pend_all[RES_CKPT]));
+    free[RES_LDC]  = clamp_cnt(sum_t'(ld_free_q) - sum_t'(rn1_all[RES_LDC]));
+    free[RES_STC]  = clamp_cnt(sum_t'(st_free_q) - sum_t'(rn1_all[RES_STC]));
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      free[RES_Q0+q] = clamp_cnt(sum_t'(iq_ds.free_cnt[q]) - sum_t'(pend_all[RES_Q0+q]));
+    end
   end
 
   // ===========================================================================
@@ -353,7 +367,8 @@ module sf_dispatch
     ) u_part (
         .clk     (clk),
         .rst_n   (rst_n),
-        .occ     (occ[r]),
+        .occ_base(occ_base[r]),
+        .pend    (pend[r]),
         .free    (free[r]),
         .limit   (limit),
         .reserve (reserve),

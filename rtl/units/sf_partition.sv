@@ -10,7 +10,8 @@ module sf_partition
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
-    input  cnt_t [NUM_THREADS-1:0] occ,
+    input  cnt_t [NUM_THREADS-1:0] occ_base,
+    input  logic [NUM_THREADS-1:0][$clog2(3*WIDTH+1)-1:0] pend,
     input  cnt_t                   free,
     input  cnt_t [NUM_THREADS-1:0] limit,
     input  cnt_t [NUM_THREADS-1:0] reserve,
@@ -28,7 +29,9 @@ module sf_partition
   // Headroom and unmet reserves, registered
   // ===========================================================================
   // The allowance takes two cycles. The first forms each thread's headroom
-  // under its limit and its unmet reserve next to the occupancy sums.
+  // under its limit and its unmet reserve next to the occupancy sums. The
+  // unit count comes off the limit first, and the small count of takes in
+  // the rename pipeline last, because it arrives last.
   cnt_t [NUM_THREADS-1:0] head_d;
   cnt_t [NUM_THREADS-1:0] unmet_d;
   cnt_t [NUM_THREADS-1:0] unmet;
@@ -37,8 +40,14 @@ module sf_partition
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      head_d[t]  = (active[t] && limit[t] > occ[t]) ? limit[t] - occ[t] : '0;
-      unmet_d[t] = (counting[t] && reserve[t] > occ[t]) ? reserve[t] - occ[t] : '0;
+      sum_t limit_left;
+      sum_t reserve_left;
+      limit_left   = sum_t'(limit[t]) - sum_t'(occ_base[t]);
+      reserve_left = sum_t'(reserve[t]) - sum_t'(occ_base[t]);
+      head_d[t]    = (active[t] && limit_left > sum_t'(pend[t])) ?
+          cnt_t'(limit_left - sum_t'(pend[t])) : '0;
+      unmet_d[t]   = (counting[t] && reserve_left > sum_t'(pend[t])) ?
+          cnt_t'(reserve_left - sum_t'(pend[t])) : '0;
     end
   end
 
