@@ -61,14 +61,38 @@ comes online (``sf_ctl_if.init``) restarts at zero.
 2.3 Allowances
 --------------
 
-``sf_dispatch`` computes, per thread and resource, the allowance from
-registered counts (``sf_regcnt_if`` for registers, ``sf_ckpt_if`` for
-checkpoints, ``sf_rob_ds_if`` for segments, ``sf_iq_ds_if`` for queue
-entries, its own credit pools) and registers it into ``sf_allow_if``. The
-counts include every group that has left RN2. Thread select subtracts the
-exact takes of each thread in the groups that the registered counts do not
-include yet (those in RN1, RN2 and DS), so that no pool is over-committed and
-no guard band is applied to a thread's own reserve.
+``sf_dispatch`` computes the allowance of each thread and resource in two
+parts from registered counts (``sf_regcnt_if`` for registers, ``sf_ckpt_if``
+for checkpoints, ``sf_rob_ds_if`` for segments, ``sf_iq_ds_if`` for queue
+entries, its own credit pools). The counts include every group that has left
+RN2 and the group in RN1. The group in DS is counted from the copy that
+``sf_dispatch`` keeps of it rather than from the queue lanes it writes, so
+an eliminated move stays counted in its queue for its cycle in DS. In a
+first cycle the occupancy and free sums are formed, and each thread's
+headroom under its limit and its unmet reserve are registered in
+``sf_partition``. The small counts of the groups in the rename pipeline
+come off the limit last, because they arrive last. In a second cycle the partition forms each
+thread's reach into the shared part, and both parts are registered into
+``sf_allow_if``. The parts reach thread select covering the groups up to the
+one picked three cycles before, and thread select takes the later takes off
+them as the table below gives.
+
+===============  ==============================================  ===============
+Field            Content                                         Lagging takes
+                                                                 subtracted
+===============  ==============================================  ===============
+``allow``        headroom under the limit, ROB in entries (tail  the thread's own
+                 room plus whole segments)
+``reach``        unmet reserve plus the shared part, ROB in      every thread's
+                 segments
+``pool``         free units, ROB in segments                     every thread's
+===============  ==============================================  ===============
+
+The allowance is the smaller of the headroom and the reach, and thread
+select forms it itself. The guard band of ``sf_partition`` covers the
+largest take of one group, because the take of the other thread of the
+group being picked does not come off a thread's reach. No pool is
+over-committed, and no guard band is applied to a thread's own reserve.
 
 2.4 Rename and Free Lists
 -------------------------
@@ -374,8 +398,8 @@ the whole unit, so the whole unit adds about one buffer level to step 4.
 Each thread offers its window, the ``WIDTH`` oldest ops of its staging
 buffer. In the first pass every window is checked as if its thread were
 first in the group. A thread is eligible when the first op of its window
-passes and the thread is active, not held and not killed. The eligible
-thread first in the thread order of section 4.3 takes rank 0 and fills slots
+passes and the thread may pick (section 4.2). The eligible
+thread first in the thread order of section 4.4 takes rank 0 and fills slots
 from slot 0. The next eligible thread takes rank 1 and follows it in a second
 pass, against the room that the rank 0 thread leaves, so a group holds at most
 two threads. A thread takes the longest prefix of its window whose ops all
@@ -386,9 +410,8 @@ with a room. The counts (ops, registers, credits, checkpoints, queue entries
 and lanes ahead of each op) depend on the window alone and are formed in
 parallel. Each room reaches the checks as a thermometer, whose bit ``v`` is
 set while the room exceeds ``v``, so a check is one bit picked by its count.
-The allowance less the thread's take in the group ahead is a compare of the
-allowance with that take plus ``v``, and the smaller of two rooms is an AND
-of their thermometers. The room of the second pass is formed behind every
+The room comes from a register (section 4.2), and the smaller of two rooms
+is an AND of their thermometers. The room of the second pass is formed behind every
 thread that can take rank 0 and for every length of its pick, with the pool
 thermometers shifted down by the use of that length. The end of the pick
 and the rank then select one, so no count is added after the first pass.
@@ -398,13 +421,85 @@ can go there stay below that queue's room. The other queue then holds its
 bound ops and the ALU ops that spilled over, and the number that spilled
 over is formed for every room of the preferred queue and picked by it. The
 staging buffer forms its next head, count and sequence number for every
-length of the pick, and the end of the pick selects one.
+length of the pick, and the end of the pick selects one. The valid bits and
+decode of each window are registered, and the next window is formed in the
+same way from the staged ops and the ops arriving in the cycle, so a pick
+starts from flops.
 
-These forms give the same picks as a serial count of the window in every
-cycle. ``make test-thread_sel`` reports the same number of ops picked in
-every test before and after them.
+These forms give the same picks as a serial count of the window against the
+same room.
 
-4.2 Stall Reasons
+The picks of each thread are registered with its window, its first sequence
+number and the ranks. The group is assembled from these registers in RN1,
+where the rank 0 thread fills slots from slot 0 and the rank 1 thread
+follows it, and the queue and port of each slot are formed there. The port
+alternation state advances with the valid slots of the group in RN1, and
+the fences are those of the pick cycle.
+
+4.2 Registered Room
+-------------------
+
+The allowances of ``sf_allow_if`` (section 2.3) cover the groups up to the
+one picked three cycles before they arrive, and they arrive too late to pick
+from in the same cycle. From the allowances of cycle ``c`` thread select
+forms the room that they leave after the takes of the groups picked in
+cycles ``c-2`` and ``c-1``, and registers it as thermometers. The group of
+cycle ``c+1`` picks from that register, shifted down by the takes of the
+group picked in cycle ``c``. The takes of each thread in a group are
+registered per thread when it is picked, so the shift starts from
+registers.
+
+A thread's own takes come off its headroom, and the takes of every thread
+come off its reach and off the pools. The room of a thread is the AND of its
+headroom and reach thermometers and the pool thermometer. The headroom and
+reach thermometers are ``2*WIDTH`` bits long, and the pools ``3*WIDTH``,
+because the second pass shifts them again by the use of the first thread. A
+new ROB segment needs one from the segment pool and from the thread's reach,
+both in segments, and the room of each thread's tail segment is carried
+with the takes in entries.
+
+Kill, hold and thread state also arrive late. They gate a thread's picks
+only after the ranks are set, and the ranks use the same gates one cycle
+old. A thread may pick when it is active and neither held nor killed now,
+was active in the cycle before, was neither held nor killed in the two
+cycles before, and no state, limit or reserve changed in the two cycles
+before. The table below lists what the pipelined allowance, the registered
+room and the late gates cost against an allowance formed from the counts of
+the cycle before the pick.
+
+==========================================  ====================================
+Event                                       Cost
+==========================================  ====================================
+Resource given back by retire or a kill     seen by thread select two cycles
+                                            later
+Take of another thread in the three         comes off a thread's reach exactly,
+groups before the pick                      where a guard band of two groups'
+                                            largest take did
+Kill or hold of a thread                    the thread picks nothing in the two
+                                            following cycles, and it may hold
+                                            room in the second pass of its
+                                            group in the cycle it arrives
+Change of state, limit or reserve           no thread picks in the two
+                                            following cycles
+==========================================  ====================================
+
+The first row costs slots in steady state where a resource that is given
+back limits the rate. The second costs room only while other threads take
+more than a guard band would have held back. The table below gives the ops
+picked by ``make test-thread_sel`` (main build, seed 1) with the allowance
+of the pick cycle (revision a5dfe67) and with the pipelined allowance.
+
+=====================  ================  ================
+Test                   Pick cycle        Pipelined
+=====================  ================  ================
+``rename_rate``        5.43 per cycle    5.43 per cycle
+``random_shared``      27,835            26,510
+``r6_kill_giveback``   18,204            16,497
+``r7_credit_return``   12,875            13,472
+``stall_reasons``      6,834             7,020
+=====================  ================  ================
+
+4.3 Stall Reasons
 -----------------
 
 For each thread and cycle, thread select reports the first reason for which
@@ -414,8 +509,11 @@ reports recovery, and one with nothing staged reports no ops staged. A thread
 that took every staged op reports none. Otherwise the reason is that of the
 first op not taken, in the pass that decided the thread's picks (the first
 pass for a thread without a rank), and a thread that was eligible but got no
-rank reports slots. The checks of an op are ordered as in the table below, and
-the first that fails gives the reason.
+rank reports slots. A thread that may not pick in the two cycles after its
+kill or hold reports recovery, and in the two cycles after a change of
+configuration every thread reports slots. The reason is formed in RN1 from registers and
+is valid in the same cycle as the group. The checks of an op are ordered as
+in the table below, and the first that fails gives the reason.
 
 =====  ==================  ====================================================
 Order  Reason              The op fails when
@@ -437,7 +535,7 @@ The unit test ``stall_reasons`` of ``make test-thread_sel`` closes resources
 of each thread by zero limits while one thread runs free, and compares every
 thread's reason with this order.
 
-4.3 Thread Order and Starvation
+4.4 Thread Order and Starvation
 -------------------------------
 
 The thread order for a group is formed in the cycle before from registered
@@ -449,14 +547,20 @@ slot. It is starving when its wait reaches the bound in force less the thread
 count, so that it gets a slot within the bound even behind every other
 starving thread.
 
+The branch cap includes the rule that a thread renames no second branch
+without a checkpoint while one is open. A thread whose oldest op is such a
+branch waits until the open branch resolves, however long its operands take
+(a load miss, for example), and the bound does not cover that wait.
+
 The thread select checker asserts the bound in every test that binds it. It
-counts a thread as ready when, in addition, its oldest op fits both its own
-allowance and the free pools after the group ahead, because a pool held empty
-outside the engine (load and store credits not yet granted) is no wait of
-thread select. A bound below the thread count is checked as the thread count,
+counts a thread as ready when, in addition, its oldest op fits the room that
+thread select derived from its own allowance and the free pools, because a
+pool held empty outside the engine (load and store credits not yet granted)
+is no wait of thread select. A cycle in which the thread may not pick counts
+as waiting. A bound below the thread count is checked as the thread count,
 because every thread may fill a group in turn.
 
-4.4 Timing
+4.5 Timing
 ----------
 
 The table below gives the worst setup slack of ``sf_thread_sel`` alone at the
@@ -470,6 +574,7 @@ State                               In to reg     Reg to reg    Cells     Worst
 Serial counts of the window         -1,978 ps     not recorded  over 40k  -1,978 ps
 Thermometers, shift after rank      -1,246 ps     -1,110 ps     120,073   -1,246 ps
 Room formed for every pick length   -1,195 ps     -1,068 ps     140,303   -1,195 ps
+Registered room, group in RN1       +890 ps       -716 ps       153,630   -716 ps
 ==================================  ============  ============  ========  ==========
 
 The worst path with the pool shift after the rank starts at an allowance
@@ -484,6 +589,14 @@ pick (section 4.1) removes the shift from the path but not the fanout of the
 rank select. With it the worst path runs from a pool allowance input through
 6 cells of the first-pass run of thread 2, 18 cells of rank select that
 include a chain of 11 buffers, and 15 cells of the second-pass run, to the
-registered stall reason, 65 cells in all. The thermometers and the counts formed for every room of the
-preferred integer queue also triple the cell count, which layout must allow
-for.
+registered stall reason, 65 cells in all. The thermometers and the counts
+formed for every room of the preferred integer queue also triple the cell
+count, which layout must allow for.
+
+The registered room of section 4.2 was measured at revision 2b6f543, with
+one cycle of allowance lag. No input then reaches the picks, and the
+reg-to-out and in-to-out groups meet 400 MHz with +821 ps and +735 ps. The
+worst path, 71 cells with 17 buffers, starts at the staging head pointer of
+thread 2 and runs through the window select (718 ps), the first-pass run
+(to 1,467 ps), the rank select (to 1,975 ps) and the second-pass run (to
+2,710 ps) into the next sequence number of the staging buffer (3,208 ps).

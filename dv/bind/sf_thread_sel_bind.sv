@@ -24,12 +24,14 @@ bind sf_thread_sel sf_thread_sel_chk u_sf_thread_sel_chk (
     .starve_bound(ctl.starve_bound),
     .win_valid   (win_valid),
     .win_dec     (win_dec),
+    .win_uop     (win_uop),
     .fb_open     (fb_open),
     .br_room     (br_room),
     .allow       (allow.allow),
+    .reach       (allow.reach),
     .pool        (allow.pool),
-    .lag         (lag),
-    .lag_all     (lag_all),
-    .lag_segs    (lag_segs),
-    .tail        (tail)
+    .own_room    (own),
+    .pool_room   (pool),
+    .tail_room   (tail_above),
+    .segs_room   (new_seg)
 );
