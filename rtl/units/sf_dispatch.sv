@@ -332,6 +332,42 @@ module sf_dispatch
   end
 
   // ===========================================================================
+  // Integer queues under a fence
+  // ===========================================================================
+  // A fenced ALU port leaves its queue one port, and the ops already steered
+  // there would swamp it while the other queue's two ports had room. Each
+  // thread's limit in such a queue is therefore halved while the fence
+  // stands, no lower than its reserve, and ALU ops go to the other queue
+  // first.
+  logic [NUM_QUEUES-1:0] halved;
+  logic [NUM_QUEUES-1:0] one_open;
+
+  always_comb begin
+    halved   = '0;
+    one_open = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q == Q_INT_A || q == Q_INT_B) begin
+        if (Q_PORTS[q] == 2) halved[q] = ctl.fence[Q_PORT0[q]] || ctl.fence[Q_PORT0[q]+1];
+        one_open[q] = (Q_PORTS[q] == 1) || halved[q];
+      end
+    end
+  end
+
+  cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] room_limit;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        room_limit[t][r] = ctl.limit[t][r];
+        if (r >= RES_Q0 && halved[r-RES_Q0]) begin
+          room_limit[t][r] = ctl.limit[t][r] >> 1;
+          if (room_limit[t][r] < ctl.reserve[t][r]) room_limit[t][r] = ctl.reserve[t][r];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Partitions
   // ===========================================================================
   cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] part;
@@ -342,7 +378,7 @@ module sf_dispatch
 
     always_comb begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        limit[t]   = ctl.limit[t][r];
+        limit[t]   = room_limit[t][r];
         reserve[t] = ctl.reserve[t][r];
       end
     end
@@ -381,17 +417,17 @@ module sf_dispatch
     end
   end
 
-  // Integer queue with fewer entries in use per port, INT_A on a tie. The
-  // queues have one or two ports, so the cross products are shifts.
+  // Integer queue with fewer entries in use per open port, INT_A on a tie.
+  // The queues have one or two open ports, so the cross products are shifts.
   sum_t int_a_used;
   sum_t int_b_used;
   logic int_b_first;
 
   always_comb begin
-    int_a_used  = (sum_t'(Q_ENTRIES[Q_INT_A]) - sum_t'(free[RES_Q0+Q_INT_A])) *
-        sum_t'(Q_PORTS[Q_INT_B]);
-    int_b_used  = (sum_t'(Q_ENTRIES[Q_INT_B]) - sum_t'(free[RES_Q0+Q_INT_B])) *
-        sum_t'(Q_PORTS[Q_INT_A]);
+    int_a_used = sum_t'(Q_ENTRIES[Q_INT_A]) - sum_t'(free[RES_Q0+Q_INT_A]);
+    int_b_used = sum_t'(Q_ENTRIES[Q_INT_B]) - sum_t'(free[RES_Q0+Q_INT_B]);
+    if (!one_open[Q_INT_B]) int_a_used = int_a_used <<< 1;
+    if (!one_open[Q_INT_A]) int_b_used = int_b_used <<< 1;
     int_b_first = int_b_used < int_a_used;
   end
 
