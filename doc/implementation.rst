@@ -144,6 +144,7 @@ a negative figure misses 400 MHz, and "none" marks a group without a path.
 Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  In-to-out
 =================  =======  =======  ======  ==========  =========  ==========  =========
 ``sf_thread_sel``  adc27bd  114,336  5,263   -1,786.0    -1,978.3   1,409.3     684.2
+``sf_thread_sel``  2b6f543  153,630  8,555   -716.2      889.8      821.2       734.7
 ``sf_rat``         adc27bd  158,484  4,120   963.3       329.3      219.2       -419.2
 ``sf_rat``         a5dfe67  165,797  5,412   747.6       265.0      519.4       284.0
 ``sf_iq``          adc27bd  432,318  22,030  344.6       -239.2     440.0       287.0
@@ -154,6 +155,7 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_rob_tags``    2dd2662  30,345   2,088   1,882.4     1,234.4    1,174.1     530.2
 ``sf_dispatch``    a5dfe67  57,573   1,873   -2,042.5    -3,200.7   1,162.7     47.6
 ``sf_freelist``    a5dfe67  212,356  6,459   649.4       -40.1      1,075.0     476.7
+``sf_freelist``    8fc3395  215,174  6,459   1,148.0     277.4      1,086.4     476.7
 ``sf_ckpt``        a5dfe67  156,641  19,545  1,334.1     681.6      1,634.6     none
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
@@ -164,6 +166,23 @@ recording only the in-to-reg and reg-to-reg groups: -1,245.8 ps and
 allowance input through the rank select of the second-pass room to the stall
 register, 65 cells deep, 11 of them a buffer chain of about 560 ps.
 
+Revision 2b6f543 registers the allowance inside thread select, so the pick no
+longer starts at an input and the in-to-reg group meets 400 MHz. The worst
+path is now reg-to-reg, from the head of a staging buffer
+(``g_stage[2].u_stage.head_q``) back to its head sequence (``head_seq``), 71
+cells deep with 17 buffers. The table below gives its arrival after each
+step.
+
+==================================  ============
+Step                                Arrival (ps)
+==================================  ============
+Window select                       718
+First-pass run                      1,467
+Rank select                         1,975
+Second-pass run                     2,710
+Staging head update                 3,208
+==================================  ============
+
 The table below names the target and the RTL revision of each figure above,
 with the wall-clock time of the synthesis step and of timing on the shared
 machine.
@@ -172,6 +191,7 @@ machine.
 Unit               Target                                Commit   Synthesis  Timing
 =================  ====================================  =======  =========  ======
 ``sf_thread_sel``  ``make synth-thread_sel``             adc27bd  1,867 s    549 s
+``sf_thread_sel``  ``make synth-thread_sel``             2b6f543  1,814 s    416 s
 ``sf_rat``         ``make synth-rat``                    adc27bd  2,097 s    254 s
 ``sf_rat``         ``make synth-rat``                    a5dfe67  1,007 s    135 s
 ``sf_iq``          ``make synth-iq``                     adc27bd  5,554 s    981 s
@@ -182,6 +202,7 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_rob_tags``    ``make synth-unit UNIT=sf_rob_tags``  2dd2662  542 s      91 s
 ``sf_dispatch``    ``make synth-dispatch``               a5dfe67  701 s      94 s
 ``sf_freelist``    ``make synth-freelist``               a5dfe67  1,568 s    117 s
+``sf_freelist``    ``make synth-freelist``               8fc3395  2,221 s    201 s
 ``sf_ckpt``        ``make synth-ckpt``                   a5dfe67  470 s      113 s
 =================  ====================================  =======  =========  ======
 
@@ -236,7 +257,11 @@ in-to-reg path from the floating-point flag of an allocation
 the pops of the file, sets the count of each popped register in a count bank
 (``g_count[5].u_count``), selects the zero flag of the released register and
 checks the lower lanes for the same register. Four push lanes miss, by 6.3 ps
-to 40.1 ps. ``sf_ckpt`` meets 400 MHz in every group, and its worst path
+to 40.1 ps. Revision 8fc3395 tests each count for zero without the set of a
+same-cycle pop, so the allocation no longer reaches the push, and every path
+group meets 400 MHz. Its worst path runs from a move increment
+(``rename_inc_tag``) through a count bank to the same push register, 28 cells
+deep. ``sf_ckpt`` meets 400 MHz in every group, and its worst path
 runs from the thread of the TS group (``ts_tid``) to the checkpoint occupancy
 register, 23 cells deep.
 
@@ -298,17 +323,43 @@ machine less loaded, passed the generic synthesis at about 8.0 GB and reached
 the ``abc`` mapping after about two hours. ``abc`` maps the kept modules one
 after another, and in the next hour it finished only the first few modules of
 ``sf_busy``, so the run was stopped after 2 h 42 min without a netlist. The
-unit runs of section 5 show why: the mapping of ``sf_iq`` alone takes about
-38 minutes, and ``sf_freelist`` does not finish within an hour.
+unit runs show why: the mapping of ``sf_iq`` alone takes about 38 minutes,
+and the ready table of ``sf_busy`` and the entry store of ``sf_rob`` are each
+one kept module many times the size of any module that has been mapped
+(section 8).
 
 The cell count of the engine is therefore estimated from the unit runs. The
-five units measured so far hold 745,364 cells between them (section 5), so
-the engine is far past the 40,000 cells up to which the layout flow takes a
-block whole. ``sf_iq`` (432,318 cells), ``sf_rat`` and ``sf_thread_sel`` are
-each past that limit alone, so the layout flow must take them at reduced
-sizes, and ``sf_cfg`` and ``sf_replay`` can be taken whole. The paths between
-units, which no unit run can see, have not been timed. The unit SDC leaves
-each side of such a path 70% of the cycle.
+table below gives the latest figure of each of the ten units (section 5) and
+whether the layout flow can take the unit whole, which it does up to 40,000
+cells.
+
+=================  =======  =========  ===============
+Unit               Commit   Cells      Layout
+=================  =======  =========  ===============
+``sf_thread_sel``  2b6f543  153,630    reduced sizes
+``sf_rat``         a5dfe67  165,797    reduced sizes
+``sf_freelist``    8fc3395  215,174    reduced sizes
+``sf_ckpt``        a5dfe67  156,641    reduced sizes
+``sf_rob``         none     see below  reduced sizes
+``sf_dispatch``    a5dfe67  57,573     reduced sizes
+``sf_iq``          040c6f6  446,922    reduced sizes
+``sf_busy``        none     see below  reduced sizes
+``sf_replay``      ff10b72  3,857      whole
+``sf_cfg``         19c81d1  38,933     whole
+=================  =======  =========  ===============
+
+The eight measured units hold 1,238,527 cells. ``sf_rob`` and ``sf_busy``
+have no figure (section 8), and each is past 40,000 cells by a wide margin.
+The branch-tag store of ``sf_rob`` alone (``sf_rob_tags``) maps to 30,345
+cells. The input that ``abc`` receives for the entry store of ``sf_rob``
+holds 498,741 gates and that for the integer ready table of ``sf_busy``
+holds 271,127 gates, against 74,708 gates for the body of ``sf_ckpt``, which
+maps to 156,641 cells. The engine is therefore well above 1.25 million cells,
+more than 30 times the size that the layout flow takes whole. ``sf_cfg`` is
+within 3% of that limit.
+
+The paths between units, which no unit run can see, have not been timed. The
+unit SDC leaves each side of such a path 70% of the cycle.
 
 8 Runs Without a Result
 =======================
@@ -316,12 +367,17 @@ each side of such a path 70% of the cycle.
 The table below lists the unit runs that ended without a figure. A run stopped
 by hand or by its wall-clock limit is recorded here and never as a figure.
 
-=================  ==========================  =======  ========  ===================================
-Unit               Target                      Commit   Stopped   Last pass started
-=================  ==========================  =======  ========  ===================================
-``sf_freelist``    ``make synth-freelist``     adbfc47  1,570 s   ``abc`` on ``u_fp``, after 1,110 s
-``sf_freelist``    ``make synth-freelist``     889562d  1,500 s   ``abc`` on ``u_fp``, after 413 s
-=================  ==========================  =======  ========  ===================================
+The last pass is the one running when the run stopped, and its start is
+given in seconds from the start of the run.
+
+=================  ==========================  =======  ========  ===========================  ========
+Unit               Target                      Commit   Stopped   Last pass                    Started
+=================  ==========================  =======  ========  ===========================  ========
+``sf_freelist``    ``make synth-freelist``     adbfc47  1,570 s   ``abc`` on ``u_fp``          460 s
+``sf_freelist``    ``make synth-freelist``     889562d  1,500 s   ``abc`` on ``u_fp``          413 s
+``sf_rob``         ``make synth-rob``          a5dfe67  4,000 s   ``abc`` on ``u_entries``     1,460 s
+``sf_busy``        ``make synth-busy``         a5dfe67  4,000 s   ``abc`` on ``g_file[1]``     3,543 s
+=================  ==========================  =======  ========  ===========================  ========
 
 The run of ``sf_freelist`` had a limit of 3,600 s and was stopped by hand after
 1,570 s to give a re-timing of ``sf_iq`` the machine. Reading the sources took
@@ -360,6 +416,30 @@ Module mapped by ``abc``   Calls    Total time  Time of one call
 ``sf_freelist_file``       2        90 s        48 s and 42 s
 =========================  =======  ==========  ==================
 
+The run of ``sf_rob`` at revision a5dfe67 had a limit of 4,000 s
+(``SYN_TIME_LIMIT=4000``) and reached it. Reading took 13 s and the generic
+passes with the hierarchy sizing 1,189 s, on a machine shared with two other
+synthesis runs. ``abc`` then mapped the body of the unit in 3 s and the
+committed alias tables (``u_cmt``, 63,384 gates in its input) in 255 s. It
+spent the remaining 2,540 s on the entry store (``u_entries``,
+``sf_rob_entries``) without finishing it. The input of that call holds
+498,741 gates, or 1,207,516 AND nodes at 248 levels after structural hashing.
+The largest module mapped so far, the alias table of ``sf_rat`` with 150,997
+gates in its input, took 778 s at revision a5dfe67. The segment state, retire, branch tags, recovery and walker modules were
+not reached. The run time would fall if the entries were held in banks of a
+few segments, each its own module, with the reads across all 320 entries in
+read modules of their own, as in ``sf_freelist``.
+
+The run of ``sf_busy`` at revision a5dfe67 also had a limit of 4,000 s and
+reached it. Reading took 20 s and the generic passes 541 s. The small modules
+mapped in seconds, and then ``abc`` spent 2,368 s on the integer ready table
+(``g_file[0].u_table``, ``sf_busy_table``), whose input holds 271,127 gates,
+or 684,370 AND nodes at 90 levels after structural hashing. The run stopped
+457 s into the floating-point table (``g_file[1].u_table``, 213,089 gates).
+Each table holds the update of every register (cancel, 16 wakeup compares,
+hit clear and six DS writes) and the 18 source lookups with their same-cycle
+bypass in one module.
+
 Earlier runs of ``sf_freelist`` and ``sf_rob`` had not finished their mapping
 after about an hour on the shared machine. Those runs kept no time-stamped log.
 
@@ -369,8 +449,8 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 The items below have no figure from the flow described above.
 
 * ``sf_rob`` and ``sf_busy`` have no unit figure (section 8).
-* The misses of ``sf_thread_sel``, ``sf_dispatch`` and ``sf_freelist`` have
-  not been re-timed after a fix.
+* The miss of ``sf_dispatch`` at revision a5dfe67 has not been re-timed
+  after a fix.
 * ``make synth`` on the whole engine has no result (section 7).
 * ``make pnr`` was not run on any unit.
 * Hold slack is reported with ideal clocks before placement, so it is not a
