@@ -159,30 +159,6 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_ckpt``        a5dfe67  156,641  19,545  1,334.1     681.6      1,634.6     none
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
-Two later revisions of ``sf_thread_sel`` were timed with the same target,
-recording only the in-to-reg and reg-to-reg groups: -1,245.8 ps and
--1,109.5 ps at 120,073 cells (f1edcd2), and -1,194.6 ps and -1,067.7 ps at
-140,303 cells (5d28da9). The worst path of the later one runs from the pool
-allowance input through the rank select of the second-pass room to the stall
-register, 65 cells deep, 11 of them a buffer chain of about 560 ps.
-
-Revision 2b6f543 registers the allowance inside thread select, so the pick no
-longer starts at an input and the in-to-reg group meets 400 MHz. The worst
-path is now reg-to-reg, from the head of a staging buffer
-(``g_stage[2].u_stage.head_q``) back to its head sequence (``head_seq``), 71
-cells deep with 17 buffers. The table below gives its arrival after each
-step.
-
-==================================  ============
-Step                                Arrival (ps)
-==================================  ============
-Window select                       718
-First-pass run                      1,467
-Rank select                         1,975
-Second-pass run                     2,710
-Staging head update                 3,208
-==================================  ============
-
 The table below names the target and the RTL revision of each figure above,
 with the wall-clock time of the synthesis step and of timing on the shared
 machine.
@@ -206,13 +182,37 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_ckpt``        ``make synth-ckpt``                   a5dfe67  470 s      113 s
 =================  ====================================  =======  =========  ======
 
-The worst path of ``sf_thread_sel`` starts at the allowance input
-(``allow_allow``), runs through the first and second slot runs of a thread
-(``g_first[3].u_run`` and ``g_second[3].u_run``) and ends at the staged count
-of a staging buffer (``g_stage[3].u_stage.staged``). It is 81 cells deep, and
+At revision adc27bd the worst path of ``sf_thread_sel`` starts at the
+allowance input (``allow_allow``), runs through the first and second slot
+runs of a thread (``g_first[3].u_run`` and ``g_second[3].u_run``) and ends at
+the staged count of a staging buffer (``g_stage[3].u_stage.staged``). It is 81 cells deep, and
 23 of them are buffers that ``abc`` inserted for high-fanout nets (1,207 ps).
 The worst reg-to-reg path takes the same route from the TS group register
 (``ts.valid``) and is 97 cells deep.
+
+Two later revisions of ``sf_thread_sel`` were timed with the same target,
+recording only the in-to-reg and reg-to-reg groups: -1,245.8 ps and
+-1,109.5 ps at 120,073 cells (f1edcd2), and -1,194.6 ps and -1,067.7 ps at
+140,303 cells (5d28da9). The worst path of the later one runs from the pool
+allowance input through the rank select of the second-pass room to the stall
+register, 65 cells deep, 11 of them a buffer chain of about 560 ps.
+
+Revision 2b6f543 registers the allowance inside thread select, so the pick no
+longer starts at an input and the in-to-reg group meets 400 MHz. The worst
+path is now reg-to-reg, from the head of a staging buffer
+(``g_stage[2].u_stage.head_q``) back to its head sequence (``head_seq``), 71
+cells deep with 17 buffers. The table below gives its arrival after each
+step.
+
+==================================  ============
+Step                                Arrival (ps)
+==================================  ============
+Window select                       718
+First-pass run                      1,467
+Rank select                         1,975
+Second-pass run                     2,710
+Staging head update                 3,208
+==================================  ============
 
 At revision adc27bd the only miss of ``sf_rat`` was the feedthrough from
 ``kill_seq`` to ``ckpt_snap_map``, 32 cells against the 1,000 ps that the I/O
@@ -261,8 +261,9 @@ to 40.1 ps. Revision 8fc3395 tests each count for zero without the set of a
 same-cycle pop, so the allocation no longer reaches the push, and every path
 group meets 400 MHz. Its worst path runs from a move increment
 (``rename_inc_tag``) through a count bank to the same push register, 28 cells
-deep. ``sf_ckpt`` meets 400 MHz in every group, and its worst path
-runs from the thread of the TS group (``ts_tid``) to the checkpoint occupancy
+deep.
+
+``sf_ckpt`` meets 400 MHz in every group, and its worst path runs from the thread of the TS group (``ts_tid``) to the checkpoint occupancy
 register, 23 cells deep.
 
 ``sf_rob_tags`` (revision 2dd2662) holds the branch tags of accepted ops that
