@@ -154,6 +154,7 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_cfg``         19c81d1  38,933   4,175   1,229.6     193.8      1,448.9     none
 ``sf_rob_tags``    2dd2662  30,345   2,088   1,882.4     1,234.4    1,174.1     530.2
 ``sf_dispatch``    a5dfe67  57,573   1,873   -2,042.5    -3,200.7   1,162.7     47.6
+``sf_dispatch``    ee9fe81  49,257   3,473   134.9       -1,304.6   1,156.4     -0.5
 ``sf_freelist``    a5dfe67  212,356  6,459   649.4       -40.1      1,075.0     476.7
 ``sf_freelist``    8fc3395  215,174  6,459   1,148.0     277.4      1,086.4     476.7
 ``sf_ckpt``        a5dfe67  156,641  19,545  1,334.1     681.6      1,634.6     none
@@ -177,6 +178,7 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_cfg``         ``make synth-cfg``                    19c81d1  221 s      21 s
 ``sf_rob_tags``    ``make synth-unit UNIT=sf_rob_tags``  2dd2662  542 s      91 s
 ``sf_dispatch``    ``make synth-dispatch``               a5dfe67  701 s      94 s
+``sf_dispatch``    ``make synth-dispatch``               ee9fe81  1,488 s    306 s
 ``sf_freelist``    ``make synth-freelist``               a5dfe67  1,568 s    117 s
 ``sf_freelist``    ``make synth-freelist``               8fc3395  2,221 s    201 s
 ``sf_ckpt``        ``make synth-ckpt``                   a5dfe67  470 s      113 s
@@ -249,6 +251,14 @@ cells, about 2.4 ns, in the partition of one issue queue
 register (``rn2_tid_q``) and takes the same sums and the partition of the
 reorder buffer (``g_part[0].u_part``), 97 cells deep with 12 buffers. The
 partition arithmetic alone is close to a full cycle at the slow corner.
+
+Revision ee9fe81 computes the allowance in two registered stages, and the
+reg-to-reg group then meets 400 MHz. The in-to-reg path still misses by
+1,304.6 ps. It runs from ``rn_tid`` through the lane allocation of ``u_ds``
+(950 ps), the occupancy sum of a queue and the headroom subtraction into the
+headroom register of its partition (``g_part[9].u_part.head``), 69 cells
+deep with 10 buffers. The feedthrough from ``rn_tid`` through the DS lanes to
+``iq_ds_tid`` misses by 0.5 ps with 20 cells.
 
 The only miss of ``sf_freelist`` at revision a5dfe67 is -40.1 ps on the
 in-to-reg path from the floating-point flag of an allocation
@@ -342,14 +352,14 @@ Unit               Commit   Cells      Layout
 ``sf_freelist``    8fc3395  215,174    reduced sizes
 ``sf_ckpt``        a5dfe67  156,641    reduced sizes
 ``sf_rob``         none     see below  reduced sizes
-``sf_dispatch``    a5dfe67  57,573     reduced sizes
+``sf_dispatch``    ee9fe81  49,257     reduced sizes
 ``sf_iq``          040c6f6  446,922    reduced sizes
 ``sf_busy``        none     see below  reduced sizes
 ``sf_replay``      ff10b72  3,857      whole
 ``sf_cfg``         19c81d1  38,933     whole
 =================  =======  =========  ===============
 
-The eight measured units hold 1,238,527 cells. ``sf_rob`` and ``sf_busy``
+The eight measured units hold 1,230,211 cells. ``sf_rob`` and ``sf_busy``
 have no figure (section 8), and each is past 40,000 cells by a wide margin.
 The branch-tag store of ``sf_rob`` alone (``sf_rob_tags``) maps to 30,345
 cells. The input that ``abc`` receives for the entry store of ``sf_rob``
@@ -450,9 +460,10 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 The items below have no figure from the flow described above.
 
 * ``sf_rob`` and ``sf_busy`` have no unit figure (section 8).
-* The miss of ``sf_dispatch`` at revision a5dfe67 has not been re-timed
-  after a fix.
-* ``make synth`` on the whole engine has no result (section 7).
+* ``make synth`` on the whole engine has no result (section 7), and the
+  paths between units have not been timed.
+* The edge build has not been synthesized, because every target reads the
+  main build.
 * ``make pnr`` was not run on any unit.
 * Hold slack is reported with ideal clocks before placement, so it is not a
   sign-off figure.
