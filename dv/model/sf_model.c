@@ -19,6 +19,17 @@ typedef struct {
   long     kill_cycle;
 } expect_kill_t;
 
+// Checkpoint of a branch as seen on the ports
+enum { BR_UNKNOWN, BR_CKPT, BR_NONE, BR_KILLED };
+
+#define SFM_BRANCH_STATES 8192
+#define SFM_CAP_PAIRS     16
+
+typedef struct {
+  long long uid;
+  int       state;
+} branch_state_t;
+
 typedef struct {
   trace_rec_t  *trace;
   int           count;
@@ -87,6 +98,14 @@ static struct {
   long       credit[2];
   long       filled[2];
   long       grants[2];
+  long       credit_total[2];
+
+  // branch checkpoints as the ports show them, for the wait monitor
+  long long  next_branch_uid;
+  branch_state_t branch_state[SFM_BRANCH_STATES];
+  int        no_ckpt[SFM_MAX_THREADS];
+  int        cap_pairs;
+  long long  cap_pair[SFM_CAP_PAIRS][2];
 } m;
 
 // =============================================================================
@@ -304,6 +323,7 @@ void sfm_reset(void)
   memset(m.credit, 0, sizeof m.credit);
   memset(m.filled, 0, sizeof m.filled);
   memset(m.grants, 0, sizeof m.grants);
+  memset(m.credit_total, 0, sizeof m.credit_total);
   memset(m.rec, 0, sizeof m.rec);
 }
 
@@ -499,6 +519,13 @@ void sfm_fe_accept(int tid, int count)
     if (slot->valid && seq_in_flight(t, t->fe_seq))
       error("thread %d: sequence %u reused while in flight", tid, t->fe_seq);
     *slot = t->ahead[k];
+    if (slot->inst.cls == OC_BRANCH && slot->inst.op != RV_JAL) {
+      branch_state_t *b;
+      slot->branch_uid = ++m.next_branch_uid;
+      b = &m.branch_state[slot->branch_uid % SFM_BRANCH_STATES];
+      b->uid = slot->branch_uid;
+      b->state = m.no_ckpt[tid] ? BR_NONE : BR_UNKNOWN;
+    }
     t->fe_seq = seq_add(t->fe_seq, 1);
   }
   memmove(&t->ahead[0], &t->ahead[count], sizeof(sent_t) * (size_t)(t->ahead_count - count));
@@ -578,8 +605,12 @@ void sfm_kill(int tid, int kseq, int trap)
   else if (t->ahead_count) t->fetch_idx = t->ahead[0].resume_idx;
   t->wrong_mode = 0;
   t->ahead_count = 0;
-  for (uint32_t s = k; s != t->fe_seq; s = seq_add(s, 1))
+  for (uint32_t s = k; s != t->fe_seq; s = seq_add(s, 1)) {
+    branch_state_t *b = &m.branch_state[t->sent[s].branch_uid % SFM_BRANCH_STATES];
+    if (t->sent[s].branch_uid && b->uid == t->sent[s].branch_uid && b->state == BR_UNKNOWN)
+      b->state = BR_KILLED;
     t->sent[s].valid = 0;
+  }
   t->fe_seq = k;
   release_owned(tid, k);
 }
@@ -798,6 +829,7 @@ int sfm_issue(int port, int tid, int seq, int cls, int func,
     op->sdata = res.store_data;
   }
   op->issues[part]++;
+  op->issued_at[part] = m.cycle;
 
   // Record
   int id = m.next_rec;
@@ -855,6 +887,7 @@ int sfm_branch_resolve(int id)
 
   if (!seq_in_flight(t, rc->seq) || !op->valid) return rc->mispredict;
   op->resolved = 1;
+  op->resolved_at = m.cycle;
   if (op->trace_idx >= 0 && op->trace_idx + 1 < t->count &&
       rc->next_pc != t->trace[op->trace_idx + 1].pc)
     error("thread %d seq %u: %s at %" PRIx64 " goes to %" PRIx64 ", the trace to %" PRIx64,
@@ -886,23 +919,281 @@ void sfm_branch_ckpt(int tid, int seq, int ckpt_valid)
   thread_t *t = &m.thread[tid];
   sent_t *op = &t->sent[(uint32_t)seq & m.seq_mask];
 
-  if (seq_in_flight(t, (uint32_t)seq & m.seq_mask) && op->valid && ckpt_valid) op->ckpt_seen = 1;
+  if (!seq_in_flight(t, (uint32_t)seq & m.seq_mask) || !op->valid) return;
+  if (ckpt_valid) op->ckpt_seen = 1;
+  if (op->branch_uid) {
+    branch_state_t *b = &m.branch_state[op->branch_uid % SFM_BRANCH_STATES];
+    if (b->uid == op->branch_uid) b->state = ckpt_valid ? BR_CKPT : BR_NONE;
+  }
 }
 
-// Ops taken after the oldest unresolved branch of the thread that may hold
-// no checkpoint. A branch counts until one of its packets shows a
-// checkpoint, because the ports show nothing of it before its issue.
-int sfm_cap_depth(int tid)
+// =============================================================================
+// Rename wait monitor
+// =============================================================================
+// A thread that the ports show waiting for rename slots may be held by its
+// own state instead. The oldest staged op is not visible, so every op that
+// may be the oldest staged one is checked, and the thread counts as held
+// when any of them is. The counts taken at thread select are bounded from
+// above: every queue entry is held until its op issues, and every move and
+// zero idiom is charged as an ordinary op.
+enum {
+  RES_ROB, RES_IREG, RES_FREG, RES_CKPT, RES_LD, RES_ST,
+  RES_INT_A, RES_INT_B, RES_MEM, RES_Q9, RES_Q10, RES_COUNT
+};
+
+#define WAIT_SERIAL    1
+#define WAIT_LIMIT     2
+#define WAIT_CREDIT    4
+#define WAIT_CAP_FULL  8
+#define SEG_ENTRIES    8
+#define BRANCH_CAP     32
+
+static int wait_limit[SFM_MAX_THREADS][RES_COUNT];
+static int wait_reserve[SFM_MAX_THREADS][RES_COUNT];
+
+void sfm_set_no_ckpt(int tid, int none)
+{
+  if (tid >= 0 && tid < SFM_MAX_THREADS) m.no_ckpt[tid] = none;
+}
+
+void sfm_set_wait_limit(int tid, int res, int value)
+{
+  if (tid >= 0 && tid < SFM_MAX_THREADS && res >= 0 && res < RES_COUNT)
+    wait_limit[tid][res] = value;
+}
+
+void sfm_set_wait_reserve(int tid, int res, int value)
+{
+  if (tid >= 0 && tid < SFM_MAX_THREADS && res >= 0 && res < RES_COUNT)
+    wait_reserve[tid][res] = value;
+}
+
+static int is_serial(const sent_t *op)
+{
+  return op->inst.cls == OC_SYS || op->inst.cls == OC_AMO;
+}
+
+static int is_cap_branch(const sent_t *op)
+{
+  return op->branch_uid != 0;
+}
+
+// The op holds its queue entry until it issues, and for a few cycles after
+static int entry_held(const sent_t *op, int part, int lag)
+{
+  return op->issues[part] <= op->cancels[part] || m.cycle - op->issued_at[part] < lag;
+}
+
+static int fp_queue(void)
+{
+  return m.edge ? RES_Q9 : RES_Q10;
+}
+
+// Queue of each part, -1 for an ALU op that either integer queue takes
+static void op_queues(const sent_t *op, int *main_queue, int *data_queue)
+{
+  *data_queue = -2;
+  switch (op->inst.cls) {
+    case OC_ALU:    *main_queue = -1; break;
+    case OC_BRANCH: *main_queue = RES_INT_B; break;
+    case OC_MUL:
+    case OC_DIV:
+    case OC_SYS:    *main_queue = RES_INT_A; break;
+    case OC_FPU:
+    case OC_FDIV:   *main_queue = fp_queue(); break;
+    case OC_LOAD:   *main_queue = RES_MEM; break;
+    case OC_STORE:
+    case OC_AMO:
+      *main_queue = RES_MEM;
+      if (op_parts(&op->inst) == 2) *data_queue = RES_Q9;
+      break;
+    default:        *main_queue = -2; break;
+  }
+}
+
+static int seg_max(int entries)
+{
+  return entries <= 0 ? 0 : (entries + SEG_ENTRIES - 2) / SEG_ENTRIES + 1;
+}
+
+static int needs_ld(const sent_t *op)
+{
+  return op->inst.cls == OC_LOAD || op->inst.cls == OC_AMO;
+}
+
+static int needs_st(const sent_t *op)
+{
+  return op->inst.cls == OC_STORE;
+}
+
+// Room for one more credit of the thread out of the pool that the engine
+// holds, after the unmet reserves of the other active threads. Staged ops
+// are counted as claims on the pool, and only ops whose slot is filled as
+// meeting a reserve, so the room is a lower bound.
+static long pool_room_min(int tid, int kind, int active)
+{
+  int res = kind ? RES_ST : RES_LD;
+  long room = m.credit[kind];
+
+  for (int u = 0; u < m.threads; u++) {
+    thread_t *t = &m.thread[u];
+    long filled = 0;
+    if (t->trace)
+      for (uint32_t s = t->rt_seq; s != t->fe_seq; s = seq_add(s, 1)) {
+        const sent_t *op = &t->sent[s];
+        if (!op->valid || !(kind ? needs_st(op) : needs_ld(op))) continue;
+        if (op->filled) filled++;
+        else room--;
+      }
+    if (u != tid && u < active && filled < wait_reserve[u][res])
+      room -= wait_reserve[u][res] - filled;
+  }
+  return room;
+}
+
+// Slots of retired ops that the load-store queue has not yet granted back.
+// Each may still count against its thread, and any thread may own them.
+// The slot count is taken as the most ever granted or filled at once.
+static long credits_in_transit(int kind)
+{
+  long live = 0;
+  for (int u = 0; u < m.threads; u++) {
+    thread_t *t = &m.thread[u];
+    if (!t->trace) continue;
+    for (uint32_t s = t->rt_seq; s != t->fe_seq; s = seq_add(s, 1)) {
+      const sent_t *op = &t->sent[s];
+      if (op->valid && op->filled && (kind ? needs_st(op) : needs_ld(op))) live++;
+    }
+  }
+  live = m.credit_total[kind] - m.credit[kind] - live;
+  return live > 0 ? live : 0;
+}
+
+static void add_pair(long long a, long long b, int *flags)
+{
+  for (int k = 0; k < m.cap_pairs; k++)
+    if (m.cap_pair[k][0] == a && m.cap_pair[k][1] == b) return;
+  if (m.cap_pairs == SFM_CAP_PAIRS) {
+    *flags |= WAIT_CAP_FULL;
+    return;
+  }
+  m.cap_pair[m.cap_pairs][0] = a;
+  m.cap_pair[m.cap_pairs][1] = b;
+  m.cap_pairs++;
+}
+
+// Checks the ops from first_back to last_back places before the newest
+// accepted op, with the threads below active holding reserves. Returns WAIT_ flags, and leaves the branch pairs that hold
+// the thread at its branch cap when neither branch of a pair holds a
+// checkpoint. A branch resolved less than resolve_lag cycles ago still holds.
+int sfm_wait_scan(int tid, int active, int first_back, int last_back, int queue_lag,
+                  int resolve_lag)
 {
   thread_t *t = &m.thread[tid];
+  const int *limit = wait_limit[tid];
+  int flags = 0;
+  int entries = 0, ireg = 0, freg = 0, ld = 0, st = 0;
+  int queue[RES_COUNT] = {0};
+  int flex = 0, serial = 0;
+  int open_count = 0;
+  long long open_uid[SFM_SEQ_SPACE];
+  int open_pos[SFM_SEQ_SPACE];
+  int in_flight = (int)((t->fe_seq - t->rt_seq) & m.seq_mask);
+  int ld_short = -1, st_short = -1;
+  long ld_transit = -1, st_transit = -1;
 
-  for (uint32_t s = t->rt_seq; s != t->fe_seq; s = seq_add(s, 1)) {
-    sent_t *op = &t->sent[s];
-    if (!op->valid || op->inst.cls != OC_BRANCH || op->inst.op == RV_JAL) continue;
-    if (op->resolved || op->ckpt_seen) continue;
-    return (int)((t->fe_seq - s - 1) & m.seq_mask);
+  m.cap_pairs = 0;
+  if (!t->trace || in_flight == 0) return 0;
+
+  int pos = 0;
+  for (uint32_t s = t->rt_seq; s != t->fe_seq; s = seq_add(s, 1), pos++) {
+    const sent_t *op = &t->sent[s];
+    int back = in_flight - pos;
+    int main_queue, data_queue;
+
+    // A candidate for the oldest staged op
+    if (back <= first_back && back >= last_back) {
+      op_queues(op, &main_queue, &data_queue);
+      if (is_serial(op) ? pos > 0 : serial) flags |= WAIT_SERIAL;
+      if (seg_max(entries + 1) > limit[RES_ROB]) flags |= WAIT_LIMIT;
+      if (op->inst.rd.valid && !op->inst.rd.fp && op->inst.rd.idx != 0 &&
+          ireg + 1 > limit[RES_IREG])
+        flags |= WAIT_LIMIT;
+      if (op->inst.rd.valid && op->inst.rd.fp && freg + 1 > limit[RES_FREG]) flags |= WAIT_LIMIT;
+      if (needs_ld(op)) {
+        if (ld_transit < 0) ld_transit = credits_in_transit(0);
+        if (ld + ld_transit + 1 > limit[RES_LD]) flags |= WAIT_LIMIT;
+      }
+      if (needs_st(op)) {
+        if (st_transit < 0) st_transit = credits_in_transit(1);
+        if (st + st_transit + 1 > limit[RES_ST]) flags |= WAIT_LIMIT;
+      }
+      if (main_queue == -1 &&
+          queue[RES_INT_A] + queue[RES_INT_B] + flex + 1 > limit[RES_INT_A] + limit[RES_INT_B])
+        flags |= WAIT_LIMIT;
+      if ((main_queue == RES_INT_A || main_queue == RES_INT_B) &&
+          queue[main_queue] + flex + 1 > limit[main_queue])
+        flags |= WAIT_LIMIT;
+      if (main_queue >= RES_MEM && queue[main_queue] + 1 > limit[main_queue]) flags |= WAIT_LIMIT;
+      if (data_queue >= 0 && queue[data_queue] + 1 > limit[data_queue]) flags |= WAIT_LIMIT;
+      if (needs_ld(op)) {
+        if (ld_short < 0) ld_short = pool_room_min(tid, 0, active) < 1;
+        if (ld_short) flags |= WAIT_CREDIT;
+      }
+      if (needs_st(op)) {
+        if (st_short < 0) st_short = pool_room_min(tid, 1, active) < 1;
+        if (st_short) flags |= WAIT_CREDIT;
+      }
+
+      // Past the cap of an open branch, or a second open branch
+      for (int k = 0; k < open_count; k++) {
+        if (pos - open_pos[k] - 1 >= BRANCH_CAP) add_pair(open_uid[k], open_uid[k], &flags);
+        if (is_cap_branch(op)) add_pair(op->branch_uid, open_uid[k], &flags);
+      }
+    }
+
+    // The op as one older than the next candidate
+    if (!op->valid) continue;
+    op_queues(op, &main_queue, &data_queue);
+    entries++;
+    if (op->inst.rd.valid && !op->inst.rd.fp && op->inst.rd.idx != 0) ireg++;
+    if (op->inst.rd.valid && op->inst.rd.fp) freg++;
+    if (needs_ld(op)) ld++;
+    if (needs_st(op)) st++;
+    if (is_serial(op)) serial = 1;
+    if (main_queue == -1 && entry_held(op, PART_MAIN, queue_lag)) flex++;
+    if (main_queue >= 0 && entry_held(op, PART_MAIN, queue_lag)) queue[main_queue]++;
+    if (data_queue >= 0 && entry_held(op, PART_DATA, queue_lag)) queue[data_queue]++;
+    if (is_cap_branch(op) && (!op->resolved || m.cycle - op->resolved_at < resolve_lag)) {
+      const branch_state_t *b = &m.branch_state[op->branch_uid % SFM_BRANCH_STATES];
+      if (b->uid != op->branch_uid || b->state != BR_CKPT) {
+        open_uid[open_count] = op->branch_uid;
+        open_pos[open_count] = pos;
+        open_count++;
+      }
+    }
   }
-  return 0;
+  return flags;
+}
+
+int sfm_cap_pairs(void)
+{
+  return m.cap_pairs;
+}
+
+long long sfm_cap_pair(int index, int which)
+{
+  if (index < 0 || index >= m.cap_pairs || which < 0 || which > 1) return 0;
+  return m.cap_pair[index][which];
+}
+
+// BR_UNKNOWN until a packet of the branch shows its checkpoint. A branch
+// killed before that, or no longer in the table, counts as holding none.
+int sfm_branch_state(long long uid)
+{
+  const branch_state_t *b = &m.branch_state[uid % SFM_BRANCH_STATES];
+  if (b->uid != uid) return BR_KILLED;
+  return b->state;
 }
 
 // The op is the oldest the thread has not retired
@@ -982,6 +1273,8 @@ void sfm_credit_grant(int kind, int count)
 {
   m.credit[kind] += count;
   m.grants[kind] += count;
+  if (m.credit[kind] + m.filled[kind] > m.credit_total[kind])
+    m.credit_total[kind] = m.credit[kind] + m.filled[kind];
 }
 
 // A slot-filling packet reached the load-store queue
@@ -994,6 +1287,11 @@ void sfm_credit_fill(int kind, int tid, int seq)
   }
   m.credit[kind]--;
   m.filled[kind]++;
+  if (tid >= 0 && tid < m.threads) {
+    thread_t *t = &m.thread[tid];
+    uint32_t s = (uint32_t)seq & m.seq_mask;
+    if (seq_in_flight(t, s) && t->sent[s].valid) t->sent[s].filled = 1;
+  }
 }
 
 void sfm_credit_free(int kind)

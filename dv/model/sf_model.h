@@ -72,6 +72,10 @@ typedef struct {
   int       before_mispredict;  // older than a branch that mispredicted on its checkpoint
   int       resolved;           // a branch resolution named the op
   int       ckpt_seen;          // a packet of the branch carried a checkpoint
+  long      resolved_at;        // cycle of the branch resolution
+  long long branch_uid;         // branch number for the wait monitor, 0 for none
+  long      issued_at[2];       // cycle of the latest packet of each part
+  int       filled;             // a packet filled the op's load or store slot
 } sent_t;
 
 // One execution of a packet

@@ -49,6 +49,9 @@ class sf_tb_cfg;
   bit     steer_miss     = 1'b0;            // loads flushed in the next cycle miss
   int     expect_miss_flush = 0;
   int     expect_move_ckpt  = 0;
+  bit     retire_walk    = 1'b0;            // threads 0 and 1 hold loads for retire walk rounds
+  int     expect_rounds  = 0;
+  int     wait_trace     = -1;              // thread whose rename wait cycles are printed
   sf_tb_state state;
 
   function new();
@@ -112,6 +115,9 @@ class sf_tb_cfg;
     steer_miss     = $test$plusargs("steer_miss");
     void'($value$plusargs("expect_miss_flush=%d", expect_miss_flush));
     void'($value$plusargs("expect_move_ckpt=%d", expect_move_ckpt));
+    retire_walk    = $test$plusargs("retire_walk");
+    void'($value$plusargs("expect_rounds=%d", expect_rounds));
+    void'($value$plusargs("wait_trace=%d", wait_trace));
   endfunction
 
 endclass

@@ -26,7 +26,6 @@ class sf_tb_env;
   localparam int          CKPT_RES           = 3;
   localparam int          LD_CREDIT_RES      = 4;
   localparam int          ST_CREDIT_RES      = 5;
-  localparam int          CUT_RECOVERY       = 64;
   localparam int          COUNT_RENAMED      = 0;
   localparam int          COUNT_RETIRED      = 1;
   localparam int          COUNT_STALL        = 16;
@@ -58,6 +57,7 @@ class sf_tb_env;
   sf_tb_lsq        lsq;
   sf_tb_exec       units;
   sf_tb_retire     monitor;
+  sf_tb_retire_walk retire_walk;
   sf_tb_starve     starve;
   sf_tb_replay_mon replay_mon;
   sf_tb_stall      stall;
@@ -102,6 +102,7 @@ class sf_tb_env;
     lsq       = new(vif, cfg);
     units     = new(vif, cfg, lsq);
     monitor   = new(vif, lsq, state);
+    retire_walk = new(vif, cfg, units);
     starve    = new(vif, cfg, front_end, lsq);
     replay_mon = new(vif);
     apb       = new(vif);
@@ -175,11 +176,23 @@ class sf_tb_env;
       end
     end
     if (cfg.no_checkpoints) limit[0][CKPT_RES] = 0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      starve.limit_min[t] = pool(0);
+    for (int t = 0; t < NUM_THREADS; t++)
+      for (int r = 0; r < NUM_RES; r++) begin
+        starve.set_limit(t, r, limit[t][r]);
+        starve.set_reserve(t, r, reserve[t][r]);
+      end
+  endfunction
+
+  // Limits in force for the wait monitor, from the class that changes them
+  function void follow_limits();
+    if (!reconfig.enabled) return;
+    for (int t = 0; t < NUM_THREADS; t++)
       for (int r = 0; r < NUM_RES; r++)
-        if (r != CKPT_RES && limit[t][r] < starve.limit_min[t]) starve.limit_min[t] = limit[t][r];
-    end
+        if (starve.limit[t][r] != reconfig.live_limit[t][r] ||
+            starve.reserve[t][r] != reconfig.live_reserve[t][r]) begin
+          starve.set_limit(t, r, reconfig.live_limit[t][r]);
+          starve.set_reserve(t, r, reconfig.live_reserve[t][r]);
+        end
   endfunction
 
   function bit partition_written();
@@ -204,6 +217,7 @@ class sf_tb_env;
     lsq.reset();
     units.reset();
     monitor.reset();
+    retire_walk.reset();
     starve.reset();
     replay_mon.reset();
     reconfig.reset();
@@ -367,7 +381,6 @@ class sf_tb_env;
     if (cfg.grant_cut_length > 0) begin
       lsq.cut_from = tb_cycle + cfg.grant_cut_start;
       lsq.cut_to   = lsq.cut_from + cfg.grant_cut_length;
-      starve.hold_off(lsq.cut_to + CUT_RECOVERY);
     end
     stall.plan(tb_cycle);
   endfunction
@@ -423,9 +436,11 @@ class sf_tb_env;
       if (setup_state != SETUP_DONE) setup_step();
       monitor.step();
       units.step();
+      retire_walk.step();
       replay_mon.step();
       lsq.step(1'b1);
       front_end.step();
+      follow_limits();
       starve.step();
       stall.step();
       if (done_at < 0) sample_occupancy();
@@ -564,7 +579,9 @@ class sf_tb_env;
     end
 
     // Starvation bound of the requirements
+    starve.finish();
     if (cfg.mode > 1) begin
+      starve.report(build, cfg.mode);
       for (int t = 0; t < cfg.mode; t++)
         $display("MEASURE %s %s thread%0d_rename_wait_max %0d cycle %0d", cfg.test_name, build,
                  t, starve.wait_max[t], starve.wait_end[t]);
@@ -682,6 +699,7 @@ class sf_tb_env;
     int errors;
 
     measure();
+    retire_walk.report(EDGE_BUILD ? "edge" : "main");
     reconfig.report();
     regs.report();
     stall.report();

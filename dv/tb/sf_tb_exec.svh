@@ -491,7 +491,13 @@ class sf_tb_exec;
     vif.ld_resp_tid[lane]   = tid_t'(op.tid);
     vif.ld_resp_rob[lane]   = op.rob;
 
-    if (cfg.steer && op.exc >= 0 && op.exc != CAUSE_REFETCH) begin
+    if (cfg.retire_walk && cfg.state.config_done && op.tid < 2) begin
+      vif.ld_resp_kind[lane] = LR_MISS;
+      op.missed    = 1'b1;
+      op.held      = 1'b1;
+      op.refill_at = tb_cycle + cfg.max_cycles;
+      done = 1'b0;
+    end else if (cfg.steer && op.exc >= 0 && op.exc != CAUSE_REFETCH) begin
       steered_holds++;
       vif.ld_resp_kind[lane] = LR_MISS;
       op.missed    = 1'b1;

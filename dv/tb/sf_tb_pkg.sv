@@ -41,7 +41,14 @@ package sf_tb_pkg;
   import "DPI-C" function int  sfm_force_mispredict(int id);
   import "DPI-C" function int  sfm_is_oldest(int tid, int seq);
   import "DPI-C" function void sfm_branch_ckpt(int tid, int seq, int ckpt_valid);
-  import "DPI-C" function int  sfm_cap_depth(int tid);
+  import "DPI-C" function void sfm_set_no_ckpt(int tid, int none);
+  import "DPI-C" function void sfm_set_wait_limit(int tid, int res, int value);
+  import "DPI-C" function void sfm_set_wait_reserve(int tid, int res, int value);
+  import "DPI-C" function int  sfm_wait_scan(int tid, int active, int first_back,
+                                             int last_back, int queue_lag, int resolve_lag);
+  import "DPI-C" function int  sfm_cap_pairs();
+  import "DPI-C" function longint sfm_cap_pair(int index, int which);
+  import "DPI-C" function int  sfm_branch_state(longint uid);
   import "DPI-C" function int  sfm_rec_exc(int id);
   import "DPI-C" function int  sfm_rec_fflags(int id);
   import "DPI-C" function int  sfm_rec_replay(int id);
@@ -119,6 +126,7 @@ package sf_tb_pkg;
   `include "sf_tb_apb.svh"
   `include "sf_tb_exec.svh"
   `include "sf_tb_retire.svh"
+  `include "sf_tb_retire_walk.svh"
   `include "sf_tb_starve.svh"
   `include "sf_tb_replay_mon.svh"
   `include "sf_tb_stall.svh"

@@ -40,6 +40,8 @@ $(TB_DIR)/libsfm.a: $(TB_C) $(TB_H)
 # -----------------------------------------------------------------------------
 # Simulators, one per build
 # -----------------------------------------------------------------------------
+# The simulator's own makefile does not relink when only the model library
+# changed, so the old binary is removed first.
 TB_RTL        = $(wildcard rtl/*/*.sv rtl/*.f dv/bind/*.sv)
 
 $(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL) dv/tb/top.mk
@@ -47,6 +49,7 @@ $(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL) dv/tb/t
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) -f rtl/sf_$*.f $(TB_CHECKERS) $(TB_SV) \
 	  $(abspath $(TB_DIR)/libsfm.a) -LDFLAGS -lm > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
+	@rm -f $@
 	$(VL_DRY)$(MAKE) -C $(@D) -f Vtb_top.mk $(TB_OPT) $(call VL_LOG,$(@D)/build.log)
 
 top-sim-main: $(TB_DIR)/top_main/Vtb_top
