@@ -141,8 +141,9 @@ copy_repo() {
 # A test column names a unit test target, or test-top:NAME[,NAME] for
 # top-level tests, which run on the main build unless the suffix says edge.
 # Build failures are told apart from test failures by the compiler's own
-# messages, and a top-level test that ran out of wall-clock time or never
-# started is undecided, so neither is ever counted as killed.
+# messages. A top-level test that ran out of wall-clock time or never started,
+# and a job the machine ran out of room for, are undecided, so none of them
+# is ever counted as killed.
 run_test() {
   local dir=$1 test=$2 log=$3
   local status=0 target filter="" limit=$timeout_s build_jobs=1
@@ -164,6 +165,8 @@ run_test() {
     echo passed
   elif grep -qE 'Exiting due to|: error:|No rule to make target' "$log"; then
     echo build-error
+  elif grep -qE 'No space left on device|Cannot allocate memory|memory exhausted|[0-9] Killed|\] Killed|^Killed' "$log"; then
+    echo "undecided: $(grep -m1 -E 'No space left|Cannot allocate|memory exhausted|[0-9] Killed|\] Killed|^Killed' "$log")"
   elif grep -qE 'time-out after|no simulator|no commit trace|no verdict in the log' "$log"; then
     echo "undecided: $(grep -m1 -E 'time-out after|no simulator|no commit trace|no verdict' "$log")"
   else
@@ -174,7 +177,7 @@ run_test() {
 run() {
   [ -f "$table" ] || die "no table $table"
   mkdir -p "$work"
-  rm -f "$work"/*.result
+  rm -f "$work"/*.result "$work"/*.seconds
 
   # Selection
   local rows=()
@@ -213,46 +216,45 @@ run() {
       || echo "NOT APPLIED: no answer from the table check" > "$work/$id.result"
   done
 
-  # Each test must pass on the unchanged design before its mutants count
-  declare -A baseline
+  # Each test must pass on the unchanged design before its mutants count.
+  # Baselines go first in the queue, top-level and thread select ones ahead
+  # because they take longest, and a row waits only for its own baseline.
   local tests=()
   mapfile -t tests < <(awk -F'\t' -v list=" ${applied[*]} " \
-    '!/^#/ && $1 != "id" && index(list, " " $1 " ") {print $7}' "$table" | sort -u)
+    '!/^#/ && $1 != "id" && index(list, " " $1 " ") {print $7}' "$table" \
+    | sort -u | awk '{print (/^test-top:/ ? 0 : /thread_sel/ ? 1 : 2) "\t" $0}' | sort | cut -f2)
   local running=0
-  if [ ${#tests[@]} -gt 0 ]; then
-    copy_repo "$work/base"
-    for test in "${tests[@]}"; do
-      local key=${test//[:,]/_}
-      run_test "$work/base" "$test" "$work/base-$key.log" > "$work/base-$key.result" &
-      running=$((running + 1))
-      if [ "$running" -ge "$jobs" ]; then
-        wait -n || true
-        running=$((running - 1))
-      fi
-    done
-    wait
-    for test in "${tests[@]}"; do
-      local key=${test//[:,]/_}
-      baseline[$test]=$(cat "$work/base-$key.result")
-      echo "baseline $test$suffix: ${baseline[$test]}"
-    done
-    # Top-level rows reuse the baseline's programs and traces
-    rm -rf "$work/programs"
-    [ -d "$work/base/build/programs" ] && mv "$work/base/build/programs" "$work/programs"
-    rm -rf "$work/base"
-  fi
+  rm -rf "$work/base"
+  [ ${#tests[@]} -eq 0 ] || copy_repo "$work/base"
+
+  baseline_key() {
+    local key=${1//[:,]/_}
+    echo "$work/base-$key"
+  }
+
+  run_baseline() {
+    local test=$1 key
+    key=$(baseline_key "$test")
+    { run_test "$work/base" "$test" "$key.log" || echo "no result"; } > "$key.partial"
+    mv "$key.partial" "$key.result"
+  }
 
   # Rows run in parallel, each in its own copy
   run_row() {
     local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-    local dir="$work/$id" log="$work/$id.log" result
-    if [ "${baseline[$test]}" != passed ]; then
-      result="not-run (baseline $test ${baseline[$test]})"
+    local dir="$work/$id" log="$work/$id.log" result key base start
+    key=$(baseline_key "$test")
+    while [ ! -f "$key.result" ]; do sleep 5; done
+    start=$SECONDS
+    base=$(cat "$key.result")
+    if [ "$base" != passed ]; then
+      result="not-run (baseline $test $base)"
     else
       copy_repo "$dir"
-      if [[ $test == test-top:* ]] && [ -d "$work/programs" ]; then
+      # Top-level rows reuse the baseline's programs and traces
+      if [[ $test == test-top:* ]] && [ -d "$work/base/build/programs" ]; then
         mkdir -p "$dir/build"
-        cp -a "$work/programs" "$dir/build/programs"
+        cp -a "$work/base/build/programs" "$dir/build/programs"
       fi
       local reason
       if ! reason=$(python3 scripts/mutants_ops.py apply "$dir/$file" "$line" "$old" "$new" 2>&1); then
@@ -267,19 +269,30 @@ run() {
       [ -n "${MUTANT_KEEP:-}" ] || rm -rf "$dir"
     fi
     echo "$result" > "$work/$id.result"
+    echo $((SECONDS - start)) > "$work/$id.seconds"
   }
 
-  running=0
-  while IFS=$'\t' read -r id file line old new unit test waiver; do
-    [ -n "${place[$id]+set}" ] || continue
-    run_row "$id" "$file" "${place[$id]}" "$old" "$new" "$test" &
+  queue() {
+    "$@" &
     running=$((running + 1))
     if [ "$running" -ge "$jobs" ]; then
       wait -n || true
       running=$((running - 1))
     fi
+  }
+
+  for test in "${tests[@]}"; do
+    queue run_baseline "$test"
+  done
+  while IFS=$'\t' read -r id file line old new unit test waiver; do
+    [ -n "${place[$id]+set}" ] || continue
+    queue run_row "$id" "$file" "${place[$id]}" "$old" "$new" "$test"
   done < "$table"
   wait || true
+  for test in "${tests[@]}"; do
+    echo "baseline $test$suffix: $(cat "$(baseline_key "$test").result")"
+  done
+  rm -rf "$work/base"
 
   # Results
   local killed=0 survived=0 waived=0 gaps=0 other=0 commit
@@ -310,7 +323,8 @@ run() {
       [ "$where" != "$line" ] && result="$result (line $where, table says $line)"
       shown=$test$suffix
       [[ $test == test-top:* ]] && shown=$test
-      printf '%-5s %-14s %-30s %s\n' "$id" "$unit" "$shown" "$result"
+      printf '%-5s %-14s %-30s %5s s  %s\n' "$id" "$unit" "$shown" \
+        "$(cat "$work/$id.seconds" 2>/dev/null || echo -)" "$result"
     done < "$table"
     echo "summary: ${#rows[@]} rows, $killed killed, $survived survived, $waived waived," \
          "$gaps listed test gaps, $other not decided"

@@ -270,8 +270,24 @@ def check_row(row, top_lists, known):
         return 'error', f"no file {row['file']}"
     number, reason = locate(lines, int(row['line']), row['old'])
     if number is None:
-        return 'error', reason
+        elsewhere = moved_to(row['file'], row['old'])
+        return 'error', reason + (f' (same text at {elsewhere})' if elsewhere else '')
     return 'ok', str(number)
+
+
+# Where a unit was split, the row's text may now live in another file. That
+# is only shown as a hint, because the row's file column must be changed by
+# hand.
+def moved_to(path, old):
+    want = normal(old)
+    found = []
+    for other in sorted(glob.glob('rtl/**/*.sv', recursive=True)):
+        if other == path:
+            continue
+        for number, text in enumerate(open(other).read().split('\n'), 1):
+            if normal(text) == want:
+                found.append(f'{other}:{number}')
+    return ', '.join(found[:3])
 
 
 def apply_row(path, number, old, new):
