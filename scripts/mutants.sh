@@ -38,14 +38,21 @@ die() {
 # Candidate lines and faults
 # -----------------------------------------------------------------------------
 # Prints one line per mutable RTL line: class, file, line number and the
-# faults that apply, in the order of the fixed operator list.
+# faults that apply, in the order of the fixed operator list. A line whose
+# code appears twice in its file is left out, because a row is found again
+# by its text.
 list_candidates() {
   python3 - "$@" <<'PY'
 import sys
+from collections import Counter
 sys.path.insert(0, 'scripts')
-from mutants_ops import OPERATORS, classify, mutate
+from mutants_ops import OPERATORS, classify, mutate, normal
 for path in sys.argv[1:]:
-    for number, text in enumerate(open(path).read().split('\n'), 1):
+    lines = open(path).read().split('\n')
+    seen = Counter(normal(text) for text in lines)
+    for number, text in enumerate(lines, 1):
+        if seen[normal(text)] > 1:
+            continue
         kind = classify(text)
         if kind:
             ops = [name for name, _ in OPERATORS if mutate(name, text) is not None]
