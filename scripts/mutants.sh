@@ -224,12 +224,22 @@ run() {
   done
 
   # Each test must pass on the unchanged design before its mutants count.
-  # Baselines go first in the queue, top-level and thread select ones ahead
-  # because they take longest, and a row waits only for its own baseline.
+  # Baselines go first in the queue and a row waits only for its own. The
+  # top-level and thread select tests take longest, so they go first.
   local tests=()
-  mapfile -t tests < <(awk -F'\t' -v list=" ${applied[*]} " \
-    '!/^#/ && $1 != "id" && index(list, " " $1 " ") {print $7}' "$table" \
-    | sort -u | awk '{print (/^test-top:/ ? 0 : /thread_sel/ ? 1 : 2) "\t" $0}' | sort | cut -f2)
+  slow_rank() {
+    case $1 in
+      test-top:*)      echo 0 ;;
+      *thread_sel*)    echo 1 ;;
+      *)               echo 2 ;;
+    esac
+  }
+  local test
+  while read -r test; do
+    tests+=("$test")
+  done < <(awk -F'\t' -v list=" ${applied[*]} " \
+    '!/^#/ && $1 != "id" && index(list, " " $1 " ") {print $7}' "$table" | sort -u \
+    | while read -r test; do echo "$(slow_rank "$test") $test"; done | sort | cut -d' ' -f2)
   local running=0
   rm -rf "$work/base"
   [ ${#tests[@]} -eq 0 ] || copy_repo "$work/base"
@@ -291,10 +301,14 @@ run() {
   for test in "${tests[@]}"; do
     queue run_baseline "$test"
   done
-  while IFS=$'\t' read -r id file line old new unit test waiver; do
-    [ -n "${place[$id]+set}" ] || continue
-    queue run_row "$id" "$file" "${place[$id]}" "$old" "$new" "$test"
-  done < "$table"
+  local pass
+  for pass in 0 1 2; do
+    while IFS=$'\t' read -r id file line old new unit test waiver; do
+      [ -n "${place[$id]+set}" ] || continue
+      [ "$(slow_rank "$test")" -eq "$pass" ] || continue
+      queue run_row "$id" "$file" "${place[$id]}" "$old" "$new" "$test"
+    done < "$table"
+  done
   wait || true
   for test in "${tests[@]}"; do
     echo "baseline $test$suffix: $(cat "$(baseline_key "$test").result")"
