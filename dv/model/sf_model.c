@@ -1105,6 +1105,16 @@ int sfm_wait_scan(int tid, int active, int first_back, int last_back, int queue_
   m.cap_pairs = 0;
   if (!t->trace || in_flight == 0) return 0;
 
+  // An op that has issued was renamed, so the oldest staged op is younger
+  for (int back = last_back; back <= first_back && back <= in_flight; back++) {
+    const sent_t *op = &t->sent[seq_add(t->fe_seq, -back)];
+    if (op->issues[PART_MAIN] + op->issues[PART_DATA] > 0) {
+      first_back = back - 1;
+      if (last_back > first_back) last_back = first_back > 0 ? first_back : 1;
+      break;
+    }
+  }
+
   int pos = 0;
   for (uint32_t s = t->rt_seq; s != t->fe_seq; s = seq_add(s, 1), pos++) {
     const sent_t *op = &t->sent[s];
