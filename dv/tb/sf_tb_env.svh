@@ -183,16 +183,20 @@ class sf_tb_env;
       end
   endfunction
 
-  // Limits in force for the wait monitor, from the class that changes them
+  // Limits in force for the wait monitor. The reconfiguration class starts
+  // from the even shares and does not see the set-up partition, so the lower
+  // limit and the higher reserve of the two are taken.
   function void follow_limits();
     if (!reconfig.enabled) return;
     for (int t = 0; t < NUM_THREADS; t++)
-      for (int r = 0; r < NUM_RES; r++)
-        if (starve.limit[t][r] != reconfig.live_limit[t][r] ||
-            starve.reserve[t][r] != reconfig.live_reserve[t][r]) begin
-          starve.set_limit(t, r, reconfig.live_limit[t][r]);
-          starve.set_reserve(t, r, reconfig.live_reserve[t][r]);
-        end
+      for (int r = 0; r < NUM_RES; r++) begin
+        int limit_now   = (reconfig.live_limit[t][r] < limit[t][r]) ?
+                          reconfig.live_limit[t][r] : limit[t][r];
+        int reserve_now = (reconfig.live_reserve[t][r] > reserve[t][r]) ?
+                          reconfig.live_reserve[t][r] : reserve[t][r];
+        if (starve.limit[t][r] != limit_now) starve.set_limit(t, r, limit_now);
+        if (starve.reserve[t][r] != reserve_now) starve.set_reserve(t, r, reserve_now);
+      end
   endfunction
 
   function bit partition_written();
