@@ -268,19 +268,23 @@ waits four cycles for the walker.
 An ALU op that either integer queue can hold goes to the queue that
 ``sf_dispatch`` names in ``int_b_first`` until the thread's room there is
 used, and then to the other one. The named queue is the one with fewer
-occupied entries per open port, counted after every group up to RN1, and
-INT_A on a tie. Counting per port matters in the edge build, where INT_A has
-one port and INT_B two, and while a port is fenced.
+occupied entries per port, counted after every group up to RN1, and INT_A
+on a tie. Counting per port matters in the edge build, where INT_A has one
+port and INT_B two. A queue whose limits are halved by a fence, as described
+next, counts one port.
 
-While one port of a two-port integer queue is fenced, every thread's limit
-in that queue is taken as half its programmed value, and never below its
-reserve, so that the queue holds about as many entries per open port as the
-other. Without it, a thread whose room in the other queue runs out steers
-its ALU ops into the fenced queue, whose open port then saturates on ready
-ops while the two ports of the other queue wait for work. The halved limit
-acts like a lowered limit, so a thread above it allocates no more entries in
-that queue until its occupancy falls below it. It changes only the
-allowances, and the limit registers keep the programmed value.
+While one port of a two-port integer queue is fenced and the other integer
+queue keeps two open ports (a fence of ALU2 or ALU3 in the main build),
+every thread's limit in the fenced queue is taken as half its programmed
+value, and never below its reserve, so that the queue holds about as many
+entries per open port as the other. Without it, a thread whose room in the
+other queue runs out steers its ALU ops into the fenced queue, whose open
+port then saturates on ready ops while the two ports of the other queue wait
+for work. In the edge build a fence leaves both integer queues one open
+port, and the limits stay as programmed. The halved limit acts like a
+lowered limit, so a thread above it allocates no more entries in that queue
+until its occupancy falls below it. It changes only the allowances, and the
+limit registers keep the programmed value.
 
 Thread select binds each op to one port of its queue, alternating between the
 two ports of INT_A, INT_B, the load ports and the FP ports, and the binding

@@ -335,22 +335,24 @@ module sf_dispatch
   // Integer queues under a fence
   // ===========================================================================
   // A fenced ALU port leaves its queue one port, and the ops already steered
-  // there would swamp it while the other queue's two ports had room. Each
-  // thread's limit in such a queue is therefore halved while the fence
-  // stands, no lower than its reserve, and ALU ops go to the other queue
-  // first.
-  logic [NUM_QUEUES-1:0] halved;
+  // there would swamp it while the two ports of the other queue had room.
+  // While the other queue keeps two open ports, each thread's limit in the
+  // fenced queue is therefore halved, no lower than its reserve, and ALU ops
+  // go to the other queue first.
   logic [NUM_QUEUES-1:0] one_open;
+  logic [NUM_QUEUES-1:0] halved;
 
   always_comb begin
-    halved   = '0;
     one_open = '0;
+    halved   = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (q == Q_INT_A || q == Q_INT_B) begin
-        if (Q_PORTS[q] == 2) halved[q] = ctl.fence[Q_PORT0[q]] || ctl.fence[Q_PORT0[q]+1];
-        one_open[q] = (Q_PORTS[q] == 1) || halved[q];
+        one_open[q] = (Q_PORTS[q] == 1);
+        if (Q_PORTS[q] == 2) one_open[q] = ctl.fence[Q_PORT0[q]] || ctl.fence[Q_PORT0[q]+1];
       end
     end
+    halved[Q_INT_A] = (Q_PORTS[Q_INT_A] == 2) && one_open[Q_INT_A] && !one_open[Q_INT_B];
+    halved[Q_INT_B] = (Q_PORTS[Q_INT_B] == 2) && one_open[Q_INT_B] && !one_open[Q_INT_A];
   end
 
   cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] room_limit;
@@ -417,8 +419,9 @@ module sf_dispatch
     end
   end
 
-  // Integer queue with fewer entries in use per open port, INT_A on a tie.
-  // The queues have one or two open ports, so the cross products are shifts.
+  // Integer queue with fewer entries in use per port, INT_A on a tie. A
+  // queue with halved limits counts one port. The queues have one or two
+  // ports, so the cross products are shifts.
   sum_t int_a_used;
   sum_t int_b_used;
   logic int_b_first;
@@ -426,8 +429,8 @@ module sf_dispatch
   always_comb begin
     int_a_used = sum_t'(Q_ENTRIES[Q_INT_A]) - sum_t'(free[RES_Q0+Q_INT_A]);
     int_b_used = sum_t'(Q_ENTRIES[Q_INT_B]) - sum_t'(free[RES_Q0+Q_INT_B]);
-    if (!one_open[Q_INT_B]) int_a_used = int_a_used <<< 1;
-    if (!one_open[Q_INT_A]) int_b_used = int_b_used <<< 1;
+    if (Q_PORTS[Q_INT_B] == 2 && !halved[Q_INT_B]) int_a_used = int_a_used <<< 1;
+    if (Q_PORTS[Q_INT_A] == 2 && !halved[Q_INT_A]) int_b_used = int_b_used <<< 1;
     int_b_first = int_b_used < int_a_used;
   end
 
