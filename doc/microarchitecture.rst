@@ -551,6 +551,7 @@ Serial counts of the window         -1,978 ps     not recorded  over 40k  -1,978
 Thermometers, shift after rank      -1,246 ps     -1,110 ps     120,073   -1,246 ps
 Room formed for every pick length   -1,195 ps     -1,068 ps     140,303   -1,195 ps
 Registered room, group in RN1       +890 ps       -716 ps       153,630   -716 ps
+Headroom and reach, window flops    +890 ps       -961 ps       173,249   -961 ps
 ==================================  ============  ============  ========  ==========
 
 The worst path with the pool shift after the rank starts at an allowance
@@ -576,3 +577,16 @@ worst path, 71 cells with 17 buffers, starts at the staging head pointer of
 thread 2 and runs through the window select (718 ps), the first-pass run
 (to 1,467 ps), the rank select (to 1,975 ps) and the second-pass run (to
 2,710 ps) into the next sequence number of the staging buffer (3,208 ps).
+
+Revision 98368f8 adds the reach thermometers and the three groups of lag of
+section 4.2 and registers the windows. The window select leaves the path,
+but the reach and pool thermometers are shifted by the sum of every
+thread's take in the group ahead, formed from four registered counts at the
+start of the cycle, and that sum and shift take 928 ps. The worst path, 72
+cells with 14 buffers, starts at a registered take count and runs through
+them, the first-pass run of thread 0 (to 1,757 ps), the rank select (to
+2,206 ps) and the second-pass run (to 2,978 ps) into the next sequence
+number of a staging buffer (3,452 ps). Registering the sum of the group's
+takes at the pick, as the sum of the rank 0 thread's use and the rank 1
+thread's use, removes the sum from the start of the cycle. It has not been
+measured yet.
