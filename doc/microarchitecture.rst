@@ -475,11 +475,11 @@ Test                   Pick cycle        Pipelined
 ``stall_reasons``      6,834             7,020
 =====================  ================  ================
 
-The rate tests of the whole engine lose more, because their kernels kill
-and hold threads often: ``make test-top-main`` measured 4.91 ops renamed per
-cycle in ``mt_rate`` against 4.96 at revision a5dfe67, and ``make
-test-top-edge`` measured 3.30 in ``mt_rate_edge`` against 3.42. Both miss
-their targets either way.
+The rate tests of the whole engine lose more. ``make test-top-main``
+measured 4.91 ops renamed per cycle in ``mt_rate`` against 4.96 at revision
+a5dfe67, and ``make test-top-edge`` measured 3.30 in ``mt_rate_edge``
+against 3.42. Both miss their targets either way, and which row of the
+table above costs the difference has not been isolated.
 
 4.3 Stall Reasons
 -----------------
