@@ -145,6 +145,7 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 =================  =======  =======  ======  ==========  =========  ==========  =========
 ``sf_thread_sel``  adc27bd  114,336  5,263   -1,786.0    -1,978.3   1,409.3     684.2
 ``sf_thread_sel``  2b6f543  153,630  8,555   -716.2      889.8      821.2       734.7
+``sf_thread_sel``  98368f8  173,249  9,512   -961.2      889.8      851.3       678.3
 ``sf_rat``         adc27bd  158,484  4,120   963.3       329.3      219.2       -419.2
 ``sf_rat``         a5dfe67  165,797  5,412   747.6       265.0      519.4       284.0
 ``sf_iq``          adc27bd  432,318  22,030  344.6       -239.2     440.0       287.0
@@ -155,6 +156,7 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_rob_tags``    2dd2662  30,345   2,088   1,882.4     1,234.4    1,174.1     530.2
 ``sf_dispatch``    a5dfe67  57,573   1,873   -2,042.5    -3,200.7   1,162.7     47.6
 ``sf_dispatch``    ee9fe81  49,257   3,473   134.9       -1,304.6   1,156.4     -0.5
+``sf_dispatch``    81ab441  52,528   3,503   206.4       -467.3     1,172.8     -0.7
 ``sf_freelist``    a5dfe67  212,356  6,459   649.4       -40.1      1,075.0     476.7
 ``sf_freelist``    8fc3395  215,174  6,459   1,148.0     277.4      1,086.4     476.7
 ``sf_ckpt``        a5dfe67  156,641  19,545  1,334.1     681.6      1,634.6     none
@@ -169,6 +171,7 @@ Unit               Target                                Commit   Synthesis  Tim
 =================  ====================================  =======  =========  ======
 ``sf_thread_sel``  ``make synth-thread_sel``             adc27bd  1,867 s    549 s
 ``sf_thread_sel``  ``make synth-thread_sel``             2b6f543  1,814 s    416 s
+``sf_thread_sel``  ``make synth-thread_sel``             98368f8  2,602 s    360 s
 ``sf_rat``         ``make synth-rat``                    adc27bd  2,097 s    254 s
 ``sf_rat``         ``make synth-rat``                    a5dfe67  1,007 s    135 s
 ``sf_iq``          ``make synth-iq``                     adc27bd  5,554 s    981 s
@@ -179,6 +182,7 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_rob_tags``    ``make synth-unit UNIT=sf_rob_tags``  2dd2662  542 s      91 s
 ``sf_dispatch``    ``make synth-dispatch``               a5dfe67  701 s      94 s
 ``sf_dispatch``    ``make synth-dispatch``               ee9fe81  1,488 s    306 s
+``sf_dispatch``    ``make synth-dispatch``               81ab441  677 s      79 s
 ``sf_freelist``    ``make synth-freelist``               a5dfe67  1,568 s    117 s
 ``sf_freelist``    ``make synth-freelist``               8fc3395  2,221 s    201 s
 ``sf_ckpt``        ``make synth-ckpt``                   a5dfe67  470 s      113 s
@@ -215,6 +219,13 @@ Rank select                         1,975
 Second-pass run                     2,710
 Staging head update                 3,208
 ==================================  ============
+
+Revision 98368f8 reads the headroom and reach of thread select as
+thermometers, keeps the lag in three groups and registers the windows. Its
+worst path starts at the lag register (``lag_q``) and is 72 cells deep with
+14 buffers. The sum of the registered takes and the thermometer shift at the
+start of the cycle take 928 ps, against 718 ps for the window select of
+revision 2b6f543, so the path ends at 3,452 ps and misses by 961.2 ps.
 
 At revision adc27bd the only miss of ``sf_rat`` was the feedthrough from
 ``kill_seq`` to ``ckpt_snap_map``, 32 cells against the 1,000 ps that the I/O
@@ -259,6 +270,14 @@ reg-to-reg group then meets 400 MHz. The in-to-reg path still misses by
 headroom register of its partition (``g_part[9].u_part.head``), 69 cells
 deep with 10 buffers. The feedthrough from ``rn_tid`` through the DS lanes to
 ``iq_ds_tid`` misses by 0.5 ps with 20 cells.
+
+Revision 81ab441 counts the DS group from the dispatch copy and takes the
+pipeline counts off the limit last. The in-to-reg miss falls to 467.3 ps, on
+a path from the kill sequence (``kill_seq``) through the kill compare of the
+rename pipeline copies and the pending counts into a headroom register
+(``g_part[5].u_part.head``), 50 cells deep with 6 buffers. The feedthrough of
+the DS lanes misses by 0.7 ps, from ``rn_tid`` to ``iq_ds_src_shadow`` with
+18 cells.
 
 The only miss of ``sf_freelist`` at revision a5dfe67 is -40.1 ps on the
 in-to-reg path from the floating-point flag of an allocation
@@ -347,25 +366,25 @@ cells.
 =================  =======  =========  ===============
 Unit               Commit   Cells      Layout
 =================  =======  =========  ===============
-``sf_thread_sel``  2b6f543  153,630    reduced sizes
+``sf_thread_sel``  98368f8  173,249    reduced sizes
 ``sf_rat``         a5dfe67  165,797    reduced sizes
 ``sf_freelist``    8fc3395  215,174    reduced sizes
 ``sf_ckpt``        a5dfe67  156,641    reduced sizes
 ``sf_rob``         none     see below  reduced sizes
-``sf_dispatch``    ee9fe81  49,257     reduced sizes
+``sf_dispatch``    81ab441  52,528     reduced sizes
 ``sf_iq``          040c6f6  446,922    reduced sizes
 ``sf_busy``        none     see below  reduced sizes
 ``sf_replay``      ff10b72  3,857      whole
 ``sf_cfg``         19c81d1  38,933     whole
 =================  =======  =========  ===============
 
-The eight measured units hold 1,230,211 cells. ``sf_rob`` and ``sf_busy``
+The eight measured units hold 1,253,101 cells. ``sf_rob`` and ``sf_busy``
 have no figure (section 8), and each is past 40,000 cells by a wide margin.
 The branch-tag store of ``sf_rob`` alone (``sf_rob_tags``) maps to 30,345
 cells. The input that ``abc`` receives for the entry store of ``sf_rob``
 holds 498,741 gates and that for the integer ready table of ``sf_busy``
 holds 271,127 gates, against 74,708 gates for the body of ``sf_ckpt``, which
-maps to 156,641 cells. The engine is therefore well above 1.25 million cells,
+maps to 156,641 cells. The engine is therefore well above 1.28 million cells,
 more than 30 times the size that the layout flow takes whole. ``sf_cfg`` is
 within 3% of that limit.
 
@@ -377,9 +396,8 @@ unit SDC leaves each side of such a path 70% of the cycle.
 
 The table below lists the unit runs that ended without a figure. A run stopped
 by hand or by its wall-clock limit is recorded here and never as a figure.
-
-The last pass is the one running when the run stopped, and its start is
-given in seconds from the start of the run.
+The last pass is the one running when the run stopped, and its start is given
+in seconds from the start of the run.
 
 =================  ==========================  =======  ========  ===========================  ========
 Unit               Target                      Commit   Stopped   Last pass                    Started
@@ -387,7 +405,9 @@ Unit               Target                      Commit   Stopped   Last pass     
 ``sf_freelist``    ``make synth-freelist``     adbfc47  1,570 s   ``abc`` on ``u_fp``          460 s
 ``sf_freelist``    ``make synth-freelist``     889562d  1,500 s   ``abc`` on ``u_fp``          413 s
 ``sf_rob``         ``make synth-rob``          a5dfe67  4,000 s   ``abc`` on ``u_entries``     1,460 s
+``sf_rob``         ``make synth-rob``          b72ce65  4,200 s   ``abc`` on a segment bank    4,165 s
 ``sf_busy``        ``make synth-busy``         a5dfe67  4,000 s   ``abc`` on ``g_file[1]``     3,543 s
+``sf_busy``        ``make synth-busy``         5505296  4,000 s   ``abc`` on a read module     3,973 s
 =================  ==========================  =======  ========  ===========================  ========
 
 The run of ``sf_freelist`` had a limit of 3,600 s and was stopped by hand after
@@ -435,11 +455,22 @@ committed alias tables (``u_cmt``, 63,384 gates in its input) in 255 s. It
 spent the remaining 2,540 s on the entry store (``u_entries``,
 ``sf_rob_entries``) without finishing it. The input of that call holds
 498,741 gates, or 1,207,516 AND nodes at 248 levels after structural hashing.
-The largest module mapped so far, the alias table of ``sf_rat`` with 150,997
-gates in its input, took 778 s at revision a5dfe67. The segment state, retire, branch tags, recovery and walker modules were
-not reached. The run time would fall if the entries were held in banks of a
-few segments, each its own module, with the reads across all 320 entries in
-read modules of their own, as in ``sf_freelist``.
+For comparison, the integer ready table of ``sf_busy`` (271,127 gates) took
+2,368 s in the run below. The segment state, retire, branch tags, recovery
+and walker modules were not reached. The run time would fall if the entries
+were held in banks of a few segments, each its own module, with the reads
+across all 320 entries in read modules of their own, as in ``sf_freelist``.
+
+Revision b72ce65 does that. The entries sit in 40 segment banks
+(``sf_rob_bank``) and every read across the 320 entries is a read module
+(``sf_rob_read``). Its run had a limit of 4,200 s and reached it. The generic
+passes ended at 2,317 s. Of that, 620 s went to ordering the 24 write ports
+of the one array that Yosys still inferred as a memory, the branch tags of
+``sf_rob_tags`` (``tag_q``, four rows of 512 bits). ``abc`` then mapped the
+body of the unit in 5 s and 24 of the 40 banks in 1,843 s, 48 s to 154 s each
+for about 8,700 gates in each input, and stopped in the 25th. No read module
+and no other submodule was reached. Revision 56963c1 writes the branch tags
+with constant indices, so no memory remains in the unit. It has not been run.
 
 The run of ``sf_busy`` at revision a5dfe67 also had a limit of 4,000 s and
 reached it. Reading took 20 s and the generic passes 541 s. The small modules
@@ -451,6 +482,16 @@ Each table holds the update of every register (cancel, 16 wakeup compares,
 hit clear and six DS writes) and the 18 source lookups with their same-cycle
 bypass in one module.
 
+Revision 5505296 moves the update into banks of 32 registers
+(``sf_busy_bank``) and each source lookup into a read module of its own
+(``sf_busy_read``). Its run had the same limit and reached it on a machine
+loaded far past its eight cores. Reading and the generic passes took 915 s.
+``abc`` mapped all 16 banks in 2,585 s, 150 s to 254 s each for about 13,000
+gates in each input, and then 7 of the 36 read modules in 421 s. It stopped
+in the eighth. The split replaces one call of 2,368 s per file with calls of
+a few minutes, and at this load the remaining reads need about 30 minutes
+more.
+
 Earlier runs of ``sf_freelist`` and ``sf_rob`` had not finished their mapping
 after about an hour on the shared machine. Those runs kept no time-stamped log.
 
@@ -459,7 +500,9 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 
 The items below have no figure from the flow described above.
 
-* ``sf_rob`` and ``sf_busy`` have no unit figure (section 8).
+* ``sf_rob`` and ``sf_busy`` have no unit figure (section 8). The runs of
+  their split revisions (b72ce65 and 5505296) stopped at their limits in
+  ``abc``, and ``sf_rob`` at revision 56963c1 has not been run.
 * ``make synth`` on the whole engine has no result (section 7), and the
   paths between units have not been timed.
 * The edge build has not been synthesized, because every target reads the
