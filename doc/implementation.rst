@@ -354,9 +354,8 @@ the ``abc`` mapping after about two hours. ``abc`` maps the kept modules one
 after another, and in the next hour it finished only the first few modules of
 ``sf_busy``, so the run was stopped after 2 h 42 min without a netlist. The
 unit runs show why: the mapping of ``sf_iq`` alone takes about 38 minutes,
-and the ready table of ``sf_busy`` and the entry store of ``sf_rob`` are each
-one kept module many times the size of any module that has been mapped
-(section 8).
+one ready table of ``sf_busy`` took about 40 minutes, and the entry store of
+``sf_rob`` did not finish in 42 minutes (section 8).
 
 The cell count of the engine is therefore estimated from the unit runs. The
 table below gives the latest figure of each of the ten units (section 5) and
