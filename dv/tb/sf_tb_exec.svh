@@ -390,6 +390,7 @@ class sf_tb_exec;
     foreach (held[t])
       if (held[t] != null && steered_count_at(release_at) < NUM_LD_PORTS)
         release_refill(held[t], release_at);
+    cfg.state.steer_kill_at = tb_cycle + BRANCH_TO_KILL;
   endfunction
 
   function int steered_count_at(longint cycle);
@@ -424,7 +425,10 @@ class sf_tb_exec;
     for (int t = 0; t < NUM_THREADS; t++)
       for (int u = 0; u < NUM_THREADS; u++)
         if (t != u && mispredict_kill[t] && exception_kill[u]) mix = 1'b1;
-    if (mix) mix_cycles++;
+    if (mix) begin
+      mix_cycles++;
+      cfg.state.mix_at = tb_cycle;
+    end
     if (cfg.state.mode > 1 && killed == cfg.state.mode) all_kill_cycles++;
   endfunction
 

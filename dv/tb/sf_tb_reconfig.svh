@@ -18,6 +18,7 @@ class sf_tb_reconfig;
   localparam logic [11:0] FENCE_STATE_ADDR  = 12'h030;
   localparam logic [11:0] WEIGHT_ADDR       = 12'h038;
   localparam logic [11:0] STARVE_ADDR       = 12'h03C;
+  localparam logic [11:0] WEIGHT_LIVE_ADDR  = 12'h040;
   localparam logic [11:0] LIMIT_BASE        = 12'h200;
   localparam logic [11:0] RESERVE_BASE      = 12'h240;
   localparam logic [11:0] LIMIT_LIVE_BASE   = 12'h400;
@@ -50,6 +51,8 @@ class sf_tb_reconfig;
   localparam int WINDOW_MIN   = 512;
   localparam int SHARE_MIN    = 80;
   localparam int BEFORE_MIN   = 64;
+  localparam int MIX_LEAD     = 3;
+  localparam int MIX_AIM_WAIT = 4000;
 
   localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
   localparam int POOL_EDGE [10] = '{24, 129, 95, 16, 32, 24, 16, 24, 24, 16};
@@ -115,6 +118,8 @@ class sf_tb_reconfig;
   int              live_limit     [NUM_THREADS][NUM_RES];
   int              live_reserve   [NUM_THREADS][NUM_RES];
   int              shadow_weight  [NUM_THREADS];
+  int              live_weight    [NUM_THREADS];
+  int              set_up_weight  [NUM_THREADS];
   int              shadow_starve;
 
   // Changes and measurements
@@ -124,6 +129,12 @@ class sf_tb_reconfig;
   real             worst_share [CH_KINDS];
   real             best_share  [CH_KINDS];
   int              share_count [CH_KINDS];
+  real             span_worst  [CH_KINDS];
+  real             span_best   [CH_KINDS];
+  longint          span_before [CH_KINDS];
+  longint          span_during [CH_KINDS];
+  longint          span_cycles [CH_KINDS];
+  int              span_count  [CH_KINDS];
   logic [NUM_THREADS-1:0] apply_named;
   longint          history [NUM_THREADS][HISTORY];
   longint          last_named [NUM_THREADS];
@@ -134,6 +145,13 @@ class sf_tb_reconfig;
   int              refused;
   int              mix_cycles;
   int              mix_exact;
+  int              mix_exact_min;
+  int              mix_aimed;
+  int              return_weight;
+  int              return_steps = 1;
+  int              step_left;
+  int              weight_change = -1;
+  sf_tb_apb_xfer   weight_apply;
   longint          mode_effect;
   int              occ_samples;
   int              occ_max_sum;
@@ -157,10 +175,15 @@ class sf_tb_reconfig;
     void'($value$plusargs("share_window=%d", share_window));
     void'($value$plusargs("walk_kills_min=%d", walk_kills_min));
     void'($value$plusargs("rounds=%d", round_count));
+    void'($value$plusargs("return_weight=%d", return_weight));
+    void'($value$plusargs("return_steps=%d", return_steps));
+    void'($value$plusargs("mix_exact_min=%d", mix_exact_min));
     foreach (worst[k]) begin
       worst[k]       = -1;
       worst_share[k] = 1.0e9;
       best_share[k]  = 0.0;
+      span_worst[k]  = 1.0e9;
+      span_best[k]   = 0.0;
     end
   endfunction
 
@@ -193,8 +216,14 @@ class sf_tb_reconfig;
       for (int h = 0; h < HISTORY; h++) history[t][h] = 0;
     end
     mode = cfg.mode;
+    if (cfg.weights != "") sf_tb_parse_list(cfg.weights, set_up_weight);
+    else foreach (set_up_weight[t]) set_up_weight[t] = 1;
+    weight_change = -1;
+    weight_apply  = null;
+    step_left     = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      shadow_weight[t] = 1;
+      shadow_weight[t] = set_up_weight[t];
+      live_weight[t]   = set_up_weight[t];
       for (int r = 0; r < NUM_RES; r++) begin
         shadow_limit[t][r]   = (cfg.mode == 1) ? pool(r) : pool(r) / cfg.mode;
         shadow_reserve[t][r] = FLOOR[r];
@@ -301,11 +330,41 @@ class sf_tb_reconfig;
     if (cfg.verbose)
       $display("[tb] cycle %0d: %s complete after %0d cycles", tb_cycle, changes[index].kind.name(), latency);
     changes[index].window = (latency > share_window) ? latency : share_window;
+    span_share(index);
     if (latency > worst[changes[index].kind]) worst[changes[index].kind] = latency;
     counted[changes[index].kind]++;
     if (latency > CHANGE_BOUND)
       tb_error($sformatf("%s change took %0d cycles, the bound is %0d",
                          changes[index].kind.name(), latency, CHANGE_BOUND));
+  endfunction
+
+  // Ops accepted by each unnamed thread from the request to the completion
+  // of a change, against the same number of cycles just before it. A span
+  // can be a few cycles long, so no op count is required and the pooled
+  // figure is the one to read.
+  function void span_share(int index);
+    longint s    = changes[index].start;
+    longint span = changes[index].finish - s;
+    change_e kind = changes[index].kind;
+    if (span < 1 || s - span < 0 || tb_cycle - (s - span) >= HISTORY) return;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      longint ops_before, ops_during;
+      real    share;
+      if (changes[index].named[t] || !state.running[t] || !state.may_accept[t]) continue;
+      if (last_named[t] >= s - span) continue;
+      if (restarted[t] >= s - 2 * share_window) continue;
+      if (sfm_fe_remaining(t) == 0) continue;
+      ops_before = history[t][s % HISTORY] - history[t][(s - span) % HISTORY];
+      ops_during = history[t][changes[index].finish % HISTORY] - history[t][s % HISTORY];
+      if (ops_before == 0) continue;
+      share = 100.0 * real'(ops_during) / real'(ops_before);
+      if (share < span_worst[kind]) span_worst[kind] = share;
+      if (share > span_best[kind]) span_best[kind] = share;
+      span_before[kind] += ops_before;
+      span_during[kind] += ops_during;
+      span_cycles[kind] += span;
+      span_count[kind]++;
+    end
   endfunction
 
   // Mispredict kills of other threads while a stop is in progress, which
@@ -480,13 +539,17 @@ class sf_tb_reconfig;
       for (int r = 0; r < NUM_RES; r++)
         if (shadow_limit[t][r] != live_limit[t][r] || shadow_reserve[t][r] != live_reserve[t][r])
           apply_named[t] = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (shadow_weight[t] != live_weight[t]) apply_named[t] = 1'b1;
     if (bits == '0) begin
       last = apb.write(APPLY_ADDR, 32'h1);
-      for (int t = 0; t < NUM_THREADS; t++)
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        live_weight[t] = shadow_weight[t];
         for (int r = 0; r < NUM_RES; r++) begin
           live_limit[t][r]   = shadow_limit[t][r];
           live_reserve[t][r] = shadow_reserve[t][r];
         end
+      end
     end else begin
       last = refused_write(APPLY_ADDR, 32'h1);
       expect_read(ERROR_ADDR, bits);
@@ -497,6 +560,30 @@ class sf_tb_reconfig;
         expect_read(LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * r, 32'(live_limit[t][r]));
         expect_read(RESERVE_LIVE_BASE + THREAD_STRIDE * t + 4 * r, 32'(live_reserve[t][r]));
       end
+    expect_read(WEIGHT_LIVE_ADDR, live_word());
+  endfunction
+
+  function logic [31:0] live_word();
+    logic [31:0] word = '0;
+    for (int t = 0; t < NUM_THREADS; t++) word[4*t +: 4] = 4'(live_weight[t]);
+    return word;
+  endfunction
+
+  // Weight of a thread that returns from a park or from offline, lowered
+  // while it is stopped and set back a share window after its return. Each
+  // apply is a change of its own that names the thread.
+  function void apply_weight(int t, int value);
+    shadow_weight[t] = value;
+    apb.push(1'b1, WEIGHT_ADDR, weight_word());
+    apply_and_check();
+    weight_apply  = last;
+    weight_change = begin_change(CH_APPLY, NUM_THREADS'(1) << t);
+  endfunction
+
+  function void track_weight_apply();
+    if (weight_change < 0 || !weight_apply.done) return;
+    end_change(weight_change, weight_apply.done_cycle);
+    weight_change = -1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -692,6 +779,7 @@ class sf_tb_reconfig;
           tb_error($sformatf("thread %0d parked without its park trap report", target));
         expect_read(THREAD_STATE_ADDR, thread_state_word(mode) & ~(32'hf << (4 * target)) |
                     (32'(ST_PARKED) << (4 * target)));
+        if (return_weight > 0) apply_weight(target, return_weight);
         wait_until = pause(300);
         phase      = 2;
       end
@@ -705,12 +793,33 @@ class sf_tb_reconfig;
       3: begin
         if (vif.park_ack[target]) return;
         end_change(current);
+        if (return_weight > 0) begin
+          wait_until = changes[current].start + share_window;
+          phase      = 4;
+          return;
+        end
         round++;
         wait_until = pause(500);
         phase      = 0;
       end
+      4: restore_weight();
       default: ;
     endcase
+  endfunction
+
+  // The weight goes back in return_steps equal steps, a share window apart
+  function void restore_weight();
+    int value;
+    if (tb_cycle < wait_until) return;
+    if (step_left == 0) step_left = (return_steps > 0) ? return_steps : 1;
+    value = set_up_weight[target] -
+            (set_up_weight[target] - return_weight) * (step_left - 1) / return_steps;
+    apply_weight(target, value);
+    step_left--;
+    wait_until = pause(500);
+    if (step_left > 0) return;
+    round++;
+    phase = 0;
   endfunction
 
   // Offline and online of each thread but 0, in drain, flush and with the
@@ -758,6 +867,7 @@ class sf_tb_reconfig;
         thread_gone(target);
         check_released(target);
         expect_read(THREAD_STATE_ADDR, thread_state_word(mode) & ~(32'hf << (4 * target)));
+        if (return_weight > 0) apply_weight(target, return_weight);
         wait_until = pause(200);
         phase      = 2;
       end
@@ -772,10 +882,16 @@ class sf_tb_reconfig;
       3: begin
         if (vif.offline_ack[target]) return;
         end_change(current);
+        if (return_weight > 0) begin
+          wait_until = changes[current].start + share_window;
+          phase      = 4;
+          return;
+        end
         round++;
         wait_until = pause(500);
         phase      = 0;
       end
+      4: restore_weight();
       default: ;
     endcase
   endfunction
@@ -1000,10 +1116,9 @@ class sf_tb_reconfig;
       if (vif.kill_valid[t] && vif.trap_valid[t] && vif.trap_kind[t] == trap_kind_e'(0))
         exception_kills++;
     end
-    if (mispredict_kills > 0 && exception_kills > 0 && mispredict_kills + exception_kills >= 2) begin
+    if (mispredict_kills > 0 && exception_kills > 0 && mispredict_kills + exception_kills >= 2)
       if (phase == 1) mix_cycles++;
-      if (mode_effect == tb_cycle) mix_exact++;
-    end
+    if (mode_effect == tb_cycle && state.mix_at == tb_cycle) mix_exact++;
     case (phase)
       0: begin
         if (tb_cycle < wait_until) return;
@@ -1012,6 +1127,14 @@ class sf_tb_reconfig;
           phase    = 9;
           return;
         end
+
+        // Aim the write at steered kills due in MIX_LEAD cycles, which is when
+        // a write whose setup phase starts now acts. A mode with one thread
+        // has no pair to steer, and a long wait gives up the aim.
+        if (state.mode > 1 && tb_cycle - wait_until < MIX_AIM_WAIT &&
+            (!apb.idle() || state.steer_kill_at != tb_cycle + MIX_LEAD))
+          return;
+        if (state.mode > 1 && state.steer_kill_at == tb_cycle + MIX_LEAD) mix_aimed++;
         write_mode((mode == NUM_THREADS) ? NUM_THREADS / 2 : NUM_THREADS);
         phase = 1;
       end
@@ -1190,6 +1313,7 @@ class sf_tb_reconfig;
     check_ports();
     check_open_changes();
     check_throughput();
+    track_weight_apply();
     count_walk_kills();
     if (finished && cut_programs && !windows_pending()) cut();
     if (!state.config_done || finished) return;
@@ -1264,6 +1388,11 @@ class sf_tb_reconfig;
                  cfg.test_name, build, kind.name(), worst_share[k], best_share[k], share_count[k]);
       else if (share_check && eligible[k] > 0)
         tb_error($sformatf("no throughput window was measured for the %s changes", kind.name()));
+      if (span_count[k] > 0)
+        $display("MEASURE %s %s change_%s_unnamed_span_share_pooled %.1f min %.1f max %.1f spans %0d mean_span_cycles %0d",
+                 cfg.test_name, build, kind.name(),
+                 100.0 * real'(span_during[k]) / real'(span_before[k]), span_worst[k],
+                 span_best[k], span_count[k], span_cycles[k] / span_count[k]);
     end
     for (int t = 0; t < NUM_THREADS; t++)
       if (sfm_ctl_stops(t) > 0 || sfm_ctl_irqs(t) > 0)
@@ -1283,10 +1412,13 @@ class sf_tb_reconfig;
       $display("MEASURE %s %s stops_with_divide_in_flight %0d", cfg.test_name, build,
                div_requests);
     if (scenario == "mix") begin
-      $display("MEASURE %s %s mix_cycles_during_mode_change %0d exact %0d", cfg.test_name,
-               build, mix_cycles, mix_exact);
+      $display("MEASURE %s %s mix_cycles_during_mode_change %0d exact %0d aimed_writes %0d",
+               cfg.test_name, build, mix_cycles, mix_exact, mix_aimed);
       if (mix_cycles == 0)
         tb_error("no cycle met a mispredict kill, an exception kill and a mode change");
+      if (mix_exact < mix_exact_min)
+        tb_error($sformatf("a mode write acted in the cycle of a mispredict kill and an exception kill %0d times, %0d needed",
+                           mix_exact, mix_exact_min));
     end
     if (scenario == "apply") begin
       $display("MEASURE %s %s lowered_limit_occupancy_samples %0d", cfg.test_name, build,

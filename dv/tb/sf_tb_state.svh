@@ -15,6 +15,9 @@
 //                thread states keeps this up to date
 //   config_done  the mode and partition set-up after reset has completed
 //   mode         SMT mode written by the set-up
+//   steer_kill_at  cycle of the next kills that the kill steering aims
+//   mix_at       last cycle with a mispredict kill and an exception kill
+//                of another thread
 //
 // restart() starts a thread's program again from its first op with every
 // register zero, as the engine does when the thread comes online. Call it
@@ -31,6 +34,8 @@ class sf_tb_state;
   bit     config_done;
   int     mode;
   int     restarts    [NUM_THREADS];
+  longint steer_kill_at;
+  longint mix_at;
 
   function void reset();
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -41,7 +46,9 @@ class sf_tb_state;
       hold[t]        = 1'b0;
       may_accept[t]  = (t == 0);
     end
-    config_done = 1'b0;
+    config_done   = 1'b0;
+    steer_kill_at = -1;
+    mix_at        = -1;
   endfunction
 
   function void restart(int tid);
