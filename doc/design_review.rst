@@ -248,4 +248,52 @@ earlier tables before it landed.
      - ``test-iq`` spare-pick scenario, assertion that two ports never grant
        one entry, top-level ``mt_rate`` (rate still missed, see the known
        issues)
+   * - T7
+     - A fence of ALU port 2 or 3 leaves INT_B one port, but a thread whose
+       INT_A room runs out still fills INT_B, so the open port saturates while
+       the INT_A ports wait and the unnamed threads fall to 56% to 76%.
+     - Medium
+     - While an INT_B port is fenced and INT_A keeps two open ports, every
+       thread's INT_B limit is taken at half, and ALU ops prefer the queue
+       with fewer entries per open port.
+     - Top-level ``reconf_steady_fence`` (87% or more),
+       ``reconf_share_fence`` (75.1%, listed)
+   * - T8
+     - Retire is capped at four lanes for every thread while any walk or
+       release is pending, so a thread that no change names loses a third of
+       its retire width.
+     - Medium
+     - Retire leaves two lanes to the walker only in its offline-turn cycle,
+       and only while an offline release waits or the walker was refused a
+       lane.
+     - ROB checker ``a_lane_reserve`` and ``a_lane_wait``, ``test-rob``,
+       top-level ``mt_retire_walk`` (still listed for the turn cycle)
+   * - T9
+     - The allowance of ``sf_dispatch`` sums the occupancy of every stage and
+       runs the partition arithmetic in one cycle, 108 cells and 5.7 ns at
+       the slow corner.
+     - High
+     - The allowance is formed in two registered stages, headroom and reach
+       are sent apart, and thread select subtracts the takes of the lagging
+       groups exactly, so the guard band stays one group.
+     - ``make synth-dispatch`` (-3,201 ps to -467 ps, still missed),
+       ``test-thread_sel``, dispatch checker ``a_within_limit``
+   * - T10
+     - The move-elimination count check crosses ``sf_rat`` and
+       ``sf_freelist`` twice in one cycle, 3,446 ps by the sum of its unit
+       legs.
+     - Medium
+     - ``sf_rat`` sends the count tag from a flop and compares the count
+       against a precomputed room, and the free list tests a count for zero
+       without the set of a same-cycle pop.
+     - ``test-rat``, ``test-freelist``, ``make synth-freelist``; the path as
+       a whole is not timed
+   * - T11
+     - The free list, the busy table and the ROB entry store each map as one
+       ``abc`` call of 0.2 to 1.2 million AND nodes, which does not finish.
+     - Medium
+     - Each is split into banks of one module type with separate read
+       modules.
+     - ``make synth-freelist`` finishes and meets; the split ``sf_busy`` and
+       ``sf_rob`` runs still stop at their limits
 

@@ -54,14 +54,14 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Stall-reason counters at the top against idle, limit-held and credit-starved threads; every thread's reason against the documented order in the unit test | same (tests `mt_stall_*`), `make test-thread_sel` |
 | Whole register map at the top on both builds from the register header: reset values, reads, writes, strobes, reserved bits, read-only and write-one-to-clear fields, unmapped addresses, error and interrupt causes, live copies at apply, counters during traffic, a transfer in the first cycle after reset and one in reset | `make test-top-main`, `make test-top-edge` (tests `regs_*`) |
 | Rename tables, move elimination with reference counts, free lists | `make test-rat`, `make test-freelist` |
-| Thread select, partitions and allowances, dispatch steering | `make test-thread_sel` |
+| Thread select, partitions and allowances in two registered stages, dispatch steering by open ports, halved INT_B limits while an INT_B port is fenced | `make test-thread_sel`, `make test-top-main` (tests `reconf_steady_fence`, `reconf_fence`) |
 | Checkpoint store; configuration registers, thread state machines and handshakes at unit level | `make test-ckpt`, `make test-cfg` |
 | Issue queues with age matrices, producer-entry wakeup and spare picks between sibling ports | `make test-iq` |
 | Busy table, scheduled and speculative wakeups, selective replay, atomics on the first load port | `make test-sched`, `make model` |
-| Reorder buffer, retire, recovery merge, walker | `make test-rob` |
+| Reorder buffer, retire at full width outside the walker's offline turn, recovery merge, walker | `make test-rob` |
 | Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
 | Unit synthesis through the stock OpenROAD flow's synthesis step, timed with OpenSTA | `make synth-<unit>` (outside CI) |
-| Mutants: one-line faults of the units whose own tests pass, each on a copy | `make mutants-ci` |
+| Mutants: 44 one-line faults of the units whose own tests pass, each applied to a copy and found by its code text, with a row that does not apply failing the run | `make mutants-ci`, `make mutants-check` |
 
 ## Use
 
@@ -101,21 +101,23 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 
 | Figure | Target | Main | Edge | Make target |
 |--------|--------|------|------|-------------|
-| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions | at least 5.4 (edge 3.6) | 4.96 (missed) | 3.42 (missed) | `make test-top-main`, `make test-top-edge` (tests `mt_rate`, `mt_rate_edge`) |
-| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.40% (10.6% of loads missed) | 0.61% (8.4% of loads missed) | same, test `mt_miss10` |
-| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 8 | 17 | same, MEASURE `rename_wait_max` of the `mt_*` tests |
-| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 309, 504, 40, 25, 7 | 206, 71, 40, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
-| Throughput kept by unnamed threads during a change, steady loop, lowest window: interrupt, apply, offline, park, mode, fence | at least 80% | 95.7, 98.6, 95.2, 91.7, 94.8, 79.0 (fence missed) | 96.2, 96.2, 93.9, 89.3, 100.0, 96.4 | same, tests `reconf_steady_*` (noise floor 96% to 104% with no change) |
-| Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.24 | 3.42 | same, test `int_rate` |
+| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions | at least 5.4 (edge 3.6) | 4.91 (missed) | 3.30 (missed) | `make test-top-main`, `make test-top-edge` (tests `mt_rate`, `mt_rate_edge`) |
+| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.52% (11.6% of loads missed) | 0.85% (11.8% of loads missed) | same, test `mt_miss10` |
+| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 12 | 11 | same, MEASURE `rename_wait_max` of the `mt_*` tests |
+| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 165, 461, 85, 27, 11 | 133, 60, 34, 23, 7 | same, MEASURE `change_*` of the `reconf_*` tests |
+| Throughput kept by unnamed threads during a change, steady loop, lowest window: interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 95.2, 98.0, 91.0, 92.2, 93.1, 87.2 | 97.9, 96.6, 96.0, 94.3, 101.7, 92.8 | same, tests `reconf_steady_*` (noise floor 96% to 104% with no change) |
+| Throughput kept by unnamed threads, four rate kernels that together exceed the rename rate, lowest window: fence, unpark, online | at least 80% | 75.1 (missed), 72.0 (missed), 80.2 | not run | `make test-top-main`, tests `reconf_share_*` |
+| Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.42 | 3.51 | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +1,256 ps | not run | `make synth-iq` |
-| Worst setup slack of `sf_iq` alone, 400 MHz, slow corner | 0 ps or more | +221 ps | not run | `make synth-iq` |
-| Worst setup slack of `sf_thread_sel` alone | 0 ps or more | -1,195 ps (missed) | not run | `make synth-thread_sel` |
-| Worst setup slack of `sf_rat` alone | 0 ps or more | -419 ps (missed), measured before the snapshot moved to a DS register | not run | `make synth-rat` |
-| Worst setup slack of `sf_replay` alone | 0 ps or more | +424 ps | not run | `make synth-replay` |
-| Worst setup slack of `sf_cfg` alone | 0 ps or more | +194 ps | not run | `make synth-cfg` |
+| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_iq`, `sf_rat`, `sf_freelist`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +221, +265, +277, +682, +424, +194 ps | not run | `make synth-<unit>` |
+| Worst setup slack of `sf_thread_sel` alone | 0 ps or more | -716 ps (missed) | not run | `make synth-thread_sel` |
+| Worst setup slack of `sf_dispatch` alone | 0 ps or more | -467 ps (missed) | not run | `make synth-dispatch` |
 
-The other units, the whole engine and the layout have no timing figure. The figures of the synthesis runs, with their commits and run times,
-are in the Safi-SMT Engine Implementation Data Sheet.
+`sf_rob`, `sf_busy`, the whole engine and the layout have no timing figure,
+and the RTL on main holds later changes to `sf_thread_sel`, `sf_dispatch`,
+`sf_rat` and `sf_rob_tags` than the revisions timed. The figures of the
+synthesis runs, with their revisions and run times, are in the Safi-SMT
+Engine Implementation Data Sheet.
 
 ## Known Issues
 
