@@ -502,8 +502,8 @@ The items below have no figure from the flow described above.
 * ``sf_rob`` and ``sf_busy`` have no unit figure (section 8). The runs of
   their split revisions (b72ce65 and 5505296) stopped at their limits in
   ``abc``, and ``sf_rob`` at revision 56963c1 has not been run.
-* The RTL on main is later than the timed revision in ``sf_thread_sel``
-  and ``sf_dispatch`` (81ab441 and the fence rule), ``sf_rat`` (4023fad,
+* The RTL on main is later than the timed revision in ``sf_dispatch``
+  (the fence rule after 81ab441), ``sf_rat`` (4023fad,
   the registered move source) and ``sf_rob_tags`` (56963c1). These
   revisions have not been timed.
 * ``make synth`` on the whole engine has no result (section 7), and the

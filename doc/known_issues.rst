@@ -83,9 +83,10 @@ Engine Implementation Data Sheet with their revisions.
        87% or more on both builds (``reconf_steady_*``)
    * - ``sf_thread_sel`` worst setup slack
      - 0 ps or more
-     - -716 ps
-     - ``make synth-thread_sel`` at revision 2b6f543, reg-to-reg from a
-       staging head through both passes of the pick; -961 ps at 98368f8
+     - -961 ps
+     - ``make synth-thread_sel`` at revision 98368f8, the RTL on main,
+       reg-to-reg from the summed takes of every thread through the pick;
+       the best revision, 2b6f543, reached -716 ps
    * - ``sf_dispatch`` worst setup slack
      - 0 ps or more
      - -467 ps
@@ -150,8 +151,8 @@ pick and reached -716 ps (153,630 cells). Registering each thread's window
 (98368f8) gave -961 ps, because the sum of every thread's takes now starts
 the cycle. The dispatch allowance, which missed by 3,201 ps, was split into
 two registered stages with headroom and reach sent apart, and reached
--467 ps. The RTL on main holds both changes and a later one of each that is
-not timed.
+-467 ps. The RTL on main holds the thread select of 98368f8 and a later,
+untimed fence rule in the dispatch unit.
 
 3 Not Built or Not Measured
 ===========================
@@ -176,9 +177,9 @@ verified at the top level, or not measured:
   the FP ready table, and the run of the table split into banks of 32
   registers and one read module per source (5505296) stopped at 4,000 s
   after all 16 banks and 7 of the 36 read modules;
-* the RTL on main differs from the timed revision in ``sf_thread_sel`` and
-  ``sf_dispatch`` (later allowance and fence changes), ``sf_rat`` (a
-  registered move source) and ``sf_rob_tags``; these changes are not timed;
+* the RTL on main differs from the timed revision in ``sf_dispatch`` (the
+  fence rule), ``sf_rat`` (a registered move source) and ``sf_rob_tags``;
+  these changes are not timed;
 * the edge build has not been synthesized;
 * every unit but ``sf_replay`` and ``sf_cfg`` is over 40,000 cells, so
   layout must take them at reduced sizes;
