@@ -82,10 +82,11 @@ which the simulator builds use when it is present. `make model` (the Murphi
 models, with rumur), `make synth`, `make synth-<unit>` and `make pnr` run
 outside CI.
 
-On an 8-core machine with nothing else running, `bash .ci/run` reached the
-end of lint, test and elab 8 minutes 12 seconds after it started, package
-installation included, against the ten-minute aim, and finished the mutants
-after 12 minutes 59 seconds in all.
+On an 8-core machine that was also running two synthesis jobs, `bash .ci/run`
+reached the end of lint, test and elab 13 minutes 28 seconds after it
+started, package installation included, which misses the ten-minute aim.
+The previous run, on an idle machine and with fewer tests, took 8 minutes
+12 seconds.
 
 The test programs are built with gcc-riscv64-unknown-elf. Their commit logs
 come from QEMU's riscv64 user-mode emulator (Debian package qemu-user) with
