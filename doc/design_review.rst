@@ -294,6 +294,7 @@ earlier tables before it landed.
      - Medium
      - Each is split into banks of one module type with separate read
        modules.
-     - ``make synth-freelist`` finishes and meets; the split ``sf_busy`` and
-       ``sf_rob`` runs still stop at their limits
+     - ``make synth-freelist`` finishes and meets, ``make synth-busy``
+       finishes and misses by 992 ps, the split ``sf_rob`` run still stopped
+       at its limit
 

@@ -160,6 +160,7 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_freelist``    a5dfe67  212,356  6,459   649.4       -40.1      1,075.0     476.7
 ``sf_freelist``    8fc3395  215,174  6,459   1,148.0     277.4      1,086.4     476.7
 ``sf_ckpt``        a5dfe67  156,641  19,545  1,334.1     681.6      1,634.6     none
+``sf_busy``        5505296  495,769  9,166   512.1       -253.7     -182.4      -991.6
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 The table below names the target and the RTL revision of each figure above,
@@ -186,6 +187,7 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_freelist``    ``make synth-freelist``               a5dfe67  1,568 s    117 s
 ``sf_freelist``    ``make synth-freelist``               8fc3395  2,221 s    201 s
 ``sf_ckpt``        ``make synth-ckpt``                   a5dfe67  470 s      113 s
+``sf_busy``        ``make synth-busy``                   5505296  2,881 s    229 s
 =================  ====================================  =======  =========  ======
 
 At revision adc27bd the worst path of ``sf_thread_sel`` starts at the
@@ -295,6 +297,19 @@ deep.
 ``sf_ckpt`` meets 400 MHz in every group, and its worst path runs from the thread of the TS group (``ts_tid``) to the checkpoint occupancy
 register, 23 cells deep.
 
+``sf_busy`` at revision 5505296, with its ready tables split into banks and
+read modules, finished for the first time (run on a later merge that holds
+the same ``sf_busy`` RTL, with a limit of 9,000 s on a quieter machine). It
+misses 400 MHz in three groups. The worst path is the feedthrough from the
+cancel mask (``sched_cancel_mask``) through a port's wakeup stage
+(``g_port[5].u_port``) and a source read into the shadow output of dispatch
+(``busy_ds_src_shadow``), 20 cells deep with 3 buffers, at -991.6 ps. The
+cancel input drives 149 loads and the wakeup select of the port 133 loads
+without buffers, with slews of 672 ps and 1,283 ps, so most of the miss is
+fanout that the layout flow buffers. The in-to-reg path from the cancel mask
+into a bank's mask register misses by 253.7 ps, and the reg-to-out path from
+the port stage to the same output by 182.4 ps.
+
 ``sf_rob_tags`` (revision 2dd2662) holds the branch tags of accepted ops that
 have not reached dispatch. Its ports are flat, so it is synthesized without a
 wrapper. Its worst path is the feedthrough from ``next_seq`` to
@@ -372,19 +387,17 @@ Unit               Commit   Cells      Layout
 ``sf_rob``         none     see below  reduced sizes
 ``sf_dispatch``    81ab441  52,528     reduced sizes
 ``sf_iq``          040c6f6  446,922    reduced sizes
-``sf_busy``        none     see below  reduced sizes
+``sf_busy``        5505296  495,769    reduced sizes
 ``sf_replay``      ff10b72  3,857      whole
 ``sf_cfg``         19c81d1  38,933     whole
 =================  =======  =========  ===============
 
-The eight measured units hold 1,253,101 cells. ``sf_rob`` and ``sf_busy``
-have no figure (section 8), and each is past 40,000 cells by a wide margin.
-The branch-tag store of ``sf_rob`` alone (``sf_rob_tags``) maps to 30,345
-cells. The input that ``abc`` receives for the entry store of ``sf_rob``
-holds 498,741 gates and that for the integer ready table of ``sf_busy``
-holds 271,127 gates, against 74,708 gates for the body of ``sf_ckpt``, which
-maps to 156,641 cells. The engine is therefore well above 1.28 million cells,
-more than 30 times the size that the layout flow takes whole. ``sf_cfg`` is
+The nine measured units hold 1,748,870 cells. ``sf_rob`` has no figure
+(section 8) and is past 40,000 cells by a wide margin. The branch-tag store
+of ``sf_rob`` alone (``sf_rob_tags``) maps to 30,345 cells, and the input
+that ``abc`` receives for the entry store of ``sf_rob`` held 498,741 gates
+before its split. The engine is therefore well above 1.75 million cells,
+more than 40 times the size that the layout flow takes whole. ``sf_cfg`` is
 within 3% of that limit.
 
 The paths between units, which no unit run can see, have not been timed. The
@@ -499,9 +512,10 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 
 The items below have no figure from the flow described above.
 
-* ``sf_rob`` and ``sf_busy`` have no unit figure (section 8). The runs of
-  their split revisions (b72ce65 and 5505296) stopped at their limits in
-  ``abc``, and ``sf_rob`` at revision 56963c1 has not been run.
+* ``sf_rob`` has no unit figure (section 8). The run of its split revision
+  (b72ce65) stopped at its limit in ``abc``. A run of revision 56963c1 with a
+  limit of 9,000 s had mapped every bank and was in the entry-store body when
+  this data sheet was written.
 * The RTL on main is later than the timed revision in ``sf_dispatch``
   (the fence rule after 81ab441), ``sf_rat`` (4023fad,
   the registered move source) and ``sf_rob_tags`` (56963c1). These

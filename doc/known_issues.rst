@@ -93,11 +93,18 @@ Engine Implementation Data Sheet with their revisions.
      - ``make synth-dispatch`` at revision 81ab441, in-to-reg from the kill
        input through the kill compare into the headroom register; -3,201 ps
        at a5dfe67
-   * - ``sf_rob`` and ``sf_busy`` worst setup slack
+   * - ``sf_busy`` worst setup slack
+     - 0 ps or more
+     - -992 ps
+     - ``make synth-busy`` at revision 5505296, the RTL on main, the
+       feedthrough from the cancel mask to the shadow output of dispatch,
+       20 cells on unbuffered nets of 149 and 133 loads; the run at a5dfe67
+       stopped at its limit without a figure
+   * - ``sf_rob`` worst setup slack
      - 0 ps or more
      - none
-     - ``make synth-rob``, ``make synth-busy``: two runs of each stopped at
-       their limits in the mapping (section 3)
+     - ``make synth-rob``: two runs stopped at their limits in the mapping
+       (section 3)
    * - Move-elimination count path across ``sf_rat`` and ``sf_freelist``
      - 2,500 ps
      - 2,645 ps (sum of unit legs)
@@ -173,10 +180,6 @@ verified at the top level, or not measured:
   mapped, after 620 s spent on a branch-tag array inferred as a memory. The
   tag table is now written with constant indices (56963c1), which is not
   timed;
-* ``sf_busy`` has no timing figure. Its run at a5dfe67 stopped at 4,000 s in
-  the FP ready table, and the run of the table split into banks of 32
-  registers and one read module per source (5505296) stopped at 4,000 s
-  after all 16 banks and 7 of the 36 read modules;
 * the RTL on main differs from the timed revision in ``sf_dispatch`` (the
   fence rule), ``sf_rat`` (a registered move source) and ``sf_rob_tags``;
   these changes are not timed;

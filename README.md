@@ -113,8 +113,9 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_iq`, `sf_rat`, `sf_freelist`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +221, +265, +277, +682, +424, +194 ps | not run | `make synth-<unit>` |
 | Worst setup slack of `sf_thread_sel` alone | 0 ps or more | -961 ps (missed; best revision -716 ps) | not run | `make synth-thread_sel` |
 | Worst setup slack of `sf_dispatch` alone | 0 ps or more | -467 ps (missed) | not run | `make synth-dispatch` |
+| Worst setup slack of `sf_busy` alone | 0 ps or more | -992 ps (missed) | not run | `make synth-busy` |
 
-`sf_rob`, `sf_busy`, the whole engine and the layout have no timing figure,
+`sf_rob`, the whole engine and the layout have no timing figure,
 and the RTL on main holds later changes to `sf_dispatch`, `sf_rat` and
 `sf_rob_tags` than the revisions timed. The figures of the
 synthesis runs, with their revisions and run times, are in the Safi-SMT
