@@ -297,8 +297,10 @@ The sequence is as follows.
 * An OFFLINE thread that wants to be online waits for room, which is there
   in the cycle after one in which the occupancy of every thread is at or
   below its limit in force for every resource. It then spends one cycle in
-  OFFLINE with ``ctl.init`` high and becomes ACTIVE. At reset thread 0 is
-  ACTIVE with no init pulse and the other threads are OFFLINE.
+  OFFLINE with ``ctl.init`` high and becomes PARKED if ``park_req`` is high,
+  ACTIVE otherwise. A thread brought online under a park request therefore
+  never has an ACTIVE cycle before it parks. At reset thread 0 is ACTIVE
+  with no init pulse and the other threads are OFFLINE.
 * An ACTIVE thread that no longer wants to be online, or whose ``park_req``
   is high, enters STOPPING and takes no new ops.
 * In drain mode (``CTRL.FLUSH`` clear) a stopping thread raises

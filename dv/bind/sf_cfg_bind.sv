@@ -18,6 +18,7 @@ bind sf_cfg sf_cfg_chk u_sf_cfg_chk (
     .limit       (ctl.limit),
     .reserve     (ctl.reserve),
     .fence       (ctl.fence),
+    .park_req    (park_req_q),
     .park_ack    (park_ack),
     .flush_req   (thr.flush_req),
     .flush_ack   (thr.flush_ack),

@@ -26,6 +26,7 @@ module sf_cfg_chk
     input logic          [  NUM_PORTS-1:0]              fence,
 
     // handshakes
+    input logic [NUM_THREADS-1:0] park_req,
     input logic [NUM_THREADS-1:0] park_ack,
     input logic [NUM_THREADS-1:0] flush_req,
     input logic [NUM_THREADS-1:0] flush_ack,
@@ -126,6 +127,11 @@ module sf_cfg_chk
     a_online_after_init :
     assert property (@(posedge clk) disable iff (!rst_n)
       state[t] == TS_OFFLINE && !init[t] |=> state[t] == TS_OFFLINE);
+
+    // a thread brought online under a park request parks at once
+    a_init_parked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      init[t] && park_req[t] |=> state[t] != TS_ACTIVE);
 
     a_active_next :
     assert property (@(posedge clk) disable iff (!rst_n)

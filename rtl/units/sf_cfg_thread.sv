@@ -66,7 +66,9 @@ module sf_cfg_thread
         if (want_online && room) phase_d = PH_INIT;
       end
       PH_INIT: begin
-        phase_d = want_online ? PH_ACTIVE : PH_OFFLINE;
+        if (!want_online) phase_d = PH_OFFLINE;
+        else if (park_req) phase_d = PH_PARKED;
+        else phase_d = PH_ACTIVE;
       end
       PH_ACTIVE: begin
         if (!want_online || park_req) phase_d = flush_mode ? PH_FLUSH : PH_DRAIN;

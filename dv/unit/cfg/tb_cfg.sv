@@ -691,8 +691,22 @@ module tb_cfg;
     end
     if (!offline_ack[1]) fail("offline not acknowledged");
     if (ctl.state[1] != TS_OFFLINE) fail("thread 1 not offline");
+
+    // back online with park requested, parked without an active cycle
+    park_req[1] = 1'b1;
+    repeat (4) @(negedge clk);
     offline_req[1] = 1'b0;
-    repeat (6) @(negedge clk);
+    waited         = 0;
+    while (!park_ack[1] && waited < POLL_LIMIT) begin
+      @(negedge clk);
+      if (ctl.state[1] == TS_ACTIVE) fail("thread 1 active between OFFLINE and PARKED");
+      waited++;
+    end
+    if (ctl.state[1] != TS_PARKED || offline_ack[1]) fail("thread 1 not parked after coming online");
+    repeat (4) @(negedge clk);
+    if (ctl.state[1] != TS_PARKED) fail("thread 1 left PARKED with park requested");
+    park_req[1] = 1'b0;
+    repeat (4) @(negedge clk);
     if (ctl.state[1] != TS_ACTIVE || offline_ack[1]) fail("thread 1 did not come back online");
 
     // park and offline together, then the mode drops under a parked thread

@@ -513,7 +513,7 @@ module tb_cfg_model
       next_phase[t] = m_phase[t];
       case (m_phase[t])
         M_OFFLINE: if (want && m_room) next_phase[t] = M_INIT;
-        M_INIT:    next_phase[t] = want ? M_ACTIVE : M_OFFLINE;
+        M_INIT:    next_phase[t] = !want ? M_OFFLINE : m_park_q[t] ? M_PARKED : M_ACTIVE;
         M_ACTIVE:  if (!want || m_park_q[t]) next_phase[t] = m_flush_mode ? M_FLUSH : M_DRAIN;
         M_DRAIN: begin
           if (idle[t] || m_flush_mode) begin
