@@ -14,6 +14,12 @@ module sf_dispatch_chk
     // DS writes
     // ---------------------------------------------------------------------------
     input logic      [WIDTH-1:0] rn_valid,
+    input tid_t      [WIDTH-1:0] rn_tid,
+    input logic      [WIDTH-1:0] rn_alloc,
+    input psrc_t     [WIDTH-1:0] rn_dst,
+    input psrc_t     [WIDTH-1:0] rn_src1,
+    input psrc_t     [WIDTH-1:0] rn_src2,
+    input psrc_t     [WIDTH-1:0] rn_src3,
     input logic      [WIDTH-1:0] ds_valid,
     input logic      [WIDTH-1:0] lane_valid,
     input queue_t    [WIDTH-1:0] lane_queue,
@@ -77,9 +83,31 @@ module sf_dispatch_chk
     end
   end
 
+  // a new register of the group is read only by its own thread
+  logic [WIDTH-1:0] own_sources;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      psrc_t [2:0] src;
+      src = {rn_src3[i], rn_src2[i], rn_src1[i]};
+      own_sources[i] = 1'b1;
+      for (int k = 0; k < i; k++) begin
+        for (int j = 0; j < 3; j++) begin
+          if (rn_valid[i] && src[j].valid && rn_valid[k] && rn_alloc[k] && rn_dst[k].valid &&
+              rn_dst[k].tag == src[j].tag && rn_tid[k] != rn_tid[i]) begin
+            own_sources[i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Lanes
   // ===========================================================================
+  a_own_sources :
+  assert property (@(posedge clk) disable iff (!rst_n) &own_sources);
+
   a_rename_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) rn_valid == ds_valid);
 

@@ -132,13 +132,15 @@ module sf_dispatch
   num_t [NUM_THREADS-1:0][NUM_RES-1:0] rn2_cnt;
   num_t [NUM_THREADS-1:0][NUM_RES-1:0] ds_cnt;
   num_t [NUM_THREADS-1:0]              ds_ops;
-  logic [WIDTH-1:0]                    ds_kept;
   num_t [    NUM_RES-1:0]              rn1_all;
 
-  // The DS group is counted from this unit's own DS copy rather than from
-  // the lanes written, because the lanes come too late for the sums. An
-  // eliminated move is then counted in its queue for the one cycle it
-  // spends in DS.
+  // The kill of this cycle is left out of the counts, so an op that it hits
+  // in RN1, RN2 or DS is counted as held for one more cycle. The stage
+  // registers drop it at the end of the cycle, which keeps the kill compare
+  // off the headroom path and errs on the safe side. The DS group is counted
+  // from this unit's own DS copy rather than from the lanes written, because
+  // the lanes come too late for the sums. An eliminated move is then counted
+  // in its queue for the one cycle it spends in DS.
   always_comb begin
     rn1_cnt = '0;
     rn2_cnt = '0;
@@ -146,22 +148,21 @@ module sf_dispatch
     ds_ops  = '0;
     for (int i = 0; i < WIDTH; i++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        if (rn1_live[i] && rn1_takes[i][r]) begin
+        if (ts.valid[i] && rn1_takes[i][r]) begin
           rn1_cnt[ts.tid[i]][r] = rn1_cnt[ts.tid[i]][r] + 1'b1;
         end
-        if (rn2_live[i] && rn2_takes_q[i][r]) begin
+        if (rn2_valid_q[i] && rn2_takes_q[i][r]) begin
           rn2_cnt[rn2_tid_q[i]][r] = rn2_cnt[rn2_tid_q[i]][r] + 1'b1;
         end
       end
 
-      // queue entries and credits of live ops in DS
-      ds_kept[i] = ds_valid_q[i] && !killed(ds_tid_q[i], ds_seq_q[i]);
-      if (ds_kept[i]) begin
+      // queue entries and credits in DS
+      if (ds_valid_q[i]) begin
         for (int r = RES_LDC; r < NUM_RES; r++) begin
           ds_cnt[ds_tid_q[i]][r] = ds_cnt[ds_tid_q[i]][r] + num_t'(ds_takes_q[i][r]);
         end
+        ds_ops[ds_tid_q[i]] = ds_ops[ds_tid_q[i]] + 1'b1;
       end
-      if (ds_valid_q[i]) ds_ops[ds_tid_q[i]] = ds_ops[ds_tid_q[i]] + 1'b1;
     end
     for (int r = 0; r < NUM_RES; r++) begin
       rn1_all[r] = '0;
@@ -205,37 +206,45 @@ module sf_dispatch
   // ===========================================================================
   // Credit pools
   // ===========================================================================
-  // A credit leaves the pool as its op enters RN1 alive and comes back with
-  // a grant, with the queues' returns, or when its slot is killed in RN2 or
-  // DS.
-  logic [1:0] ld_grant_q;
-  logic [1:0] st_grant_q;
-  cnt_t       ld_free_q;
-  cnt_t       st_free_q;
-  cnt_t       ld_free_d;
-  cnt_t       st_free_d;
-  sum_t       ld_total;
-  sum_t       st_total;
+  // A credit leaves the pool as its op enters RN1 and comes back with a
+  // grant, with the queues' returns, or in the cycle after its slot is
+  // killed in RN1, RN2 or DS. The kill compare is registered per slot, so
+  // that no kill reaches the pool register in its own cycle.
+  localparam int STAGES = 3;
+
+  logic [1:0]                   ld_grant_q;
+  logic [1:0]                   st_grant_q;
+  cnt_t                         ld_free_q;
+  cnt_t                         st_free_q;
+  cnt_t                         ld_free_d;
+  cnt_t                         st_free_d;
+  sum_t                         ld_total;
+  sum_t                         st_total;
+  logic [STAGES-1:0][WIDTH-1:0] ld_back_d;
+  logic [STAGES-1:0][WIDTH-1:0] st_back_d;
+  logic [STAGES-1:0][WIDTH-1:0] ld_back_q;
+  logic [STAGES-1:0][WIDTH-1:0] st_back_q;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      ld_back_d[0][i] = ts.valid[i] && !rn1_live[i] && rn1_takes[i][RES_LDC];
+      st_back_d[0][i] = ts.valid[i] && !rn1_live[i] && rn1_takes[i][RES_STC];
+      ld_back_d[1][i] = rn2_valid_q[i] && !rn2_live[i] && rn2_takes_q[i][RES_LDC];
+      st_back_d[1][i] = rn2_valid_q[i] && !rn2_live[i] && rn2_takes_q[i][RES_STC];
+      ld_back_d[2][i] = ds_valid_q[i] && killed(ds_tid_q[i], ds_seq_q[i]) &&
+          ds_takes_q[i][RES_LDC];
+      st_back_d[2][i] = ds_valid_q[i] && killed(ds_tid_q[i], ds_seq_q[i]) &&
+          ds_takes_q[i][RES_STC];
+    end
+  end
 
   always_comb begin
     ld_total = sum_t'(ld_free_q) + sum_t'(ld_grant_q[0]) + sum_t'(ld_grant_q[1]) +
-         sum_t'(iq_ds.ld_credit_ret);
+         sum_t'(iq_ds.ld_credit_ret) + sum_t'($countones(ld_back_q));
     st_total = sum_t'(st_free_q) + sum_t'(st_grant_q[0]) + sum_t'(st_grant_q[1]) +
-         sum_t'(iq_ds.st_credit_ret);
-    for (int i = 0; i < WIDTH; i++) begin
-      if (rn2_valid_q[i] && !rn2_live[i]) begin
-        ld_total = ld_total + sum_t'(rn2_takes_q[i][RES_LDC]);
-        st_total = st_total + sum_t'(rn2_takes_q[i][RES_STC]);
-      end
-      if (ds_valid_q[i] && killed(ds_tid_q[i], ds_seq_q[i])) begin
-        ld_total = ld_total + sum_t'(ds_takes_q[i][RES_LDC]);
-        st_total = st_total + sum_t'(ds_takes_q[i][RES_STC]);
-      end
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      ld_total = ld_total - sum_t'(rn1_cnt[t][RES_LDC]);
-      st_total = st_total - sum_t'(rn1_cnt[t][RES_STC]);
-    end
+         sum_t'(iq_ds.st_credit_ret) + sum_t'($countones(st_back_q));
+    ld_total  = ld_total - sum_t'(rn1_all[RES_LDC]);
+    st_total  = st_total - sum_t'(rn1_all[RES_STC]);
     ld_free_d = clamp_cnt(ld_total);
     st_free_d = clamp_cnt(st_total);
   end
@@ -246,11 +255,15 @@ module sf_dispatch
       st_grant_q <= '0;
       ld_free_q  <= '0;
       st_free_q  <= '0;
+      ld_back_q  <= '0;
+      st_back_q  <= '0;
     end else begin
       ld_grant_q <= ld_grant;
       st_grant_q <= st_grant;
       ld_free_q  <= ld_free_d;
       st_free_q  <= st_free_d;
+      ld_back_q  <= ld_back_d;
+      st_back_q  <= st_back_d;
     end
   end
 

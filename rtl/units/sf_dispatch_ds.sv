@@ -82,6 +82,8 @@ module sf_dispatch_ds
   // ===========================================================================
   // A source written by an older slot of the group is not ready, and wakes
   // through the producer's entry when that is a one-cycle op in INT_A or INT_B.
+  // A new register is mapped only in its own thread's table, so the tag match
+  // needs no thread compare, which keeps rn.tid off the lane outputs.
   logic    [WIDTH-1:0][NSRC-1:0] s_ready;
   shadow_t [WIDTH-1:0][NSRC-1:0] s_shadow;
   logic    [WIDTH-1:0][NSRC-1:0] s_prod_valid;
@@ -98,8 +100,7 @@ module sf_dispatch_ds
         s_prod_b[i][j]        = busy_ds.src_prod_b[i][j];
         s_prod_idx[i][j]      = busy_ds.src_prod_idx[i][j];
         for (int k = 0; k < i; k++) begin
-          if (rn.valid[k] && rn.alloc[k] && rn.dst[k].valid && rn.tid[k] == rn.tid[i] &&
-              rn.dst[k].tag == src[i][j].tag) begin
+          if (rn.valid[k] && rn.alloc[k] && rn.dst[k].valid && rn.dst[k].tag == src[i][j].tag) begin
             s_ready[i][j]      = 1'b0;
             s_shadow[i][j]     = '0;
             s_prod_valid[i][j] = one_cycle[k];
