@@ -15,7 +15,7 @@ module sf_freelist_syn_top
   output preg_t         [WIDTH-1:0]                    rename_fp_head,
   output logic          [SLOT_W:0]                     rename_int_avail,
   output logic          [SLOT_W:0]                     rename_fp_avail,
-  output logic          [WIDTH-1:0][2:0]               rename_rc_count,
+  output logic          [WIDTH-1:0][2:0]               rename_rc_extra,
   input  logic          [WIDTH-1:0]                    rename_alloc_valid,
   input  logic          [WIDTH-1:0]                    rename_alloc_fp,
   input  tid_t          [WIDTH-1:0]                    rename_alloc_tid,
@@ -61,7 +61,7 @@ module sf_freelist_syn_top
   assign rename_fp_head     = rename.fp_head;
   assign rename_int_avail   = rename.int_avail;
   assign rename_fp_avail    = rename.fp_avail;
-  assign rename_rc_count    = rename.rc_count;
+  assign rename_rc_extra    = rename.rc_extra;
   assign rename.alloc_valid = rename_alloc_valid;
   assign rename.alloc_fp    = rename_alloc_fp;
   assign rename.alloc_tid   = rename_alloc_tid;

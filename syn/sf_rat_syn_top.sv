@@ -26,7 +26,7 @@ module sf_rat_syn_top
   input  preg_t         [WIDTH-1:0]                    rename_fp_head,
   input  logic          [SLOT_W:0]                     rename_int_avail,
   input  logic          [SLOT_W:0]                     rename_fp_avail,
-  input  logic          [WIDTH-1:0][2:0]               rename_rc_count,
+  input  logic          [WIDTH-1:0][2:0]               rename_rc_extra,
   output logic          [WIDTH-1:0]                    rename_alloc_valid,
   output logic          [WIDTH-1:0]                    rename_alloc_fp,
   output tid_t          [WIDTH-1:0]                    rename_alloc_tid,
@@ -106,7 +106,7 @@ module sf_rat_syn_top
   assign rename.fp_head     = rename_fp_head;
   assign rename.int_avail   = rename_int_avail;
   assign rename.fp_avail    = rename_fp_avail;
-  assign rename.rc_count    = rename_rc_count;
+  assign rename.rc_extra    = rename_rc_extra;
   assign rename_alloc_valid = rename.alloc_valid;
   assign rename_alloc_fp    = rename.alloc_fp;
   assign rename_alloc_tid   = rename.alloc_tid;

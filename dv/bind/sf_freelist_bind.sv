@@ -7,9 +7,6 @@ bind sf_freelist_file sf_freelist_chk #(
 ) u_freelist_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .fifo_q      (fifo_q),
-    .head_ptr_q  (head_ptr_q),
-    .tail_q      (tail_q),
     .free_q      (free_q),
     .count_q     (count_q),
     .push_valid_q(push_valid_q),

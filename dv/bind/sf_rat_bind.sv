@@ -18,7 +18,7 @@ bind sf_rat sf_rat_chk u_rat_chk (
     .ahead_valid(ds_inc_valid_q),
     .ahead_tag  (ds_inc_tag_q),
     .rc_tag     (rename.rc_tag),
-    .rc_count   (rename.rc_count),
+    .rc_extra   (rename.rc_extra),
     .snap_valid (ckpt.snap_valid),
     .snap_tid   (ckpt.snap_tid),
     .snap_seq   (ckpt.snap_seq),

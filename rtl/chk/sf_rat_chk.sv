@@ -22,7 +22,7 @@ module sf_rat_chk
     input logic  [WIDTH-1:0]      ahead_valid,
     input ptag_t [WIDTH-1:0]      ahead_tag,
     input ptag_t [WIDTH-1:0]      rc_tag,
-    input logic  [WIDTH-1:0][2:0] rc_count,
+    input logic  [WIDTH-1:0][2:0] rc_extra,
 
     // snapshots
     input logic  [1:0]                  snap_valid,
@@ -85,7 +85,7 @@ module sf_rat_chk
     incs_ok = 1'b1;
     for (int j = 0; j < WIDTH; j++) begin
       int total;
-      total = int'(rc_count[j]);
+      total = int'(rc_extra[j]) + 1;
       for (int m = 0; m <= j; m++) begin
         if (inc_valid[m] && inc_tag[m] == inc_tag[j]) total++;
       end

@@ -22,13 +22,14 @@ interface sf_rename_if;
   logic  [WIDTH-1:0]       inc_valid;
   ptag_t [WIDTH-1:0]       inc_tag;
 
-  // reference count reads for the elimination check
+  // reference count reads for the elimination check, in references beyond
+  // the first of a mapped register
   ptag_t [WIDTH-1:0]       rc_tag;
-  logic  [WIDTH-1:0][2:0]  rc_count;
+  logic  [WIDTH-1:0][2:0]  rc_extra;
 
-  modport rat (input  int_head, fp_head, int_avail, fp_avail, rc_count,
+  modport rat (input  int_head, fp_head, int_avail, fp_avail, rc_extra,
                output alloc_valid, alloc_fp, alloc_tid, inc_valid, inc_tag, rc_tag);
-  modport fl  (output int_head, fp_head, int_avail, fp_avail, rc_count,
+  modport fl  (output int_head, fp_head, int_avail, fp_avail, rc_extra,
                input  alloc_valid, alloc_fp, alloc_tid, inc_valid, inc_tag, rc_tag);
 
 endinterface

@@ -24,7 +24,7 @@ module sf_freelist
   preg_t [WIDTH-1:0]                       inc_preg;
   preg_t [WIDTH-1:0]                       rc_preg;
   preg_t [WIDTH-1:0]                       rel_preg;
-  logic  [FILES-1:0][      WIDTH-1:0][2:0] rc_count;
+  logic  [FILES-1:0][      WIDTH-1:0][2:0] rc_extra;
   preg_t [FILES-1:0][      WIDTH-1:0]      head;
   logic  [FILES-1:0][       SLOT_W:0]      avail;
   cnt_t  [FILES-1:0][NUM_THREADS-1:0]      occ;
@@ -62,7 +62,7 @@ module sf_freelist
       .inc_valid  (inc_valid[FILE_INT]),
       .inc_preg   (inc_preg),
       .rc_preg    (rc_preg),
-      .rc_count   (rc_count[FILE_INT]),
+      .rc_extra   (rc_extra[FILE_INT]),
       .rel_valid  (rel_valid[FILE_INT]),
       .rel_preg   (rel_preg),
       .occ_valid  (occ_valid[FILE_INT]),
@@ -83,7 +83,7 @@ module sf_freelist
       .inc_valid  (inc_valid[FILE_FP]),
       .inc_preg   (inc_preg),
       .rc_preg    (rc_preg),
-      .rc_count   (rc_count[FILE_FP]),
+      .rc_extra   (rc_extra[FILE_FP]),
       .rel_valid  (rel_valid[FILE_FP]),
       .rel_preg   (rel_preg),
       .occ_valid  (occ_valid[FILE_FP]),
@@ -99,7 +99,7 @@ module sf_freelist
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      rename.rc_count[i] = rename.rc_tag[i].fp ? rc_count[FILE_FP][i] : rc_count[FILE_INT][i];
+      rename.rc_extra[i] = rename.rc_tag[i].fp ? rc_extra[FILE_FP][i] : rc_extra[FILE_INT][i];
     end
   end
 

@@ -9,8 +9,6 @@ module sf_freelist_count
     parameter int REGS = 32,
     parameter int RC_W = 3
 ) (
-    input  logic  [WIDTH-1:0]           set_valid,
-    input  preg_t [WIDTH-1:0]           set_preg,
     input  logic  [WIDTH-1:0]           inc_valid,
     input  preg_t [WIDTH-1:0]           inc_preg,
     input  logic  [WIDTH-1:0]           rel_valid,
@@ -24,28 +22,21 @@ module sf_freelist_count
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // A pop sets the count to one, and the increments and releases of the
-  // same cycle land on top of it. A released register is mapped and so never
-  // popped in the same cycle, which lets the zero test leave the set out and
-  // keeps the late pop lanes off the push.
+  // The count holds the references beyond the first, so a free register and
+  // a register mapped once both read zero and a pop changes nothing. The
+  // release that takes the count below zero frees the register.
   always_comb begin
     for (int r = 0; r < REGS; r++) begin
-      logic [WIDTH-1:0] set;
       logic [WIDTH-1:0] inc;
       logic [WIDTH-1:0] rel;
-      sum_t             change;
       sum_t             kept;
-      logic [ RC_W-1:0] popped;
       for (int i = 0; i < WIDTH; i++) begin
-        set[i] = set_valid[i] && set_preg[i] == preg_t'(BASE + r);
         inc[i] = inc_valid[i] && inc_preg[i] == preg_t'(BASE + r);
         rel[i] = rel_valid[i] && rel_preg[i] == preg_t'(BASE + r);
       end
-      change     = sum_t'($countones(inc)) - sum_t'($countones(rel));
-      kept       = sum_t'(count_q[r]) + change;
-      popped     = RC_W'(sum_t'(1) + change);
-      zeroed[r]  = (rel != '0) && kept == '0;
-      count_d[r] = (set != '0) ? popped : kept[RC_W-1:0];
+      kept       = sum_t'(count_q[r]) + sum_t'($countones(inc)) - sum_t'($countones(rel));
+      zeroed[r]  = kept[SUM_W-1];
+      count_d[r] = zeroed[r] ? '0 : kept[RC_W-1:0];
     end
   end
 

@@ -16,7 +16,7 @@ module sf_freelist_file
     input  logic  [WIDTH-1:0]      inc_valid,
     input  preg_t [WIDTH-1:0]      inc_preg,
     input  preg_t [WIDTH-1:0]      rc_preg,
-    output logic  [WIDTH-1:0][2:0] rc_count,
+    output logic  [WIDTH-1:0][2:0] rc_extra,
 
     // releases of this file
     input logic  [WIDTH-1:0] rel_valid,
@@ -32,34 +32,38 @@ module sf_freelist_file
 );
 
   localparam int DEPTH = PREGS - 1;
-  localparam int PTR_W = $clog2(DEPTH);
+  localparam int BANKS = WIDTH;
+  localparam int ROWS = (DEPTH + BANKS - 1) / BANKS;
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int BANK_W = $clog2(BANKS);
   localparam int RC_W = 3;
   localparam int INDEX_W = $clog2(PREGS);
-  localparam int BANK = 32;
-  localparam int BANKS = (PREGS + BANK - 1) / BANK;
-  localparam int PADDED = BANKS * BANK;
-  localparam int SLOT_BANKS = (DEPTH + BANK - 1) / BANK;
-  localparam int SLOT_PADDED = SLOT_BANKS * BANK;
+  localparam int COUNT_REGS = 32;
+  localparam int COUNT_BANKS = (PREGS + COUNT_REGS - 1) / COUNT_REGS;
+  localparam int PADDED = COUNT_BANKS * COUNT_REGS;
 
-  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [BANK_W-1:0] bank_t;
   typedef logic [SLOT_W:0] lanes_t;
   typedef logic [RC_W-1:0] rc_t;
 
-  function automatic ptr_t ptr_add(ptr_t ptr, lanes_t step);
-    logic [PTR_W:0] sum;
-    sum = {1'b0, ptr} + (PTR_W + 1)'(step);
-    if (sum >= (PTR_W + 1)'(DEPTH)) begin
-      sum = sum - (PTR_W + 1)'(DEPTH);
-    end
-    return sum[PTR_W-1:0];
+  function automatic row_t row_inc(row_t row);
+    return (row == row_t'(ROWS - 1)) ? '0 : row + 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  preg_t [      DEPTH-1:0] fifo_q;
-  ptr_t  [      WIDTH-1:0] head_ptr_q;
-  ptr_t                    tail_q;
+  // The list is a ring of ROWS * BANKS slots, interleaved over one bank per
+  // lane, so the WIDTH slots at the head or the tail always lie in distinct
+  // banks. Each pointer is kept as a row and a bank, with the next row
+  // beside it.
+  row_t                    head_row_q;
+  row_t                    head_next_q;
+  bank_t                   head_bank_q;
+  row_t                    tail_row_q;
+  row_t                    tail_next_q;
+  bank_t                   tail_bank_q;
   cnt_t                    free_q;
   rc_t   [      PREGS-1:0] count_q;
   logic  [      WIDTH-1:0] push_valid_q;
@@ -69,49 +73,96 @@ module sf_freelist_file
   // ---------------------------------------------------------------------------
   // Heads
   // ---------------------------------------------------------------------------
-  // Each head lane keeps its own pointer, so the read is a plain mux.
-  for (genvar i = 0; i < WIDTH; i++) begin : g_head
-    sf_freelist_read #(
-        .ENTRIES(DEPTH),
-        .DATA_W (PREG_W),
-        .INDEX_W(PTR_W)
-    ) u_head (
-        .data (fifo_q),
-        .index(head_ptr_q[i]),
-        .value(head[i])
-    );
+  // A bank below the head bank holds its head slot in the next row.
+  row_t  [      BANKS-1:0] read_row;
+  preg_t [      BANKS-1:0] read_preg;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      read_row[b] = (bank_t'(b) >= head_bank_q) ? head_row_q : head_next_q;
+    end
+    for (int i = 0; i < WIDTH; i++) begin
+      head[i] = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (int'(head_bank_q) + i == b || int'(head_bank_q) + i == b + BANKS)
+          head[i] = read_preg[b];
+      end
+    end
   end
 
   assign avail = (free_q >= cnt_t'(WIDTH)) ? lanes_t'(WIDTH) : lanes_t'(free_q);
 
   // ---------------------------------------------------------------------------
-  // Pops and pushes
+  // Pushes
   // ---------------------------------------------------------------------------
-  lanes_t             pops;
+  // Push lanes are packed in lane order from the tail slot, one per bank.
   lanes_t             pushes;
-  logic   [WIDTH-1:0] popped;
-  ptr_t   [WIDTH-1:0] push_ptr;
+  logic   [BANKS-1:0] write_valid;
+  row_t   [BANKS-1:0] write_row;
+  preg_t  [BANKS-1:0] write_preg;
 
   always_comb begin
-    pops   = '0;
-    pushes = '0;
+    lanes_t rank;
+    rank        = '0;
+    write_valid = '0;
+    write_preg  = '0;
     for (int i = 0; i < WIDTH; i++) begin
-      pops = pops + lanes_t'(alloc_valid[i]);
+      for (int b = 0; b < BANKS; b++) begin
+        if (push_valid_q[i] &&
+            (int'(tail_bank_q) + int'(rank) == b || int'(tail_bank_q) + int'(rank) == b + BANKS)) begin
+          write_valid[b] = 1'b1;
+          write_preg[b]  = push_preg_q[i];
+        end
+      end
+      rank = rank + lanes_t'(push_valid_q[i]);
     end
-    for (int i = 0; i < WIDTH; i++) begin
-      popped[i]   = lanes_t'(i) < pops;
-      push_ptr[i] = ptr_add(tail_q, pushes);
-      pushes      = pushes + lanes_t'(push_valid_q[i]);
+    pushes = rank;
+    for (int b = 0; b < BANKS; b++) begin
+      write_row[b] = (bank_t'(b) >= tail_bank_q) ? tail_row_q : tail_next_q;
     end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    sf_freelist_bank #(
+        .BANK (b),
+        .BANKS(BANKS),
+        .ROWS (ROWS),
+        .DEPTH(DEPTH)
+    ) u_bank (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .write_valid(write_valid[b]),
+        .write_row  (write_row[b]),
+        .write_preg (write_preg[b]),
+        .read_row   (read_row[b]),
+        .read_preg  (read_preg[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pointer moves
+  // ---------------------------------------------------------------------------
+  lanes_t                pops;
+  logic   [BANK_W+1-1:0] head_sum;
+  logic   [BANK_W+1-1:0] tail_sum;
+  logic                  head_wrap;
+  logic                  tail_wrap;
+
+  always_comb begin
+    pops      = lanes_t'($countones(alloc_valid));
+    head_sum  = (BANK_W + 1)'(head_bank_q) + (BANK_W + 1)'(pops);
+    tail_sum  = (BANK_W + 1)'(tail_bank_q) + (BANK_W + 1)'(pushes);
+    head_wrap = head_sum >= (BANK_W + 1)'(BANKS);
+    tail_wrap = tail_sum >= (BANK_W + 1)'(BANKS);
   end
 
   // ---------------------------------------------------------------------------
   // Reference counts
   // ---------------------------------------------------------------------------
-  // Every change to one register in a cycle lands in one sum, so a set, its
-  // increments and several releases never overwrite each other. The lane
-  // compares and sums are formed in banks of registers, which keeps each
-  // bank a separate module in synthesis.
+  // Every change to one register in a cycle lands in one sum, so increments
+  // and several releases never overwrite each other. The lane compares and
+  // sums are formed in banks of registers, which keeps each bank a separate
+  // module in synthesis.
   logic [ PREGS-1:0] count_zeroed;
   rc_t  [ PREGS-1:0] count_d;
   rc_t  [PADDED-1:0] count_pad;
@@ -123,21 +174,19 @@ module sf_freelist_file
     count_pad[PREGS-1:0] = count_q;
   end
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_count
+  for (genvar c = 0; c < COUNT_BANKS; c++) begin : g_count
     sf_freelist_count #(
-        .BASE(b * BANK),
-        .REGS(BANK),
+        .BASE(c * COUNT_REGS),
+        .REGS(COUNT_REGS),
         .RC_W(RC_W)
     ) u_count (
-        .set_valid(popped),
-        .set_preg (head),
         .inc_valid(inc_valid),
         .inc_preg (inc_preg),
         .rel_valid(rel_valid),
         .rel_preg (rel_preg),
-        .count_q  (count_pad[b*BANK+:BANK]),
-        .count_d  (count_sum[b*BANK+:BANK]),
-        .zeroed   (zeroed_pad[b*BANK+:BANK])
+        .count_q  (count_pad[c*COUNT_REGS+:COUNT_REGS]),
+        .count_d  (count_sum[c*COUNT_REGS+:COUNT_REGS]),
+        .zeroed   (zeroed_pad[c*COUNT_REGS+:COUNT_REGS])
     );
   end
 
@@ -157,7 +206,7 @@ module sf_freelist_file
     ) u_rc (
         .data (count_q),
         .index(rc_preg[i][INDEX_W-1:0]),
-        .value(rc_count[i])
+        .value(rc_extra[i])
     );
   end
 
@@ -198,57 +247,36 @@ module sf_freelist_file
   end
 
   // ---------------------------------------------------------------------------
-  // Slot writes
-  // ---------------------------------------------------------------------------
-  logic  [SLOT_PADDED-1:0] slot_write;
-  preg_t [SLOT_PADDED-1:0] slot_data;
-
-  for (genvar b = 0; b < SLOT_BANKS; b++) begin : g_slots
-    sf_freelist_slots #(
-        .BASE (b * BANK),
-        .SLOTS(BANK),
-        .PTR_W(PTR_W)
-    ) u_slots (
-        .push_valid(push_valid_q),
-        .push_ptr  (push_ptr),
-        .push_preg (push_preg_q),
-        .write     (slot_write[b*BANK+:BANK]),
-        .data      (slot_data[b*BANK+:BANK])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  // The list comes out of reset full, holding p1 upwards in order.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < DEPTH; s++) begin
-        fifo_q[s] <= preg_t'(s + 1);
-      end
-    end else begin
-      for (int s = 0; s < DEPTH; s++) begin
-        if (slot_write[s]) fifo_q[s] <= slot_data[s];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < WIDTH; i++) begin
-        head_ptr_q[i] <= ptr_t'(i);
-      end
-      tail_q       <= '0;
+      head_row_q   <= '0;
+      head_next_q  <= row_t'(1);
+      head_bank_q  <= '0;
+      tail_row_q   <= row_t'(DEPTH / BANKS);
+      tail_next_q  <= row_inc(row_t'(DEPTH / BANKS));
+      tail_bank_q  <= bank_t'(DEPTH % BANKS);
       free_q       <= cnt_t'(DEPTH);
       count_q      <= '0;
       push_valid_q <= '0;
       push_preg_q  <= '0;
       occ_q        <= '0;
     end else begin
-      for (int i = 0; i < WIDTH; i++) begin
-        head_ptr_q[i] <= ptr_add(head_ptr_q[i], pops);
+      if (head_wrap) begin
+        head_row_q  <= head_next_q;
+        head_next_q <= row_inc(head_next_q);
+        head_bank_q <= bank_t'(head_sum - (BANK_W + 1)'(BANKS));
+      end else begin
+        head_bank_q <= bank_t'(head_sum);
       end
-      tail_q       <= ptr_add(tail_q, pushes);
+      if (tail_wrap) begin
+        tail_row_q  <= tail_next_q;
+        tail_next_q <= row_inc(tail_next_q);
+        tail_bank_q <= bank_t'(tail_sum - (BANK_W + 1)'(BANKS));
+      end else begin
+        tail_bank_q <= bank_t'(tail_sum);
+      end
       free_q       <= free_q + cnt_t'(pushes) - cnt_t'(pops);
       count_q      <= count_d;
       push_valid_q <= push_valid_d;

@@ -276,9 +276,11 @@ module sf_rat
 
       // The increments are summed from flops into the room left under the
       // limit, so the late count from the free list passes only a compare.
+      // The free list reads the references beyond the first, hence the one
+      // less of room.
       taken       = 5'($countones(older)) + 5'($countones(ahead));
-      room        = (taken < 5'(RC_MAX)) ? 5'(RC_MAX) - taken : '0;
-      fits        = 5'(rename.rc_count[j]) < room;
+      room        = (taken < 5'(RC_MAX - 1)) ? 5'(RC_MAX - 1) - taken : '0;
+      fits        = 5'(rename.rc_extra[j]) < room;
       producer    = rn2_q[j].lookup[LK_SRC1].group_slot;
 
       elim[j]     = 1'b0;

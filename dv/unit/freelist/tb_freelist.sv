@@ -283,15 +283,18 @@ module tb_freelist;
     end
     for (int i = 0; i < WIDTH; i++) begin
       int f;
+      int extra;
       f = s_rc_fp[i] ? 1 : 0;
-      if (int'(rename_bus.rc_count[i]) != count[f][s_rc_preg[i]])
+      // references beyond the first, zero for a free register
+      extra = (count[f][s_rc_preg[i]] > 0) ? count[f][s_rc_preg[i]] - 1 : 0;
+      if (int'(rename_bus.rc_extra[i]) != extra)
         fail($sformatf(
-             "rc_count[%0d] of %s p%0d is %0d expected %0d",
+             "rc_extra[%0d] of %s p%0d is %0d expected %0d",
              i,
              (f != 0) ? "fp" : "int",
              s_rc_preg[i],
-             rename_bus.rc_count[i],
-             count[f][s_rc_preg[i]]
+             rename_bus.rc_extra[i],
+             extra
              ));
     end
     if (int'(regcnt_bus.int_free) != fifo[0].size())
@@ -395,7 +398,7 @@ module tb_freelist;
   int                last_int_avail;
   int                last_int_free;
   int                last_fp_free;
-  int                last_rc_count;
+  int                last_rc_extra;
 
   // One process runs every cycle, so the model and checks are built once
   // rather than at every call site.
@@ -423,7 +426,7 @@ module tb_freelist;
     last_int_avail = int'(rename_bus.int_avail);
     last_int_free  = int'(regcnt_bus.int_free);
     last_fp_free   = int'(regcnt_bus.fp_free);
-    last_rc_count  = int'(rename_bus.rc_count[0]);
+    last_rc_extra  = int'(rename_bus.rc_extra[0]);
     @(posedge clk);
     model_step();
     #1;
@@ -465,7 +468,7 @@ module tb_freelist;
     s_rc_fp[0]   = f[0];
     s_rc_preg[0] = r;
     cycle();
-    value = last_rc_count;
+    value = last_rc_extra;
   endtask
 
   task automatic directed();
@@ -493,7 +496,7 @@ module tb_freelist;
     regs.push_back(fifo[0][0]);
     cycle();
     read_count(0, regs[0], value);
-    expect_value("count after set and increment", value, 2);
+    expect_value("extra references after set and increment", value, 1);
 
     // three releases of one register in one cycle, one push
     clear_stimulus();
@@ -501,7 +504,7 @@ module tb_freelist;
     s_inc_preg[0]  = regs[0];
     cycle();
     read_count(0, regs[0], value);
-    expect_value("count before triple release", value, 3);
+    expect_value("extra references before triple release", value, 2);
     free_before = fifo[0].size();
     clear_stimulus();
     for (int i = 1; i < 4; i++) begin
@@ -532,7 +535,7 @@ module tb_freelist;
     s_rel_preg[2] = regs[0];
     cycle();
     read_count(0, regs[0], value);
-    expect_value("count after increment and two releases", value, 2);
+    expect_value("extra references after increment and two releases", value, 1);
 
     // two registers reach zero in one cycle, pushed in lane order
     clear_stimulus();
@@ -561,7 +564,7 @@ module tb_freelist;
     s_rel_fp[2]    = 1'b1;
     cycle();
     read_count(0, 0, value);
-    expect_value("count of p0", value, 0);
+    expect_value("extra references of p0", value, 0);
     clear_stimulus();
     cycle();
 

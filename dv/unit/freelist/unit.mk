@@ -7,7 +7,7 @@ UNIT_TESTS += test-freelist
 FREELIST_SEED ?= 1234
 FREELIST_SRC  := rtl/units/sf_freelist_read.sv \
                  rtl/units/sf_freelist_count.sv \
-                 rtl/units/sf_freelist_slots.sv \
+                 rtl/units/sf_freelist_bank.sv \
                  rtl/units/sf_freelist_file.sv \
                  rtl/units/sf_freelist.sv \
                  rtl/chk/sf_freelist_chk.sv \

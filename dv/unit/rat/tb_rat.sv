@@ -675,7 +675,8 @@ module tb_rat;
     for (int i = 0; i < WIDTH; i++) begin
       int f;
       f = rename_bus.rc_tag[i].fp ? 1 : 0;
-      rename_bus.rc_count[i] = 3'(rc_env[f][rename_bus.rc_tag[i].preg%pregs[f]]);
+      rename_bus.rc_extra[i] = (rc_env[f][rename_bus.rc_tag[i].preg%pregs[f]] > 0) ?
+          3'(rc_env[f][rename_bus.rc_tag[i].preg%pregs[f]] - 1) : '0;
     end
     #1;
     model_rn2();
