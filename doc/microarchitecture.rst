@@ -67,7 +67,12 @@ for checkpoints, ``sf_rob_ds_if`` for segments, ``sf_iq_ds_if`` for queue
 entries, its own credit pools). The counts include every group that has left
 RN2 and the group in RN1. The group in DS is counted from the copy that
 ``sf_dispatch`` keeps of it rather than from the queue lanes it writes, so
-an eliminated move stays counted in its queue for its cycle in DS. In a
+an eliminated move stays counted in its queue for its cycle in DS. The kill
+of the current cycle is not applied to these counts. An op that it hits in
+RN1, RN2 or DS is counted as held for that cycle and leaves the counts when
+its stage register drops it, so the kill compare stays off the headroom
+path. The allowances formed in a kill cycle are short by the takes of the
+killed ops, which is on the safe side. In a
 first cycle the occupancy and free sums are formed, and each thread's
 headroom under its limit and its unmet reserve are registered in
 ``sf_partition``. The small counts of the groups in the rename pipeline
@@ -101,27 +106,62 @@ over-committed, and no guard band is applied to a thread's own reserve.
 after the pops of earlier cycles. In RN2, ``sf_rat`` raises ``alloc_valid``
 for each slot that takes a new register, and slot ``i`` takes the head
 numbered by the allocations of the same file in slots below ``i``. The count
-of each allocated register is set to one. ``inc_valid`` adds one to the count
+of a register holds its references beyond the first, so a free register and
+a register mapped once both hold zero and a pop leaves the count alone.
+``inc_valid`` adds one to the count
 of an eliminated move's source register. It is driven from a register in DS,
 one cycle after the move's RN2, so that the kill and the allocation ranks of
 RN2 stay off the path into the free list. It stays asserted for a move that
 is killed in DS, because the walker releases that mapping like any other.
-``rc_count`` reads counts as they stand after all earlier cycles, which lack
+``rc_extra`` reads counts as they stand after all earlier cycles, which lack
 the increments of the group in DS, so the elimination check adds the
-increments of the same group and of the group in DS. The later increment
-costs no rename slot and no recovery cycle. The count read and the
-allocation form one path through both units in RN2, so ``rc_tag`` is driven
-from a register and ``rc_count`` passes only a compare in ``sf_rat`` before
-it reaches ``alloc_valid``. Releases from ``sf_release_if`` subtract one.
+increments of the same group and of the group in DS. A move is eliminated
+while that sum stays below six, so that no register holds more than seven
+references. The later increment costs no rename slot and no recovery cycle.
+Releases from ``sf_release_if`` subtract one.
 
-Every change to one register in one cycle is merged into one update, and a
-register whose count reaches zero is pushed in the next cycle. The zero test
-leaves out the set of a same-cycle allocation, because a released register
-is mapped and cannot be popped in that cycle, and the free-list checker
-asserts that the two never meet. The updates are formed in banks of 32
-registers (``sf_freelist_count``), and the slot writes and read ports of the
-list are separate modules (``sf_freelist_slots`` and ``sf_freelist_read``),
-so that hierarchical synthesis maps each of them on its own.
+The count read and the allocation form one path through both units in RN2.
+``rc_tag`` leaves ``sf_rat`` from a register, ``rc_extra`` passes only a
+compare against a room formed from flops before it reaches ``alloc_valid``,
+and in ``sf_freelist`` the allocation lanes reach only the pop count, the
+head pointer and the occupancy registers. The path is therefore a read of
+a 288-entry count array, a compare and a short count on each side of one
+boundary, with a register at its start and its end.
+
+Every change to one register in one cycle is merged into one update. A
+release that takes a count below zero frees the register, which is pushed
+in the next cycle. A released register is mapped and cannot be popped in
+the same cycle, and the free-list checker asserts that the two never meet.
+The updates are formed in banks of 32 registers (``sf_freelist_count``),
+so that hierarchical synthesis maps each bank on its own.
+
+The list is a ring of slots interleaved over ``WIDTH`` banks
+(``sf_freelist_bank``), with slot ``s`` in row ``s / WIDTH`` of bank
+``s mod WIDTH``. The ``WIDTH`` slots at the head, and the slots written by
+the pushes of one cycle, always lie in distinct banks, so every bank has one
+read and at most one write per cycle. A head lane is read by a row select in
+each bank and a rotation by the head bank, and each bank takes its write
+from one push lane picked by the tail bank. The ring is rounded up to whole
+rows, as the table below gives, and the free count never exceeds the
+registers of the file less p0.
+
+=============  ===========  ==========  ==========
+File           Registers    Slots       Rows
+=============  ===========  ==========  ==========
+Main integer   288          288         48
+Main FP        224          228         38
+Edge integer   192          192         48
+Edge FP        160          160         40
+=============  ===========  ==========  ==========
+
+The banks are kept in flops. A 1R1W register-file macro of the platform
+reads one cycle after its address, so the address of the next heads would
+be formed from the allocation lanes of the same cycle, which would lengthen
+the move-elimination path into the free list. The banks hold at most 48 by
+9 bits each.
+The checkpoint store of ``sf_ckpt`` takes two snapshots and one restore
+read per cycle, so it does not fit a one-write macro either, and it stays
+in flops as well.
 
 ``sf_regcnt_if.int_occ`` counts the registers allocated by a thread's ops
 that are past RN2 and neither retired nor walked. ``occ_valid`` on the
@@ -174,7 +214,11 @@ returns ``idx`` for each slot written to a queue, both combinationally from
 registered pointers and free vectors. ``sf_busy`` returns each source's
 readiness, shadow mask and producer entry with the wakeups, hit clears and
 cancels of the same cycle applied. ``sf_dispatch`` overrides these for a
-source produced by an older slot of the same group.
+source produced by an older slot of the same group. The match is by tag
+alone, because a register that an older slot allocates is mapped only in
+its own thread's table, and the dispatch checker asserts that every match
+is of one thread. The thread number of the DS group therefore reaches the
+lane outputs only as data.
 
 Each queue registers ``occ`` and ``free_cnt`` at the end of the cycle from
 its valid entries and the slots of the DS group sent to it. A slot counts
@@ -216,8 +260,10 @@ its load-store queue slot, and replays reuse that slot. A store's address
 packet fills its slot, and the load-store queue drops the data packet of a
 store whose address packet never arrived. ``sf_iq`` reports on
 ``ld_credit_ret`` and ``st_credit_ret`` the loads and stores it frees by a
-kill before such a packet left, and ``sf_dispatch`` returns those credits and
-the credits of ops killed in DS.
+kill before such a packet left, and ``sf_dispatch`` returns those credits.
+A credit leaves the pool of ``sf_dispatch`` as its op enters RN1 and comes
+back in the cycle after a kill hits the op in RN1, RN2 or DS, because the
+kill compare of each slot is registered before the pool sums it.
 
 2.10 Packet Fields and Top-Level Rules
 --------------------------------------
