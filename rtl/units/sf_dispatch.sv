@@ -142,31 +142,29 @@ module sf_dispatch
   // the lanes come too late for the sums. An eliminated move is then counted
   // in its queue for the one cycle it spends in DS.
   always_comb begin
-    rn1_cnt = '0;
-    rn2_cnt = '0;
-    ds_cnt  = '0;
-    ds_ops  = '0;
-    for (int i = 0; i < WIDTH; i++) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [WIDTH-1:0] ds_mine;
       for (int r = 0; r < NUM_RES; r++) begin
-        if (ts.valid[i] && rn1_takes[i][r]) begin
-          rn1_cnt[ts.tid[i]][r] = rn1_cnt[ts.tid[i]][r] + 1'b1;
+        logic [WIDTH-1:0] rn1_mine;
+        logic [WIDTH-1:0] rn2_mine;
+        for (int i = 0; i < WIDTH; i++) begin
+          rn1_mine[i] = ts.valid[i] && ts.tid[i] == tid_t'(t) && rn1_takes[i][r];
+          rn2_mine[i] = rn2_valid_q[i] && rn2_tid_q[i] == tid_t'(t) && rn2_takes_q[i][r];
+          ds_mine[i]  = ds_valid_q[i] && ds_tid_q[i] == tid_t'(t) && ds_takes_q[i][r];
         end
-        if (rn2_valid_q[i] && rn2_takes_q[i][r]) begin
-          rn2_cnt[rn2_tid_q[i]][r] = rn2_cnt[rn2_tid_q[i]][r] + 1'b1;
-        end
-      end
+        rn1_cnt[t][r] = num_t'($countones(rn1_mine));
+        rn2_cnt[t][r] = num_t'($countones(rn2_mine));
 
-      // queue entries and credits in DS
-      if (ds_valid_q[i]) begin
-        for (int r = RES_LDC; r < NUM_RES; r++) begin
-          ds_cnt[ds_tid_q[i]][r] = ds_cnt[ds_tid_q[i]][r] + num_t'(ds_takes_q[i][r]);
-        end
-        ds_ops[ds_tid_q[i]] = ds_ops[ds_tid_q[i]] + 1'b1;
+        // queue entries and credits in DS
+        ds_cnt[t][r]  = (r >= RES_LDC) ? num_t'($countones(ds_mine)) : '0;
       end
+      for (int i = 0; i < WIDTH; i++) ds_mine[i] = ds_valid_q[i] && ds_tid_q[i] == tid_t'(t);
+      ds_ops[t] = num_t'($countones(ds_mine));
     end
     for (int r = 0; r < NUM_RES; r++) begin
-      rn1_all[r] = '0;
-      for (int t = 0; t < NUM_THREADS; t++) rn1_all[r] = rn1_all[r] + rn1_cnt[t][r];
+      logic [WIDTH-1:0] taken;
+      for (int i = 0; i < WIDTH; i++) taken[i] = ts.valid[i] && rn1_takes[i][r];
+      rn1_all[r] = num_t'($countones(taken));
     end
   end
 
@@ -299,9 +297,18 @@ module sf_dispatch
         end
       end
     end
-    for (int r = 0; r < NUM_RES; r++) begin
-      pend_all[r] = '0;
-      for (int t = 0; t < NUM_THREADS; t++) pend_all[r] = pend_all[r] + pend_all_t'(pend[r][t]);
+
+    // The pool sums count the slots directly, without the thread decode.
+    pend_all[RES_ROB] = '0;
+    for (int r = RES_IREG; r < NUM_RES; r++) begin
+      logic [3*WIDTH-1:0] taken;
+      taken = '0;
+      for (int i = 0; i < WIDTH; i++) begin
+        taken[i] = ts.valid[i] && rn1_takes[i][r];
+        if (r != RES_CKPT) taken[WIDTH+i] = rn2_valid_q[i] && rn2_takes_q[i][r];
+        if (r >= RES_LDC) taken[2*WIDTH+i] = ds_valid_q[i] && ds_takes_q[i][r];
+      end
+      pend_all[r] = pend_all_t'($countones(taken));
     end
   end
 
@@ -340,16 +347,18 @@ module sf_dispatch
     // committed mappings at their largest. Eliminated moves can keep
     // registers out of the free lists after their counts are given back, so
     // the real free count less the pops still owed caps the pool as well.
-    int_spec = sum_t'(INT_PREGS - 1) - holding * sum_t'(NUM_AREGS - 1) - int_held -
-        sum_t'(pend_all[RES_IREG]);
-    fp_spec = sum_t'(FP_PREGS - 1) - holding * sum_t'(NUM_AREGS) - fp_held -
-        sum_t'(pend_all[RES_FREG]);
-    int_real = sum_t'(regcnt.int_free) - sum_t'(pend_all[RES_IREG]);
-    fp_real = sum_t'(regcnt.fp_free) - sum_t'(pend_all[RES_FREG]);
+    // The smaller pool is chosen from registered counts, and the pops still
+    // owed come off it last.
+    int_spec = sum_t'(INT_PREGS - 1) - holding * sum_t'(NUM_AREGS - 1) - int_held;
+    fp_spec  = sum_t'(FP_PREGS - 1) - holding * sum_t'(NUM_AREGS) - fp_held;
+    int_real = sum_t'(regcnt.int_free);
+    fp_real  = sum_t'(regcnt.fp_free);
 
     free[RES_ROB]  = clamp_cnt(sum_t'(rob_ds.seg_free) - seg_new);
-    free[RES_IREG] = clamp_cnt((int_spec < int_real) ? int_spec : int_real);
-    free[RES_FREG] = clamp_cnt((fp_spec < fp_real) ? fp_spec : fp_real);
+    free[RES_IREG] = clamp_cnt(((int_spec < int_real) ? int_spec : int_real) -
+                               sum_t'(pend_all[RES_IREG]));
+    free[RES_FREG] = clamp_cnt(((fp_spec < fp_real) ? fp_spec : fp_real) -
+                               sum_t'(pend_all[RES_FREG]));
     free[RES_CKPT] = clamp_cnt(sum_t'(ckpt.free_cnt) - sum_t'(pend_all[RES_CKPT]));
     free[RES_LDC]  = clamp_cnt(sum_t'(ld_free_q) - sum_t'(rn1_all[RES_LDC]));
     free[RES_STC]  = clamp_cnt(sum_t'(st_free_q) - sum_t'(rn1_all[RES_STC]));
