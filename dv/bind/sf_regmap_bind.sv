@@ -3,12 +3,12 @@
 // =============================================================================
 
 bind sf_engine sf_regmap_chk u_regmap_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .map      (u_rat.u_table.map_q),
-    .int_count(u_freelist.u_int.count_q),
-    .fp_count (u_freelist.u_fp.count_q),
-    .state    (ctl.state),
-    .init     (ctl.init),
-    .hold     (recov.hold)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .map       (u_rat.u_table.map_q),
+    .int_mapped(u_freelist.u_int.u_freelist_chk.mapped),
+    .fp_mapped (u_freelist.u_fp.u_freelist_chk.mapped),
+    .state     (ctl.state),
+    .init      (ctl.init),
+    .hold      (recov.hold)
 );

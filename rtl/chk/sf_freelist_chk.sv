@@ -129,6 +129,13 @@ module sf_freelist_chk
     end
   end
 
+  // mapped state, for the alias-table checker
+  logic [PREGS-1:0] mapped;
+
+  always_comb begin
+    for (int r = 0; r < PREGS; r++) mapped[r] = refs_q[r] > 0;
+  end
+
   a_one_state :
   assert property (@(posedge clk) disable iff (!rst_n) states_ok)
   else $error("register p%0d is in %0d states", bad_preg, bad_places);

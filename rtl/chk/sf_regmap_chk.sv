@@ -1,5 +1,5 @@
 // =============================================================================
-// sf_regmap_chk.sv : mapped registers against reference counts
+// sf_regmap_chk.sv : mapped registers against the free-list state
 // =============================================================================
 
 module sf_regmap_chk
@@ -11,9 +11,9 @@ module sf_regmap_chk
     // speculative alias tables, integer entries first
     input preg_t map[NUM_THREADS][MAP_ENTRIES],
 
-    // reference counts of both files
-    input logic [INT_PREGS-1:0][2:0] int_count,
-    input logic [ FP_PREGS-1:0][2:0] fp_count,
+    // registers in the mapped state, from the free-list checkers
+    input logic [INT_PREGS-1:0] int_mapped,
+    input logic [ FP_PREGS-1:0] fp_mapped,
 
     // thread state and recovery
     input thread_state_e [NUM_THREADS-1:0] state,
@@ -55,9 +55,11 @@ module sf_regmap_chk
   // ---------------------------------------------------------------------------
   // Every mapping is counted
   // ---------------------------------------------------------------------------
-  // A register named by a whole table is in the mapped state, so its count
-  // is above zero. A register freed while a live mapping still names it
-  // fails here even though the free list alone sees it in one state.
+  // A register named by a whole table is in the mapped state. The free list
+  // keeps no count for a register mapped once, so the state comes from the
+  // free-list checker's own count. A register freed while a live mapping
+  // still names it fails here even though the free list alone sees it in one
+  // state.
   logic counted;
   int   bad_tid;
   int   bad_entry;
@@ -71,8 +73,8 @@ module sf_regmap_chk
         int   preg;
         logic zero_count;
         preg = int'(map[t][e]);
-        if (e < FP_BASE) zero_count = preg < INT_PREGS && int_count[preg] == '0;
-        else zero_count = preg < FP_PREGS && fp_count[preg] == '0;
+        if (e < FP_BASE) zero_count = preg < INT_PREGS && !int_mapped[preg];
+        else zero_count = preg < FP_PREGS && !fp_mapped[preg];
         if (whole[t] && preg != 0 && zero_count) begin
           counted   = 1'b0;
           bad_tid   = t;
