@@ -76,7 +76,10 @@ killed ops, which is on the safe side. In a
 first cycle the occupancy and free sums are formed, and each thread's
 headroom under its limit and its unmet reserve are registered in
 ``sf_partition``. The small counts of the groups in the rename pipeline
-come off the limit last, because they arrive last. In a second cycle the partition forms each
+come off the limit last, because they arrive last. The pools count the
+takes of every slot directly, without the thread, and the smaller of the
+speculative and real register pools is chosen from registered counts before
+those takes come off it. In a second cycle the partition forms each
 thread's reach into the shared part, and both parts are registered into
 ``sf_allow_if``. The parts reach thread select covering the groups up to the
 one picked three cycles before, and thread select takes the later takes off
