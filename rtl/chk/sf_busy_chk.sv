@@ -5,7 +5,9 @@
 module sf_busy_chk
   import sf_build_pkg::*, sf_pkg::*;
 #(
-    parameter int NUM_WK = 16
+    parameter int                NUM_WK    = 16,
+    parameter logic [NUM_WK-1:0] INT_LANES = '1,
+    parameter logic [NUM_WK-1:0] FP_LANES  = '1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,8 +22,10 @@ module sf_busy_chk
     input ptag_t   [NUM_WK-1:0] wk_tag,
     input shadow_t [NUM_WK-1:0] wk_shadow,
 
-    input logic  [WIDTH-1:0] dst_valid,
-    input ptag_t [WIDTH-1:0] dst_tag,
+    input logic  [WIDTH-1:0]      dst_valid,
+    input ptag_t [WIDTH-1:0]      dst_tag,
+    input logic  [WIDTH-1:0]      dst_prod_valid,
+    input ptag_t [WIDTH-1:0][2:0] src_tag,
 
     // divider pins, the divides they answer, and the reports to the queue
     input logic div_acc,
@@ -67,19 +71,46 @@ module sf_busy_chk
   a_lane_tags_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) lanes_distinct);
 
+  // A lane may carry a bit cancelled or confirmed in its own cycle, never one
+  // of the cycle before, and names only a register of a file it serves.
+  shadow_t cancel_prev_q;
+  shadow_t clear_prev_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancel_prev_q <= '0;
+      clear_prev_q  <= '0;
+    end else begin
+      cancel_prev_q <= cancel_mask;
+      clear_prev_q  <= clear_mask;
+    end
+  end
+
   for (genvar l = 0; l < NUM_WK; l++) begin : g_lane
     a_wake_not_cancelled :
     assert property (@(posedge clk) disable iff (!rst_n)
-      wk_valid[l] |-> (wk_shadow[l] & cancel_mask) == '0);
+      wk_valid[l] |-> (wk_shadow[l] & cancel_prev_q) == '0);
 
     a_wake_not_confirmed :
     assert property (@(posedge clk) disable iff (!rst_n)
-      wk_valid[l] |-> (wk_shadow[l] & clear_mask) == '0);
+      wk_valid[l] |-> (wk_shadow[l] & clear_prev_q) == '0);
+
+    a_wake_file :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wk_valid[l] && wk_tag[l].preg != '0 |-> (wk_tag[l].fp ? FP_LANES[l] : INT_LANES[l]));
   end
 
   for (genvar i = 0; i < WIDTH; i++) begin : g_ds
     a_ds_write_not_p0 :
     assert property (@(posedge clk) disable iff (!rst_n) dst_valid[i] |-> dst_tag[i].preg != '0);
+
+    a_ds_producer_integer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dst_valid[i] && dst_prod_valid[i] |-> !dst_tag[i].fp);
+
+    a_ds_third_source_fp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      src_tag[i][2].fp || src_tag[i][2].preg == '0);
   end
 
   // ---------------------------------------------------------------------------

@@ -43,3 +43,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/sf_iq_chk.sv" -match "*'ds_src'*"
 // Refills come only for live loads and carry no sequence number, so sf_busy
 // broadcasts them without a kill check and has no use for their thread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/sf_busy.sv" -match "*refill_tid*"
+// The FP ready table keeps no producer entries, because only one-cycle
+// integer ops record one, so its banks leave those fields unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/sf_busy_bank.sv" -match "*'dst_prod_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/units/sf_busy.sv" -match "*'src_prod_*"

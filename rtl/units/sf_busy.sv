@@ -56,15 +56,25 @@ module sf_busy
   end
 
   // ---------------------------------------------------------------------------
-  // Hit clears of the last cycle
+  // Hit clears and cancels of the last cycle
   // ---------------------------------------------------------------------------
-  // A packet may carry a bit whose hit was confirmed in its own pick cycle.
+  // The ready tables take this cycle's cancels and hit clears only from these
+  // registers, a cycle late, so no cancel reaches a table flop or a DS lookup
+  // in its own cycle. The queue applies the same cycle's to the entry it
+  // writes. A packet may also carry a bit whose hit was confirmed in its own
+  // pick cycle.
+  shadow_t cancel_prev_q;
   shadow_t clear_prev_q;
   logic [$clog2(SHADOW_SLOTS)-1:0] slot_prev;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) clear_prev_q <= '0;
-    else clear_prev_q <= sched.clear_mask;
+    if (!rst_n) begin
+      cancel_prev_q <= '0;
+      clear_prev_q  <= '0;
+    end else begin
+      cancel_prev_q <= sched.cancel_mask;
+      clear_prev_q  <= sched.clear_mask;
+    end
   end
 
   assign slot_prev = sched.slot_now - 1'b1;
@@ -269,55 +279,131 @@ module sf_busy
   );
 
   // ---------------------------------------------------------------------------
+  // Lanes of each file
+  // ---------------------------------------------------------------------------
+  // A one-cycle op, a multiply or an integer divide writes an integer
+  // register, and an FP divide an FP register. Loads, FMA-pipe ops and
+  // refills may write either file.
+  function automatic logic [NUM_WK-1:0] file_lanes(bit fp);
+    logic [NUM_WK-1:0] lanes = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (|(PORT_CLASSES[p] & ONE_CLASSES)) lanes[L_ONE+rank(ONE_CLASSES, p)] = !fp;
+      if (|(PORT_CLASSES[p] & SCHED_CLASSES)) begin
+        lanes[L_SCHED+rank(SCHED_CLASSES, p)] = !fp || PORT_CLASSES[p][OC_LOAD] ||
+            PORT_CLASSES[p][OC_FPU];
+      end
+      if (|(PORT_CLASSES[p] & LOAD_CLASSES)) lanes[L_CONF+rank(LOAD_CLASSES, p)] = 1'b1;
+    end
+    lanes[L_DIV]  = !fp;
+    lanes[L_FDIV] = fp;
+    for (int k = 0; k < NUM_LD_PORTS; k++) lanes[L_REFILL+k] = 1'b1;
+    return lanes;
+  endfunction
+
+  localparam logic [NUM_WK-1:0] INT_LANES = file_lanes(1'b0);
+  localparam logic [NUM_WK-1:0] FP_LANES = file_lanes(1'b1);
+
+  // ---------------------------------------------------------------------------
   // Ready tables
   // ---------------------------------------------------------------------------
-  logic    [1:0][WIDTH-1:0][NSRC-1:0] file_ready;
-  shadow_t [1:0][WIDTH-1:0][NSRC-1:0] file_shadow;
-  logic    [1:0][WIDTH-1:0][NSRC-1:0] file_prod_valid;
-  logic    [1:0][WIDTH-1:0][NSRC-1:0] file_prod_b;
-  iq_idx_t [1:0][WIDTH-1:0][NSRC-1:0] file_prod_idx;
+  // No integer op has a third source, so the integer table serves two lookups
+  // a slot and the FP table three. Producer entries are integer only.
+  localparam int INT_SRCS = 2;
 
-  for (genvar f = 0; f < 2; f++) begin : g_file
-    sf_busy_table #(
-        .REGS  (f == 0 ? INT_PREGS : FP_PREGS),
-        .FP    (f == 1),
-        .NUM_WK(NUM_WK),
-        .NSRC  (NSRC)
-    ) u_table (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .wk_valid      (lane_valid),
-        .wk_tag        (lane_tag),
-        .wk_shadow     (lane_shadow),
-        .cancel_mask   (sched.cancel_mask),
-        .clear_mask    (sched.clear_mask),
-        .dst_valid     (busy_ds.dst_valid),
-        .dst_tag       (busy_ds.dst_tag),
-        .dst_prod_valid(busy_ds.dst_prod_valid),
-        .dst_prod_b    (busy_ds.dst_prod_b),
-        .dst_prod_idx  (busy_ds.dst_prod_idx),
-        .src_tag       (busy_ds.src_tag),
-        .src_ready     (file_ready[f]),
-        .src_shadow    (file_shadow[f]),
-        .src_prod_valid(file_prod_valid[f]),
-        .src_prod_b    (file_prod_b[f]),
-        .src_prod_idx  (file_prod_idx[f])
-    );
+  logic    [WIDTH-1:0][INT_SRCS-1:0] int_ready;
+  shadow_t [WIDTH-1:0][INT_SRCS-1:0] int_shadow;
+  logic    [WIDTH-1:0][INT_SRCS-1:0] int_prod_valid;
+  logic    [WIDTH-1:0][INT_SRCS-1:0] int_prod_b;
+  iq_idx_t [WIDTH-1:0][INT_SRCS-1:0] int_prod_idx;
+  ptag_t   [WIDTH-1:0][INT_SRCS-1:0] int_tag;
+  logic    [WIDTH-1:0][    NSRC-1:0] fp_ready;
+  shadow_t [WIDTH-1:0][    NSRC-1:0] fp_shadow;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      for (int j = 0; j < INT_SRCS; j++) int_tag[i][j] = busy_ds.src_tag[i][j];
+    end
   end
+
+  sf_busy_table #(
+      .REGS  (INT_PREGS),
+      .FP    (1'b0),
+      .NUM_WK(NUM_WK),
+      .LANES (INT_LANES),
+      .NSRC  (INT_SRCS),
+      .PROD  (1'b1)
+  ) u_int (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wk_valid      (lane_valid),
+      .wk_tag        (lane_tag),
+      .wk_shadow     (lane_shadow),
+      .cancel_prev   (cancel_prev_q),
+      .clear_prev    (clear_prev_q),
+      .dst_valid     (busy_ds.dst_valid),
+      .dst_tag       (busy_ds.dst_tag),
+      .dst_prod_valid(busy_ds.dst_prod_valid),
+      .dst_prod_b    (busy_ds.dst_prod_b),
+      .dst_prod_idx  (busy_ds.dst_prod_idx),
+      .src_tag       (int_tag),
+      .src_ready     (int_ready),
+      .src_shadow    (int_shadow),
+      .src_prod_valid(int_prod_valid),
+      .src_prod_b    (int_prod_b),
+      .src_prod_idx  (int_prod_idx)
+  );
+
+  sf_busy_table #(
+      .REGS  (FP_PREGS),
+      .FP    (1'b1),
+      .NUM_WK(NUM_WK),
+      .LANES (FP_LANES),
+      .NSRC  (NSRC),
+      .PROD  (1'b0)
+  ) u_fp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wk_valid      (lane_valid),
+      .wk_tag        (lane_tag),
+      .wk_shadow     (lane_shadow),
+      .cancel_prev   (cancel_prev_q),
+      .clear_prev    (clear_prev_q),
+      .dst_valid     (busy_ds.dst_valid),
+      .dst_tag       (busy_ds.dst_tag),
+      .dst_prod_valid(busy_ds.dst_prod_valid),
+      .dst_prod_b    (busy_ds.dst_prod_b),
+      .dst_prod_idx  (busy_ds.dst_prod_idx),
+      .src_tag       (busy_ds.src_tag),
+      .src_ready     (fp_ready),
+      .src_shadow    (fp_shadow),
+      .src_prod_valid(),
+      .src_prod_b    (),
+      .src_prod_idx  ()
+  );
 
   // p0 of either file is always ready
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      for (int j = 0; j < NSRC; j++) begin
-        automatic ptag_t tag  = busy_ds.src_tag[i][j];
-        automatic int    file = tag.fp ? 1 : 0;
+      for (int j = 0; j < INT_SRCS; j++) begin
+        automatic ptag_t tag = busy_ds.src_tag[i][j];
         automatic logic  zero = tag.preg == '0;
 
-        busy_ds.src_ready[i][j]      = zero || file_ready[file][i][j];
-        busy_ds.src_shadow[i][j]     = zero ? '0 : file_shadow[file][i][j];
-        busy_ds.src_prod_valid[i][j] = !zero && file_prod_valid[file][i][j];
-        busy_ds.src_prod_b[i][j]     = file_prod_b[file][i][j];
-        busy_ds.src_prod_idx[i][j]   = file_prod_idx[file][i][j];
+        busy_ds.src_ready[i][j]      = zero || (tag.fp ? fp_ready[i][j] : int_ready[i][j]);
+        busy_ds.src_shadow[i][j]     = zero ? '0 : (tag.fp ? fp_shadow[i][j] : int_shadow[i][j]);
+        busy_ds.src_prod_valid[i][j] = !zero && !tag.fp && int_prod_valid[i][j];
+        busy_ds.src_prod_b[i][j]     = int_prod_b[i][j];
+        busy_ds.src_prod_idx[i][j]   = int_prod_idx[i][j];
+      end
+
+      // a third source is FP or p0
+      for (int j = INT_SRCS; j < NSRC; j++) begin
+        automatic logic zero = busy_ds.src_tag[i][j].preg == '0;
+
+        busy_ds.src_ready[i][j]      = zero || fp_ready[i][j];
+        busy_ds.src_shadow[i][j]     = zero ? '0 : fp_shadow[i][j];
+        busy_ds.src_prod_valid[i][j] = 1'b0;
+        busy_ds.src_prod_b[i][j]     = 1'b0;
+        busy_ds.src_prod_idx[i][j]   = '0;
       end
     end
   end

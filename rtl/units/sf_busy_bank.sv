@@ -5,22 +5,25 @@
 module sf_busy_bank
   import sf_build_pkg::*, sf_pkg::*;
 #(
-    parameter int BASE   = 0,
-    parameter int COUNT  = 32,
-    parameter bit FP     = 1'b0,
-    parameter int NUM_WK = 16
+    parameter int                BASE   = 0,
+    parameter int                COUNT  = 32,
+    parameter bit                FP     = 1'b0,
+    parameter int                NUM_WK = 16,
+    parameter logic [NUM_WK-1:0] LANES  = '1,
+    parameter bit                PROD   = 1'b1,
+    parameter int                DATA_W = SHADOW_W
 ) (
     input logic clk,
     input logic rst_n,
 
     // ---------------------------------------------------------------------------
-    // Wakeups, hit clears and cancels of this cycle
+    // Wakeups of this cycle, hit clears and cancels of the last
     // ---------------------------------------------------------------------------
     input logic    [NUM_WK-1:0] wk_valid,
     input ptag_t   [NUM_WK-1:0] wk_tag,
     input shadow_t [NUM_WK-1:0] wk_shadow,
-    input shadow_t              cancel_mask,
-    input shadow_t              clear_mask,
+    input shadow_t              cancel_prev,
+    input shadow_t              clear_prev,
 
     // ---------------------------------------------------------------------------
     // Destination writes in DS
@@ -34,100 +37,117 @@ module sf_busy_bank
     // ---------------------------------------------------------------------------
     // State of the bank
     // ---------------------------------------------------------------------------
-    output logic    [COUNT-1:0] ready,
-    output shadow_t [COUNT-1:0] mask,
-    output logic    [COUNT-1:0] prod_valid,
-    output logic    [COUNT-1:0] prod_b,
-    output iq_idx_t [COUNT-1:0] prod_idx
+    output logic [COUNT-1:0]             ready,
+    output logic [COUNT-1:0][DATA_W-1:0] data
 );
 
-  logic    [COUNT-1:0] ready_q;
-  shadow_t [COUNT-1:0] mask_q;
-  logic    [COUNT-1:0] prod_valid_q;
-  logic    [COUNT-1:0] prod_b_q;
-  iq_idx_t [COUNT-1:0] prod_idx_q;
+  localparam int OFFSET_W = (COUNT > 1) ? $clog2(COUNT) : 1;
 
-  logic    [COUNT-1:0] ready_d;
-  shadow_t [COUNT-1:0] mask_d;
-  logic    [COUNT-1:0] prod_valid_d;
-  logic    [COUNT-1:0] prod_b_d;
-  iq_idx_t [COUNT-1:0] prod_idx_d;
+  typedef logic [OFFSET_W-1:0] offset_t;
 
-  function automatic logic names(ptag_t tag, int r);
-    return (tag.fp == FP) && (int'(tag.preg) == r);
+  // A ready register holds its shadow mask and a busy one its producer entry,
+  // in the same flops, because a lookup needs the mask only when the register
+  // is ready and the entry only when it is not.
+  typedef struct packed {
+    logic    valid;
+    logic    b;
+    iq_idx_t idx;
+  } prod_t;
+
+  logic [COUNT-1:0]             ready_q;
+  logic [COUNT-1:0][DATA_W-1:0] data_q;
+  logic [COUNT-1:0]             ready_d;
+  logic [COUNT-1:0][DATA_W-1:0] data_d;
+
+  // ---------------------------------------------------------------------------
+  // Tag decode
+  // ---------------------------------------------------------------------------
+  // Each lane and write is decoded once against the bank, and every register
+  // then takes one bit of the decode.
+  function automatic logic in_bank(ptag_t tag);
+    return (tag.fp == FP) && (int'(tag.preg) >= BASE) && (int'(tag.preg) < BASE + COUNT);
   endfunction
 
+  function automatic offset_t offset(preg_t preg);
+    return offset_t'(int'(preg) - BASE);
+  endfunction
+
+  logic [NUM_WK-1:0][COUNT-1:0] wake_hit;
+  logic [ WIDTH-1:0][COUNT-1:0] write_hit;
+
+  always_comb begin
+    for (int l = 0; l < NUM_WK; l++) begin
+      wake_hit[l] = '0;
+      if (LANES[l] && wk_valid[l] && in_bank(wk_tag[l])) wake_hit[l][offset(wk_tag[l].preg)] = 1'b1;
+    end
+    for (int i = 0; i < WIDTH; i++) begin
+      write_hit[i] = '0;
+      if (dst_valid[i] && in_bank(dst_tag[i])) write_hit[i][offset(dst_tag[i].preg)] = 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
-  // Next state per register
+  // Next state
   // ---------------------------------------------------------------------------
-  // Order: cancel, wakeup, hit clear, then the DS write, which names a freshly
-  // allocated register and so overrides the rest. A later lane or slot wins.
+  // The cancel and hit clear of the last cycle act first, then a wakeup, then
+  // the DS write, which names a freshly allocated register. Lanes never name
+  // one register twice in a cycle, so the wakeup masks are ORed. A later DS
+  // slot wins.
   always_comb begin
     for (int k = 0; k < COUNT; k++) begin
-      automatic int r = BASE + k;
-
-      ready_d[k]      = ready_q[k];
-      mask_d[k]       = mask_q[k];
-      prod_valid_d[k] = prod_valid_q[k];
-      prod_b_d[k]     = prod_b_q[k];
-      prod_idx_d[k]   = prod_idx_q[k];
-
-      if (ready_q[k] && |(mask_q[k] & cancel_mask)) begin
-        ready_d[k] = 1'b0;
-        mask_d[k]  = '0;
-      end
+      automatic logic    wake = 1'b0;
+      automatic shadow_t wake_mask = '0;
 
       for (int l = 0; l < NUM_WK; l++) begin
-        if (wk_valid[l] && names(wk_tag[l], r)) begin
-          ready_d[k]      = 1'b1;
-          mask_d[k]       = wk_shadow[l];
-          prod_valid_d[k] = 1'b0;
+        if (LANES[l]) begin
+          wake = wake | wake_hit[l][k];
+          if (wake_hit[l][k]) wake_mask = wake_mask | wk_shadow[l];
         end
       end
 
-      mask_d[k] = mask_d[k] & ~clear_mask;
+      ready_d[k] = ready_q[k];
+      data_d[k]  = data_q[k];
+
+      if (ready_q[k] && |(data_q[k][SHADOW_W-1:0] & cancel_prev)) begin
+        ready_d[k] = 1'b0;
+        data_d[k]  = '0;
+      end
+
+      if (wake) begin
+        ready_d[k] = 1'b1;
+        data_d[k]  = DATA_W'(wake_mask);
+      end
+
+      if (ready_d[k]) data_d[k][SHADOW_W-1:0] = data_d[k][SHADOW_W-1:0] & ~clear_prev;
 
       for (int i = 0; i < WIDTH; i++) begin
-        if (dst_valid[i] && names(dst_tag[i], r)) begin
-          ready_d[k]      = 1'b0;
-          mask_d[k]       = '0;
-          prod_valid_d[k] = dst_prod_valid[i];
-          prod_b_d[k]     = dst_prod_b[i];
-          prod_idx_d[k]   = dst_prod_idx[i];
+        if (write_hit[i][k]) begin
+          automatic prod_t prod = '0;
+          if (PROD) prod = '{valid: dst_prod_valid[i], b: dst_prod_b[i], idx: dst_prod_idx[i]};
+          ready_d[k] = 1'b0;
+          data_d[k]  = DATA_W'(prod);
         end
       end
 
       // p0 holds zero and is never written
-      if (r == 0) begin
-        ready_d[k]      = 1'b1;
-        mask_d[k]       = '0;
-        prod_valid_d[k] = 1'b0;
-        prod_b_d[k]     = prod_b_q[k];
-        prod_idx_d[k]   = prod_idx_q[k];
+      if (BASE + k == 0) begin
+        ready_d[k] = 1'b1;
+        data_d[k]  = '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready_q      <= '1;
-      mask_q       <= '0;
-      prod_valid_q <= '0;
-      prod_b_q     <= '0;
-      prod_idx_q   <= '0;
+      ready_q <= '1;
+      data_q  <= '0;
     end else begin
-      ready_q      <= ready_d;
-      mask_q       <= mask_d;
-      prod_valid_q <= prod_valid_d;
-      prod_b_q     <= prod_b_d;
-      prod_idx_q   <= prod_idx_d;
+      ready_q <= ready_d;
+      data_q  <= data_d;
     end
   end
 
-  assign ready      = ready_q;
-  assign mask       = mask_q;
-  assign prod_valid = prod_valid_q;
-  assign prod_b     = prod_b_q;
-  assign prod_idx   = prod_idx_q;
+  assign ready = ready_q;
+  assign data  = data_q;
 
 endmodule

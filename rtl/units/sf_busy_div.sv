@@ -172,7 +172,9 @@ module sf_busy_div
     end
   end
 
-  assign wk_valid = wake_q.valid && wake_q.left == lat_t'(1) && !killed(wake_q.tid, wake_q.seq);
+  // A divide killed in its wakeup cycle still wakes, harmless because every
+  // consumer of its register is killed with it
+  assign wk_valid = wake_q.valid && wake_q.left == lat_t'(1);
   assign wk_tag   = wake_q.tag;
 
 endmodule

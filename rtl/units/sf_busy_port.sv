@@ -34,7 +34,7 @@ module sf_busy_port
     output ptag_t   sched_tag,
     output shadow_t sched_shadow,
 
-    // load of a throttled thread, on its confirmed hit in S+5
+    // load of a throttled thread, the cycle after its confirmed hit in S+5
     output logic  conf_valid,
     output ptag_t conf_tag
 );
@@ -65,13 +65,16 @@ module sf_busy_port
   // ---------------------------------------------------------------------------
   // Packet in S+1
   // ---------------------------------------------------------------------------
+  // The wakeup lanes leave without this cycle's kill, cancel and hit clear,
+  // because every receiver applies them itself. Only the stage registers
+  // take them in.
   logic    pkt_live;
   shadow_t pkt_mask;
   logic    pkt_one;
   logic    pkt_tracked;
   logic    pkt_load;
 
-  assign pkt_mask = iss_shadow & ~clear_mask & ~clear_prev;
+  assign pkt_mask = iss_shadow & ~clear_prev;
   assign pkt_live = iss_valid && iss_dst.valid && !killed(
       iss_tid, iss_seq
   ) && !(|(iss_shadow & cancel_mask));
@@ -80,7 +83,7 @@ module sf_busy_port
   assign pkt_load = HAS_LOAD && (iss_cls == OC_LOAD || iss_cls == OC_AMO);
   assign pkt_tracked = (HAS_MUL && iss_cls == OC_MUL) || (HAS_FMA && iss_cls == OC_FPU) || pkt_load;
 
-  assign one_valid = pkt_live && pkt_one;
+  assign one_valid = iss_valid && iss_dst.valid && pkt_one;
   assign one_tag = iss_dst.tag;
   assign one_shadow = pkt_mask;
 
@@ -107,7 +110,7 @@ module sf_busy_port
       stage_q[0].tid   <= iss_tid;
       stage_q[0].seq   <= iss_seq;
       stage_q[0].tag   <= iss_dst.tag;
-      stage_q[0].mask  <= pkt_mask;
+      stage_q[0].mask  <= pkt_mask & ~clear_mask;
       stage_q[0].thr   <= throttle[iss_tid];
       stage_q[0].own   <= own_bit;
 
@@ -127,20 +130,38 @@ module sf_busy_port
   logic mul_now;
   logic late_now;
 
-  assign mul_now = live[0] && stage_q[0].cls == OC_MUL;
-  assign late_now = live[1] && (stage_q[1].cls == OC_FPU || (stage_q[1].load && !stage_q[1].thr));
+  assign mul_now = stage_q[0].valid && stage_q[0].cls == OC_MUL;
+  assign late_now = stage_q[1].valid &&
+      (stage_q[1].cls == OC_FPU || (stage_q[1].load && !stage_q[1].thr));
 
   always_comb begin
     sched_valid  = mul_now || late_now;
     sched_tag    = mul_now ? stage_q[0].tag : stage_q[1].tag;
-    sched_shadow = mul_now ? (stage_q[0].mask & ~clear_mask) : (stage_q[1].mask & ~clear_mask);
+    sched_shadow = mul_now ? stage_q[0].mask : stage_q[1].mask;
     if (!mul_now && stage_q[1].load) sched_shadow[stage_q[1].own] = 1'b1;
   end
 
-  // clear_mask carries the load's own bit only when its hit is confirmed
-  assign conf_valid = stage_q[3].valid && !killed(
-      stage_q[3].tid, stage_q[3].seq
-  ) && clear_mask[stage_q[3].own];
-  assign conf_tag = stage_q[3].tag;
+  // ---------------------------------------------------------------------------
+  // Confirmed wakeup of a throttled load, S+6
+  // ---------------------------------------------------------------------------
+  // clear_mask carries the load's own bit only when its hit is confirmed. The
+  // hit is registered first so that no hit clear reaches a lane in its cycle.
+  logic  conf_q;
+  ptag_t conf_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      conf_q     <= 1'b0;
+      conf_tag_q <= '0;
+    end else begin
+      conf_q <= stage_q[3].valid && !killed(
+          stage_q[3].tid, stage_q[3].seq
+      ) && clear_mask[stage_q[3].own];
+      conf_tag_q <= stage_q[3].tag;
+    end
+  end
+
+  assign conf_valid = conf_q;
+  assign conf_tag   = conf_tag_q;
 
 endmodule

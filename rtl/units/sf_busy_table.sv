@@ -5,22 +5,24 @@
 module sf_busy_table
   import sf_build_pkg::*, sf_pkg::*;
 #(
-    parameter int REGS   = 288,
-    parameter bit FP     = 1'b0,
-    parameter int NUM_WK = 16,
-    parameter int NSRC   = 3
+    parameter int                REGS   = 288,
+    parameter bit                FP     = 1'b0,
+    parameter int                NUM_WK = 16,
+    parameter logic [NUM_WK-1:0] LANES  = '1,
+    parameter int                NSRC   = 3,
+    parameter bit                PROD   = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
 
     // ---------------------------------------------------------------------------
-    // Wakeups, hit clears and cancels of this cycle
+    // Wakeups of this cycle, hit clears and cancels of the last
     // ---------------------------------------------------------------------------
     input logic    [NUM_WK-1:0] wk_valid,
     input ptag_t   [NUM_WK-1:0] wk_tag,
     input shadow_t [NUM_WK-1:0] wk_shadow,
-    input shadow_t              cancel_mask,
-    input shadow_t              clear_mask,
+    input shadow_t              cancel_prev,
+    input shadow_t              clear_prev,
 
     // ---------------------------------------------------------------------------
     // Destination writes in DS
@@ -44,17 +46,16 @@ module sf_busy_table
 
   localparam int BANK = 32;
   localparam int BANKS = (REGS + BANK - 1) / BANK;
+  localparam int PROD_W = 2 + IQ_IDX_W;
+  localparam int DATA_W = (PROD && PROD_W > SHADOW_W) ? PROD_W : SHADOW_W;
 
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
   // Every bank decodes the write tags against its own registers, so no write
   // goes through a full-table index.
-  logic    [REGS-1:0] ready;
-  shadow_t [REGS-1:0] mask;
-  logic    [REGS-1:0] prod_valid;
-  logic    [REGS-1:0] prod_b;
-  iq_idx_t [REGS-1:0] prod_idx;
+  logic [REGS-1:0]             ready;
+  logic [REGS-1:0][DATA_W-1:0] data;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     localparam int BASE = b * BANK;
@@ -64,25 +65,25 @@ module sf_busy_table
         .BASE  (BASE),
         .COUNT (COUNT),
         .FP    (FP),
-        .NUM_WK(NUM_WK)
+        .NUM_WK(NUM_WK),
+        .LANES (LANES),
+        .PROD  (PROD),
+        .DATA_W(DATA_W)
     ) u_bank (
         .clk           (clk),
         .rst_n         (rst_n),
         .wk_valid      (wk_valid),
         .wk_tag        (wk_tag),
         .wk_shadow     (wk_shadow),
-        .cancel_mask   (cancel_mask),
-        .clear_mask    (clear_mask),
+        .cancel_prev   (cancel_prev),
+        .clear_prev    (clear_prev),
         .dst_valid     (dst_valid),
         .dst_tag       (dst_tag),
         .dst_prod_valid(dst_prod_valid),
         .dst_prod_b    (dst_prod_b),
         .dst_prod_idx  (dst_prod_idx),
         .ready         (ready[BASE+:COUNT]),
-        .mask          (mask[BASE+:COUNT]),
-        .prod_valid    (prod_valid[BASE+:COUNT]),
-        .prod_b        (prod_b[BASE+:COUNT]),
-        .prod_idx      (prod_idx[BASE+:COUNT])
+        .data          (data[BASE+:COUNT])
     );
   end
 
@@ -94,18 +95,18 @@ module sf_busy_table
       sf_busy_read #(
           .REGS  (REGS),
           .FP    (FP),
-          .NUM_WK(NUM_WK)
+          .NUM_WK(NUM_WK),
+          .LANES (LANES),
+          .PROD  (PROD),
+          .DATA_W(DATA_W)
       ) u_read (
           .ready         (ready),
-          .mask          (mask),
-          .prod_valid    (prod_valid),
-          .prod_b        (prod_b),
-          .prod_idx      (prod_idx),
+          .data          (data),
           .wk_valid      (wk_valid),
           .wk_tag        (wk_tag),
           .wk_shadow     (wk_shadow),
-          .cancel_mask   (cancel_mask),
-          .clear_mask    (clear_mask),
+          .cancel_prev   (cancel_prev),
+          .clear_prev    (clear_prev),
           .tag           (src_tag[i][j]),
           .src_ready     (src_ready[i][j]),
           .src_shadow    (src_shadow[i][j]),

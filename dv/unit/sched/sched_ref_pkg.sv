@@ -101,12 +101,14 @@ package sched_ref_pkg;
     flight_t                   sent         [           2]          [      $];
     event_t                    dwake        [           $];
     event_t                    refills      [           $];
+    event_t                    confirmed    [           $];
     bit                        held         [   NUM_PORTS][longint];
     longint                    div_free_at  [           2];
     bit                        rep_acc      [           2];
     bit                        rep_rej      [           2];
     lat_t                      rep_lat      [           2];
     shadow_t                   clear_prev;
+    shadow_t                   cancel_prev;
     int                        acc          [ NUM_THREADS];
     int                        replayed_prev[ NUM_THREADS];
     bit      [NUM_THREADS-1:0] throttle;
@@ -136,6 +138,7 @@ package sched_ref_pkg;
       sent[1].delete();
       dwake.delete();
       refills.delete();
+      confirmed.delete();
       missed.delete();
       for (int p = 0; p < NUM_PORTS; p++) held[p].delete();
       div_free_at = '{0, 0};
@@ -143,6 +146,7 @@ package sched_ref_pkg;
       rep_rej     = '{0, 0};
       rep_lat     = '{lat_t'(DIV_LAT_MIN), lat_t'(FDIV_LAT_MIN)};
       clear_prev  = '0;
+      cancel_prev = '0;
       throttle    = '0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         acc[t]           = 0;
@@ -240,17 +244,14 @@ package sched_ref_pkg;
       out.throttle = throttle;
       for (int t = 0; t < NUM_THREADS; t++) out.replayed[t] = 3'(replayed_prev[t]);
 
-      // wakeups
+      // wakeups, without this cycle's kills, cancels and hit clears, which
+      // every receiver applies itself
       out.wake.delete();
       for (int p = 0; p < NUM_PORTS; p++) begin
         pkt_t pkt;
         pkt = in.iss_pkt[p];
-        if (in.iss_valid[p] && one_cycle(
-                pkt.cls
-            ) && pkt.dst.valid && !killed(
-                in, pkt.tid, pkt.seq
-            ) && (pkt.shadow & cancel) == '0)
-          add_wake(out, pkt.dst.tag, pkt.shadow & ~clear_prev & ~clear);
+        if (in.iss_valid[p] && one_cycle(pkt.cls) && pkt.dst.valid)
+          add_wake(out, pkt.dst.tag, pkt.shadow & ~clear_prev);
       end
       foreach (ops[i]) begin
         flight_t o;
@@ -258,29 +259,24 @@ package sched_ref_pkg;
         if (!o.dst.valid) continue;
         if (mem_read(o.cls)) begin
           if (o.dropped_at >= 0) continue;
-          if (!o.thr && now == o.t1 + 2 && !killed(
-                  in, o.tid, o.seq
-              ) && (o.mask & cancel) == '0) begin
+          if (!o.thr && now == o.t1 + 2) begin
             shadow_t m;
-            m = o.mask & ~clear;
+            m = o.mask;
             m[o.own] = 1'b1;
             add_wake(out, o.dst.tag, m);
           end
+          // a throttled load wakes the cycle after its confirmed hit
           if (o.thr && now == o.t1 + 4 && clear[o.own] && !killed(in, o.tid, o.seq))
-            add_wake(out, o.dst.tag, '0);
-        end else if (o.alive && !killed(
-                in, o.tid, o.seq
-            ) && (o.mask & cancel) == '0 && now == o.t1 + class_lat(
-                o.cls
-            ) - 2) begin
-          add_wake(out, o.dst.tag, o.mask & ~clear);
+            confirmed.push_back('{o.dst.tag, o.tid, o.seq, now + 1, 1'b1});
+        end else if (o.alive && now == o.t1 + class_lat(o.cls) - 2) begin
+          add_wake(out, o.dst.tag, o.mask);
         end
       end
       foreach (dwake[i]) begin
-        if (dwake[i].at == now && dwake[i].alive && !killed(in, dwake[i].tid, dwake[i].seq))
-          add_wake(out, dwake[i].tag, '0);
+        if (dwake[i].at == now && dwake[i].alive) add_wake(out, dwake[i].tag, '0);
       end
       foreach (refills[i]) if (refills[i].at == now) add_wake(out, refills[i].tag, '0);
+      foreach (confirmed[i]) if (confirmed[i].at == now) add_wake(out, confirmed[i].tag, '0);
 
       // divider reports to the queue, for the divide sent two cycles before
       for (int d = 0; d < 2; d++) begin
@@ -322,7 +318,8 @@ package sched_ref_pkg;
           ));
       end
 
-      // lookups in DS
+      // lookups in DS, with last cycle's cancels and hit clears applied and
+      // this cycle's left to the queue
       for (int i = 0; i < WIDTH; i++) begin
         for (int j = 0; j < NSRC; j++) begin
           ptag_t tag;
@@ -343,9 +340,9 @@ package sched_ref_pkg;
           end else if (r >= regs(f)) begin
             out.src_ready[i][j]  = 1'bx;
             out.src_shadow[i][j] = 'x;
-          end else if (ready[f][r] && (mask[f][r] & cancel) == '0) begin
+          end else if (ready[f][r] && (mask[f][r] & cancel_prev) == '0) begin
             out.src_ready[i][j]  = 1'b1;
-            out.src_shadow[i][j] = mask[f][r] & ~clear;
+            out.src_shadow[i][j] = mask[f][r] & ~clear_prev;
           end else begin
             out.src_ready[i][j]      = 1'b0;
             out.src_shadow[i][j]     = '0;
@@ -364,7 +361,7 @@ package sched_ref_pkg;
           ptag_t tag;
           tag.fp   = (f == 1);
           tag.preg = preg_t'(r);
-          if (ready[f][r] && (mask[f][r] & cancel) != '0) begin
+          if (ready[f][r] && (mask[f][r] & cancel_prev) != '0) begin
             ready[f][r] = 1'b0;
             mask[f][r]  = '0;
           end
@@ -373,7 +370,7 @@ package sched_ref_pkg;
             mask[f][r]  = out.wake[tag];
             prodv[f][r] = 1'b0;
           end
-          mask[f][r] = mask[f][r] & ~clear;
+          mask[f][r] = mask[f][r] & ~clear_prev;
         end
       end
       for (int i = 0; i < WIDTH; i++) begin
@@ -477,6 +474,8 @@ package sched_ref_pkg;
       end
 
       for (int i = refills.size() - 1; i >= 0; i--) if (refills[i].at <= now) refills.delete(i);
+      for (int i = confirmed.size() - 1; i >= 0; i--)
+      if (confirmed[i].at <= now) confirmed.delete(i);
       for (int k = 0; k < NUM_LD_PORTS; k++) begin
         if (in.refill_valid[k]) refills.push_back('{in.refill_tag[k], '0, '0, now + 1, 1'b1});
       end
@@ -504,7 +503,8 @@ package sched_ref_pkg;
       for (int p = 0; p < NUM_PORTS; p++) begin
         foreach (held[p][k]) if (k <= now) held[p].delete(k);
       end
-      clear_prev = clear;
+      clear_prev  = clear;
+      cancel_prev = cancel;
       now++;
       update_due();
     endfunction
@@ -543,12 +543,12 @@ package sched_ref_pkg;
     endfunction
 
     // busy state of a tag as a lookup in the coming cycle would see it, before
-    // that cycle's wakeups and cancels
+    // that cycle's wakeups
     function void peek(ptag_t tag, output bit rdy, output shadow_t shadow);
       int f;
       f = tag.fp ? 1 : 0;
-      rdy    = (tag.preg == '0) || ready[f][tag.preg];
-      shadow = (tag.preg == '0) ? '0 : mask[f][tag.preg];
+      rdy    = (tag.preg == '0) || (ready[f][tag.preg] && (mask[f][tag.preg] & cancel_prev) == '0);
+      shadow = (tag.preg == '0) ? '0 : mask[f][tag.preg] & ~clear_prev;
     endfunction
 
   endclass

@@ -106,12 +106,15 @@ task automatic test_load_outcomes(ld_resp_e kind);
   if (kind == LR_HIT) begin
     expect_wake_once(itag(21), c5, c5, cyc - 1, "confirmed ALU dependent");
     void'(wakes(itag(21), c5, c5, s));
-    expect_that(s == '0, "dependent wakeup carries no confirmed bit");
+    expect_that(s == bit_mask(b), "dependent wakeup leaves its own cycle's hit clear to the receivers");
     expect_wake_once(itag(22), c5 + 1, c5, cyc - 1, "confirmed MUL dependent");
     expect_wake_once(ftag(23), c5 + 2, c5, cyc - 1, "confirmed FMA dependent");
     expect_wake_once(itag(24), c5 + 2, c5, cyc - 1, "confirmed dependent load");
   end else begin
-    expect_no_wake(itag(21), c5, cyc - 1, "cancelled ALU dependent");
+    // a one-cycle lane goes out with the bit its receivers cancel
+    expect_wake_once(itag(21), c5, c5, cyc - 1, "cancelled ALU dependent");
+    void'(wakes(itag(21), c5, c5, s));
+    expect_that(s == bit_mask(b), "cancelled ALU dependent wakes with the cancelled bit");
     expect_no_wake(itag(22), c5, cyc - 1, "cancelled MUL dependent");
     expect_no_wake(ftag(23), c5, cyc - 1, "cancelled FMA dependent");
     expect_no_wake(itag(24), c5, cyc - 1, "cancelled dependent load");
@@ -152,7 +155,7 @@ task automatic test_kill_in_cancel_cycle();
   expect_that(hist[c5].cancel[b] && !hist[c5].done[b] && !hist[c5].replay[b],
               "kill wins over the miss of the load it hits");
   expect_that(hist[c5+1].replayed[0] == '0, "killed dependents are not replays");
-  expect_no_wake(itag(31), c5, cyc - 1, "killed dependent");
+  expect_wake_once(itag(31), c5, c5, cyc - 1, "killed dependent, in its kill cycle only");
 
   // kill behind the load only
   start("kill behind the missed load in its cancel cycle");
@@ -197,7 +200,7 @@ task automatic test_kill_other_thread();
   run(4);
   expect_that(hist[c5].cancel[b] && hist[c5].done[b], "miss acts despite another thread's kill");
   expect_that(hist[c5+1].replayed[0] == 3'd1, "dependent of the live thread is a replay");
-  expect_no_wake(itag(34), c5, cyc - 1, "killed op of the other thread");
+  expect_wake_once(itag(34), c5, c5, cyc - 1, "killed op of the other thread, in its kill cycle only");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -355,7 +358,8 @@ task automatic test_mul_slot();
 endtask
 
 // ---------------------------------------------------------------------------
-// Lookups in DS with the same cycle's wakeups, clears and cancels
+// Lookups in DS with the same cycle's wakeups and the last cycle's clears and
+// cancels
 // ---------------------------------------------------------------------------
 function automatic void ds_write(int slot, ptag_t tag, bit prod = 1'b0, bit prod_b = 1'b0,
                                  int idx = 0);
@@ -405,8 +409,8 @@ task automatic test_ds_lookup();
               "ready with the load's bit in the wakeup cycle");
   expect_that(hist[c0+3].src_ready[0][0] && hist[c0+3].src_shadow[0][0] == bit_mask(b),
               "ready with the load's bit from the table");
-  expect_that(hist[c0+4].src_ready[0][0] && hist[c0+4].src_shadow[0][0] == '0,
-              "hit clear applied in the same cycle");
+  expect_that(hist[c0+4].src_ready[0][0] && hist[c0+4].src_shadow[0][0] == bit_mask(b),
+              "hit clear of the same cycle left to the queue");
   expect_that(hist[c0+4].src_ready[1][2] && hist[c0+4].src_ready[2][1], "p0 of both files ready");
   expect_that(!hist[c0+4].src_ready[3][0], "written FP register busy");
   expect_that(hist[c0+5].src_ready[0][0] && hist[c0+5].src_shadow[0][0] == '0, "confirmed ready");
@@ -451,19 +455,23 @@ endtask
 // ---------------------------------------------------------------------------
 // Counterexamples of the replay model, one test each
 // ---------------------------------------------------------------------------
+// The queue drops the bits cleared and cancelled in the write cycle, and the
+// lookup must cover every earlier cycle.
 task automatic test_cex_ds_clear();
   longint c0;
   int     b;
-  load_lookup_case(LR_HIT, "model counterexample: DS lookup in the hit cycle", c0, b);
-  expect_that(hist[c0+4].src_shadow[0][0][b] == 1'b0, "consumer in DS keeps no dead bit");
+  load_lookup_case(LR_HIT, "model counterexample: DS lookup in and after the hit cycle", c0, b);
+  expect_that(hist[c0+4].src_shadow[0][0][b] == 1'b1, "hit cycle shows the bit for the queue");
+  expect_that(hist[c0+5].src_shadow[0][0][b] == 1'b0, "consumer after the hit keeps no dead bit");
 endtask
 
 task automatic test_cex_ds_cancel();
   longint c0;
   int     b;
-  load_lookup_case(LR_MISS, "model counterexample: DS lookup in the miss cycle", c0, b);
-  expect_that(!hist[c0+4].src_ready[0][0], "consumer in DS does not escape the cancel");
-  expect_that(!hist[c0+5].src_ready[0][0], "missed register stays busy until its refill");
+  load_lookup_case(LR_MISS, "model counterexample: DS lookup in and after the miss cycle", c0, b);
+  expect_that(hist[c0+4].src_ready[0][0] && hist[c0+4].src_shadow[0][0][b] == 1'b1,
+              "miss cycle shows the bit for the queue to cancel");
+  expect_that(!hist[c0+5].src_ready[0][0], "consumer after the miss does not escape the cancel");
 endtask
 
 task automatic test_cex_kill_first();
@@ -667,8 +675,8 @@ task automatic test_cex_throttle_wake();
   run(3);
   respond(0, LR_MISS);
   run(4);
-  expect_wake_once(itag(74), c0 + 4, c0, cyc - 1, "throttled load wakes in S+5");
-  void'(wakes(itag(74), c0 + 4, c0 + 4, s));
+  expect_wake_once(itag(74), c0 + 5, c0, cyc - 1, "throttled load wakes in S+6");
+  void'(wakes(itag(74), c0 + 5, c0 + 5, s));
   expect_that(s == '0, "confirmed wakeup has no shadow");
   expect_no_wake(itag(75), c1, cyc - 1, "throttled load that missed");
   thresh = 8'd255;
@@ -691,15 +699,15 @@ task automatic test_cex_ds_wake_bypass();
   issue(ld, op(OC_LOAD, 0, 1, itag(76), '0));
   issue(P_MUL, op(OC_MUL, 0, 2, itag(77), '0));
   tick();
-  lookup(WIDTH - 1, 2, itag(77));
+  lookup(WIDTH - 1, 1, itag(77));
   tick();
-  lookup(WIDTH - 1, 2, itag(76));
+  lookup(WIDTH - 1, 1, itag(76));
   tick();
   respond(0, LR_HIT);
   run(3);
   c1 = c0 + 1;
-  expect_that(hist[c1].src_ready[WIDTH-1][2], "multiply result ready in its wakeup cycle");
-  expect_that(hist[c0+2].src_ready[WIDTH-1][2] && hist[c0+2].src_shadow[WIDTH-1][2] == bit_mask(b),
+  expect_that(hist[c1].src_ready[WIDTH-1][1], "multiply result ready in its wakeup cycle");
+  expect_that(hist[c0+2].src_ready[WIDTH-1][1] && hist[c0+2].src_shadow[WIDTH-1][1] == bit_mask(b),
               "load result ready with its bit in its wakeup cycle");
 endtask
 

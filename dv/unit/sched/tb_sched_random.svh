@@ -135,15 +135,17 @@ function automatic void random_inputs();
     if (alloc_q[t][f].size() >= ALLOC_MAX) continue;
     if (!next_free_tag(t, f, tag)) continue;
     tag_busy[tag] = cyc + 2;
-    ds_write(i, tag, chance(30), chance(50), $urandom % IQ_MAX);
+    // only one-cycle integer ops record a producer entry
+    ds_write(i, tag, f == 0 && chance(30), chance(50), $urandom % IQ_MAX);
     alloc_q[t][f].push_back(tag);
   end
 
   // lookups
   for (int i = 0; i < WIDTH; i++) begin
     for (int j = 0; j < NSRC; j++) begin
-      if (chance(5)) lookup(i, j, chance(50) ? itag(0) : ftag(0));
-      else lookup(i, j, pool_tag($urandom % NUM_THREADS, chance(70) ? 0 : 1));
+      // a third source is FP or p0
+      if (chance(5)) lookup(i, j, (j < 2 && chance(50)) ? itag(0) : ftag(0));
+      else lookup(i, j, pool_tag($urandom % NUM_THREADS, (j < 2 && chance(70)) ? 0 : 1));
     end
   end
 
