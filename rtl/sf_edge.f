@@ -18,6 +18,7 @@ rtl/if/sf_stat_if.sv
 rtl/if/sf_thr_if.sv
 rtl/if/sf_ts_if.sv
 rtl/units/sf_thread_sel_pkg.sv
+rtl/units/sf_busy_wake_pkg.sv
 rtl/units/sf_busy_bank.sv
 rtl/units/sf_busy_read.sv
 rtl/units/sf_busy_table.sv

@@ -2,11 +2,7 @@
 // sf_busy_bind.sv : binds the busy table checker
 // =============================================================================
 
-bind sf_busy sf_busy_chk #(
-    .NUM_WK   (NUM_WK),
-    .INT_LANES(INT_LANES),
-    .FP_LANES (FP_LANES)
-) u_sf_busy_chk (
+bind sf_busy sf_busy_chk u_sf_busy_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .iss_valid     (sched.iss_valid),

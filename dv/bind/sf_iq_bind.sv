@@ -3,7 +3,9 @@
 // =============================================================================
 
 bind sf_iq_queue sf_iq_chk #(
-    .Q(Q)
+    .Q      (Q),
+    .SRC_INT(int'(SRC_INT)),
+    .SRC_FP (int'(SRC_FP))
 ) u_chk (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -3,12 +3,8 @@
 // =============================================================================
 
 module sf_busy_chk
-  import sf_build_pkg::*, sf_pkg::*;
-#(
-    parameter int                NUM_WK    = 16,
-    parameter logic [NUM_WK-1:0] INT_LANES = '1,
-    parameter logic [NUM_WK-1:0] FP_LANES  = '1
-) (
+  import sf_build_pkg::*, sf_pkg::*, sf_busy_wake_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
@@ -72,7 +68,8 @@ module sf_busy_chk
   assert property (@(posedge clk) disable iff (!rst_n) lanes_distinct);
 
   // A lane may carry a bit cancelled or confirmed in its own cycle, never one
-  // of the cycle before, and names only a register of a file it serves.
+  // of the cycle before. It names only a register of a file it serves, and
+  // only a one-cycle or scheduled lane carries a mask.
   shadow_t cancel_prev_q;
   shadow_t clear_prev_q;
 
@@ -98,6 +95,10 @@ module sf_busy_chk
     a_wake_file :
     assert property (@(posedge clk) disable iff (!rst_n)
       wk_valid[l] && wk_tag[l].preg != '0 |-> (wk_tag[l].fp ? FP_LANES[l] : INT_LANES[l]));
+
+    a_wake_shadow_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wk_valid[l] && !SHADOW_LANES[l] |-> wk_shadow[l] == '0);
   end
 
   for (genvar i = 0; i < WIDTH; i++) begin : g_ds

@@ -6,6 +6,8 @@ module sf_iq_chk
   import sf_build_pkg::*, sf_pkg::*;
 #(
     parameter  int Q       = 0,
+    parameter  int SRC_INT = 7,
+    parameter  int SRC_FP  = 7,
     localparam int PORTS   = Q_PORTS                [Q],
     localparam int ENTRIES = Q_ENTRIES              [Q],
     localparam int SRCS    = Q_SRCS                 [Q],
@@ -89,6 +91,15 @@ module sf_iq_chk
         ds_port[s], ds_cls[s]
     ))
     else $error("queue %0d: slot %0d bound to a port that cannot run it", Q, s);
+
+    // the queue wakes each source only from the files it may name
+    for (genvar i = 0; i < SRCS; i++) begin : g_file
+      a_src_file :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ds_valid[s] && !ds_killed[s] && ds_src[s][i].valid && ds_src[s][i].tag.preg != '0 |->
+          (ds_src[s][i].tag.fp ? SRC_FP[i] : SRC_INT[i]))
+      else $error("queue %0d: slot %0d source %0d names a file the queue does not wake", Q, s, i);
+    end
 
     for (genvar i = SRCS; i < NSRC; i++) begin : g_extra
       a_src_count :

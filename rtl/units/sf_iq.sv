@@ -14,7 +14,6 @@ module sf_iq
     sf_stat_if.iq stat
 );
 
-  localparam int NUM_WK = 16;
   localparam int PORTS_A = Q_PORTS[Q_INT_A];
   localparam int PORTS_B = Q_PORTS[Q_INT_B];
   localparam int NUM_ALU = PORTS_A + PORTS_B;
@@ -177,8 +176,7 @@ module sf_iq
     sf_iq_queue #(
         .Q       (q),
         .NUM_ALU (NUM_ALU),
-        .ALU_IN_B(ALU_IN_B),
-        .NUM_WK  (NUM_WK)
+        .ALU_IN_B(ALU_IN_B)
     ) u_queue (
         .clk              (clk),
         .rst_n            (rst_n),

@@ -3,12 +3,11 @@
 // =============================================================================
 
 module sf_iq_queue
-  import sf_build_pkg::*, sf_pkg::*;
+  import sf_build_pkg::*, sf_pkg::*, sf_busy_wake_pkg::*;
 #(
     parameter  int                 Q        = 0,
     parameter  int                 NUM_ALU  = 4,
     parameter  logic [NUM_ALU-1:0] ALU_IN_B = '0,
-    parameter  int                 NUM_WK   = 16,
     localparam int                 PORTS    = Q_PORTS[Q],
     localparam int                 NSRC     = 3
 ) (
@@ -138,6 +137,32 @@ module sf_iq_queue
   localparam logic [PORTS-1:0] HAS_SIBLING = sibling_mask();
   localparam port_list_t SIBLING = sibling_list();
 
+  // An FP op reads an integer register only as its first source, and store
+  // data, fused or apart, may come from either file. Every other source is
+  // integer.
+  function automatic logic [SRCS-1:0] int_sources();
+    logic [SRCS-1:0] mask;
+    for (int i = 0; i < SRCS; i++) begin
+      mask[i] = (i == 0);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (queue_has(op_class_e'(c)) && c != int'(OC_FPU) && c != int'(OC_FDIV)) mask[i] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [SRCS-1:0] fp_sources();
+    logic [SRCS-1:0] mask;
+    for (int i = 0; i < SRCS; i++) begin
+      mask[i] = queue_has(OC_FPU) || queue_has(OC_FDIV) ||
+          (queue_has(OC_STD) && i == (HAS_STD ? 0 : 1));
+    end
+    return mask;
+  endfunction
+
+  localparam logic [SRCS-1:0] SRC_INT = int_sources();
+  localparam logic [SRCS-1:0] SRC_FP = fp_sources();
+
   localparam bit HAS_LOAD = queue_has(OC_LOAD) || queue_has(OC_AMO);
   localparam bit HAS_ST = queue_has(OC_STA);
   localparam bit HAS_DIV = queue_has(OC_DIV);
@@ -246,37 +271,53 @@ module sf_iq_queue
   // ---------------------------------------------------------------------------
   // Sources
   // ---------------------------------------------------------------------------
-  sf_iq_src #(
-      .ENTRIES (ENTRIES),
-      .SRCS    (SRCS),
-      .LANES   (LANES),
-      .NUM_ALU (NUM_ALU),
-      .ALU_IN_B(ALU_IN_B),
-      .NUM_WK  (NUM_WK)
-  ) u_src (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .write          (write),
-      .write_lane     (write_lane),
-      .lane_src       (lane_src),
-      .lane_ready     (lane_ready),
-      .lane_shadow    (lane_shadow),
-      .lane_prod_valid(lane_prod_valid),
-      .lane_prod_b    (lane_prod_b),
-      .lane_prod_idx  (lane_prod_idx),
-      .alu_grant      (alu_grant),
-      .alu_shadow     (alu_shadow),
-      .alu_drop       (alu_drop),
-      .wk_valid       (wk_valid),
-      .wk_tag         (wk_tag),
-      .wk_shadow      (wk_shadow),
-      .cancel_mask    (cancel_mask),
-      .clear_mask     (clear_mask),
-      .src            (src_tag),
-      .ready          (src_ready),
-      .shadow         (src_shadow),
-      .cancel_hit     (src_cancel)
-  );
+  // Sources sit in banks of eight entries, so that each bank maps on its own.
+  localparam int SRC_BANK = 8;
+
+  if (ENTRIES % SRC_BANK != 0) begin : g_bank_check
+    $error("sf_iq_queue: %0d entries are not a whole number of source banks", ENTRIES);
+  end
+
+  for (genvar b = 0; b < ENTRIES / SRC_BANK; b++) begin : g_src
+    localparam int BASE = b * SRC_BANK;
+
+    sf_iq_src #(
+        .ENTRIES (SRC_BANK),
+        .SRCS    (SRCS),
+        .LANES   (LANES),
+        .NUM_ALU (NUM_ALU),
+        .ALU_IN_B(ALU_IN_B),
+        .NUM_WK  (NUM_WK),
+        .SRC_INT (SRC_INT),
+        .SRC_FP  (SRC_FP),
+        .WK_INT  (INT_LANES),
+        .WK_FP   (FP_LANES),
+        .WK_MASK (SHADOW_LANES)
+    ) u_src (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .write          (write[BASE+:SRC_BANK]),
+        .write_lane     (write_lane[BASE+:SRC_BANK]),
+        .lane_src       (lane_src),
+        .lane_ready     (lane_ready),
+        .lane_shadow    (lane_shadow),
+        .lane_prod_valid(lane_prod_valid),
+        .lane_prod_b    (lane_prod_b),
+        .lane_prod_idx  (lane_prod_idx),
+        .alu_grant      (alu_grant),
+        .alu_shadow     (alu_shadow),
+        .alu_drop       (alu_drop),
+        .wk_valid       (wk_valid),
+        .wk_tag         (wk_tag),
+        .wk_shadow      (wk_shadow),
+        .cancel_mask    (cancel_mask),
+        .clear_mask     (clear_mask),
+        .src            (src_tag[BASE+:SRC_BANK]),
+        .ready          (src_ready[BASE+:SRC_BANK]),
+        .shadow         (src_shadow[BASE+:SRC_BANK]),
+        .cancel_hit     (src_cancel[BASE+:SRC_BANK])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Entry status

@@ -11,6 +11,13 @@ module sf_iq_src
     parameter  int                 NUM_ALU  = 4,
     parameter  logic [NUM_ALU-1:0] ALU_IN_B = '0,
     parameter  int                 NUM_WK   = 16,
+    // sources that may name an integer register, and an FP register
+    parameter  logic [   SRCS-1:0] SRC_INT  = '1,
+    parameter  logic [   SRCS-1:0] SRC_FP   = '1,
+    // lanes that may wake each file, and lanes that carry a mask
+    parameter  logic [ NUM_WK-1:0] WK_INT   = '1,
+    parameter  logic [ NUM_WK-1:0] WK_FP    = '1,
+    parameter  logic [ NUM_WK-1:0] WK_MASK  = '1,
     localparam int                 LANE_W   = (LANES > 1) ? $clog2(LANES) : 1
 ) (
     input logic clk,
@@ -112,6 +119,8 @@ module sf_iq_src
   // ---------------------------------------------------------------------------
   // The grant vectors of the ALU ports are read through a one-hot select of
   // the recorded entry. This read is the only wakeup inside the select loop.
+  // Only a one-cycle integer op records an entry, so an FP-only source has
+  // none.
   logic [NUM_ALU-1:0] prod_grant[ENTRIES][SRCS];
 
   always_comb begin
@@ -120,7 +129,8 @@ module sf_iq_src
         logic [IQ_MAX-1:0] prod_onehot;
         prod_onehot = IQ_MAX'(prod_valid_q[e][i]) << prod_idx_q[e][i];
         for (int k = 0; k < NUM_ALU; k++) begin
-          prod_grant[e][i][k] = (ALU_IN_B[k] == prod_b_q[e][i]) && |(alu_grant[k] & prod_onehot);
+          prod_grant[e][i][k] = SRC_INT[i] && (ALU_IN_B[k] == prod_b_q[e][i]) &&
+              |(alu_grant[k] & prod_onehot);
         end
       end
     end
@@ -136,7 +146,9 @@ module sf_iq_src
   shadow_t              tag_shadow[ENTRIES][SRCS];
 
   always_comb begin
-    for (int w = 0; w < NUM_WK; w++) wk_live[w] = wk_valid[w] && !(|(wk_shadow[w] & cancel_mask));
+    for (int w = 0; w < NUM_WK; w++) begin
+      wk_live[w] = wk_valid[w] && !(WK_MASK[w] && |(wk_shadow[w] & cancel_mask));
+    end
   end
 
   always_comb begin
@@ -145,15 +157,18 @@ module sf_iq_src
     end
   end
 
+  // A source compares only the lanes that can name its files, and takes a
+  // mask only from the lanes that carry one.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       for (int i = 0; i < SRCS; i++) begin
         tag_wake[e][i]   = 1'b0;
         tag_shadow[e][i] = '0;
         for (int w = 0; w < NUM_WK; w++) begin
-          if (wk_live[w] && src_now[e][i].valid && (wk_tag[w] == src_now[e][i].tag)) begin
+          if (((SRC_INT[i] && WK_INT[w]) || (SRC_FP[i] && WK_FP[w])) && wk_live[w] &&
+              src_now[e][i].valid && (wk_tag[w] == src_now[e][i].tag)) begin
             tag_wake[e][i] = 1'b1;
-            tag_shadow[e][i] |= wk_shadow[w];
+            if (WK_MASK[w]) tag_shadow[e][i] |= wk_shadow[w];
           end
         end
       end
@@ -179,7 +194,8 @@ module sf_iq_src
             src_q[e][i] <= lane_src[write_lane[e]][i];
             ready_q[e][i] <= lane_ok[write_lane[e]][i];
             shadow_q[e][i] <= lane_mask[write_lane[e]][i];
-            prod_valid_q[e][i] <= lane_src[write_lane[e]][i].valid && lane_prod_valid[write_lane[e]][i];
+            prod_valid_q[e][i] <= SRC_INT[i] && lane_src[write_lane[e]][i].valid &&
+                lane_prod_valid[write_lane[e]][i];
             prod_b_q[e][i] <= lane_prod_b[write_lane[e]][i];
             prod_idx_q[e][i] <= lane_prod_idx[write_lane[e]][i];
             link_q[e][i] <= '0;

@@ -6,6 +6,8 @@ package sf_iq_stim_pkg;
   import sf_build_pkg::*;
   import sf_pkg::*;
   import sf_iq_model_pkg::*;
+  import sf_busy_wake_pkg::INT_LANES, sf_busy_wake_pkg::FP_LANES, sf_busy_wake_pkg::SHADOW_LANES;
+  import sf_busy_wake_pkg::L_ONE;
 
   localparam int TAG_POOL = 24;
 
@@ -229,6 +231,24 @@ package sf_iq_stim_pkg;
       return m;
     endfunction
 
+    // Register files a source may name, as the op classes of the queue allow:
+    // an FP op reads an integer register only as its first source, and store
+    // data may come from either file.
+    function bit src_file_ok(int q, int i, bit fp);
+      bit fp_ops;
+      bit other_ops;
+      bit store_data;
+      fp_ops     = 1'b0;
+      other_ops  = 1'b0;
+      store_data = 1'b0;
+      for (int p = Q_PORT0[q]; p < Q_PORT0[q] + Q_PORTS[q]; p++) begin
+        if (PORT_CLASSES[p][OC_FPU] || PORT_CLASSES[p][OC_FDIV]) fp_ops = 1'b1;
+        if (PORT_CLASSES[p] & ~(11'(1) << OC_FPU) & ~(11'(1) << OC_FDIV)) other_ops = 1'b1;
+        if (PORT_CLASSES[p][OC_STD] && i == (HAS_STD ? 0 : 1)) store_data = 1'b1;
+      end
+      return fp ? (fp_ops || store_data) : (other_ops || i == 0);
+    endfunction
+
     // a waiting source's tag, so that random wakeups make progress
     function bit waiting_tag(output ptag_t tag);
       for (int tries = 0; tries < 6; tries++) begin
@@ -296,8 +316,11 @@ package sf_iq_stim_pkg;
           if (!chance(850)) continue;
           set_src(in, s, i, $urandom % TAG_POOL, chance(ready_rate), '0);
           in.ds_src[s][i].tag.fp = $urandom % 2;
+          if (!src_file_ok(q, i, in.ds_src[s][i].tag.fp))
+            in.ds_src[s][i].tag.fp = !in.ds_src[s][i].tag.fp;
           if (in.ds_ready[s][i] && chance(spec_rate)) in.ds_shadow[s][i] = random_mask();
-          if (!in.ds_ready[s][i] && chance(500)) begin
+          // only a one-cycle integer op is recorded as a producer entry
+          if (!in.ds_ready[s][i] && !in.ds_src[s][i].tag.fp && chance(500)) begin
             int pq;
             int e;
             pq = chance(500) ? Q_INT_B : Q_INT_A;
@@ -310,19 +333,26 @@ package sf_iq_stim_pkg;
 
       if (killed_tid >= 0) seq_next[killed_tid] = int'(in.kill_seq[killed_tid]);
 
-      // tag wakeups, with the ALU results of the last cycle re-broadcast
+      // tag wakeups, with the ALU results of the last cycle re-broadcast on
+      // their own lanes, each lane naming only the files it serves and only
+      // one-cycle and scheduled lanes carrying a mask
       for (int w = 0; w < NWK; w++) begin
         ptag_t tag;
-        if (!chance(wk_rate)) continue;
-        if (chance(700) && waiting_tag(tag)) in.wk_tag[w] = tag;
-        else in.wk_tag[w] = '{fp: $urandom % 2, preg: preg_t'($urandom % TAG_POOL)};
+        if (!chance(wk_rate) || !(INT_LANES[w] || FP_LANES[w])) continue;
+        if (!(chance(700) && waiting_tag(tag) && (tag.fp ? FP_LANES[w] : INT_LANES[w])))
+          tag = '{
+              fp: FP_LANES[w] && (!INT_LANES[w] || $urandom % 2),
+              preg: preg_t'($urandom % TAG_POOL)
+          };
+        in.wk_tag[w]    = tag;
         in.wk_valid[w]  = 1'b1;
-        in.wk_shadow[w] = chance(spec_rate / 2) ? random_mask() : '0;
+        in.wk_shadow[w] = (SHADOW_LANES[w] && chance(spec_rate / 2)) ? random_mask() : '0;
       end
       for (int p = Q_PORT0[Q_INT_A]; p < Q_PORT0[Q_INT_B] + Q_PORTS[Q_INT_B]; p++) begin
         int lane;
-        lane = NWK - 1 - (p - Q_PORT0[Q_INT_A]);
-        if (model.iss_valid[p] && model.iss_pkt[p].dst.valid && chance(800)) begin
+        lane = L_ONE + (p - Q_PORT0[Q_INT_A]);
+        if (model.iss_valid[p] && model.iss_pkt[p].dst.valid && !model.iss_pkt[p].dst.tag.fp &&
+            chance(800)) begin
           in.wk_valid[lane]  = 1'b1;
           in.wk_tag[lane]    = model.iss_pkt[p].dst.tag;
           in.wk_shadow[lane] = model.iss_pkt[p].shadow;

@@ -21,7 +21,8 @@ test-iq: test-iq-main test-iq-edge
 test-iq-main test-iq-edge: test-iq-%:
 	@mkdir -p $(BUILD_DIR)/unit/iq
 	$(VERILATOR) $(IQ_FLAGS) -Mdir $(BUILD_DIR)/unit/iq/$* -o Vtb_iq \
-	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/if/*.sv $(IQ_RTL) $(IQ_DV) \
+	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/units/sf_busy_wake_pkg.sv rtl/if/*.sv $(IQ_RTL) \
+	  $(IQ_DV) \
 	  > $(BUILD_DIR)/unit/iq/$*.build.log 2>&1 || (tail -40 $(BUILD_DIR)/unit/iq/$*.build.log; exit 1)
 	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/iq/$* -f Vtb_iq.mk $(IQ_OPT) \
 	  $(call VL_LOG,$(BUILD_DIR)/unit/iq/$*.build.log)

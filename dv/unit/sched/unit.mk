@@ -4,7 +4,7 @@
 
 UNIT_TESTS += test-sched
 
-SCHED_RTL   := rtl/units/sf_busy_bank.sv rtl/units/sf_busy_read.sv rtl/units/sf_busy_table.sv \
+SCHED_RTL   := rtl/units/sf_busy_wake_pkg.sv rtl/units/sf_busy_bank.sv rtl/units/sf_busy_read.sv rtl/units/sf_busy_table.sv \
                rtl/units/sf_busy_port.sv rtl/units/sf_busy_div.sv rtl/units/sf_busy_slots.sv \
                rtl/units/sf_busy.sv rtl/units/sf_replay.sv
 SCHED_DV    := rtl/chk/sf_busy_chk.sv rtl/chk/sf_replay_chk.sv dv/bind/sf_busy_bind.sv \
