@@ -57,8 +57,10 @@ The table below lists the findings of the first review.
      - A consumer in DS reads a busy entry in the cycle its load's hit or
        miss is acted on, and keeps a dead shadow bit or escapes the cancel.
      - High
-     - DS readiness takes in the same cycle's wakeups, clears and cancels.
-     - ``test-iq`` (cancel, clear and grant in the write cycle), ``test-sched`` (``test_cex_ds_clear``, ``test_cex_ds_cancel``, ``test_cex_ds_wake_bypass``)
+     - The DS lookup takes the wakeups of its own cycle and the clears and
+       cancels of the cycle before, and the queue applies the clears and
+       cancels of the write cycle to the entry it writes.
+     - ``test-iq`` (cancel, clear and grant in the write cycle), ``test-sched`` (``test_cex_ds_clear``, ``test_cex_ds_cancel``: lookup in and after the outcome cycle, ``test_cex_ds_wake_bypass``)
    * - R6
      - Ops of a killed thread in TS to RN2 are dropped without giving back
        their registers, reservations or checkpoints.

@@ -172,9 +172,9 @@ pins.
 In DS, ``sf_rob`` returns ``rob_id`` for each valid slot and ``sf_iq``
 returns ``idx`` for each slot written to a queue, both combinationally from
 registered pointers and free vectors. ``sf_busy`` returns each source's
-readiness, shadow mask and producer entry with the wakeups, hit clears and
-cancels of the same cycle applied. ``sf_dispatch`` overrides these for a
-source produced by an older slot of the same group.
+readiness, shadow mask and producer entry as section 2.8 describes.
+``sf_dispatch`` overrides these for a source produced by an older slot of the
+same group.
 
 Each queue registers ``occ`` and ``free_cnt`` at the end of the cycle from
 its valid entries and the slots of the DS group sent to it. A slot counts
@@ -207,6 +207,61 @@ of a load and is answered on ``ld_resp``.
 A divide is picked only while ``block`` leaves its class free. The divider's
 accept or reject on the pins in ``S+2`` reaches ``sf_iq`` in ``S+3`` as
 ``div_acc`` or ``div_rej``.
+
+The ready tables of ``sf_busy`` take ``cancel_mask`` and ``clear_mask`` from
+a register, one cycle after ``sf_replay`` drives them. A DS lookup in cycle
+``T`` returns the table as registered, with the cancels and hit clears of
+``T-1`` applied and the wakeup lanes of ``T`` bypassed, and it never sees the
+cancel or hit clear of ``T``. The queue applies those to the entry it writes
+in ``T``: a source that is ready with a cancelled bit is written not ready,
+and cleared bits are dropped. A consumer in DS in the cycle its load's hit or
+miss acts (finding R5 of the design review) therefore keeps no dead bit and
+does not escape the cancel, and no cancel crosses ``sf_busy`` into dispatch
+or a queue in its own cycle.
+
+The wakeup lanes leave ``sf_busy`` without the kill, cancel and hit clear of
+their own cycle. Every receiver applies them itself. A queued source ignores
+a lane whose mask meets ``cancel_mask`` and drops the cleared bits, and the
+ready tables apply both a cycle later. A lane never carries a bit cancelled
+or confirmed in the cycle before. The lane of an op killed in its wakeup
+cycle still goes out, which is harmless because only ops killed with it read
+its destination. The confirmed wakeup of a load of a throttled thread goes
+out in ``S+6``, one cycle after its hit clear, because the hit is registered
+before it drives a lane. This costs throttled threads one wakeup cycle on
+each load.
+
+The table below gives the wakeup lanes of the main build, the register files
+each lane can name and whether it carries a shadow mask. The edge build
+numbers its lanes the same way over its own ports.
+
+=====  ===============================================  =========  ====
+Lane   Source                                           Files      Mask
+=====  ===============================================  =========  ====
+0-3    one-cycle ops of ALU0 to ALU3, ``S+1``           integer    yes
+4      multiply on ALU0, ``S+2``                        integer    yes
+5-6    speculative loads on LD0 and LD1, ``S+3``        both       yes
+7-8    FMA pipe on FP0 and FP1, ``S+3``                 both       yes
+9-10   confirmed loads of throttled threads, ``S+6``    both       no
+11     integer divide, ``S+L-1``                        integer    no
+12     FP divide, ``S+L-1``                             FP         no
+13-14  refills on LD0 and LD1                           both       no
+15     unused                                           none       no
+=====  ===============================================  =========  ====
+
+Each table compares and bypasses only the lanes of its own file. No integer
+op has a third source, so the integer table serves two lookups a slot and
+the FP table three. Only one-cycle integer ops record a producer entry, so
+the FP table keeps none. A ready register holds its shadow mask and a busy one
+its producer entry, in the same flops. Each table sits in banks of 32
+registers (``sf_busy_bank``) and each lookup is a module of its own
+(``sf_busy_read``).
+
+A queued source compares only the lanes of the files it may name, and takes a
+mask only from a lane that carries one. An FP op reads an integer register
+only as its first source, store data may come from either file, and every
+other source is integer, so only those sources that may be integer keep a
+producer entry. The checkers of ``sf_busy`` and ``sf_iq`` assert each of these
+rules at the interfaces.
 
 2.9 Load and Store Credits
 --------------------------
@@ -384,7 +439,8 @@ Step   Logic                                       Module
 
 The same grant also clears the request of the granted entry through its
 issued flop (``issued_q``) and selects the issue packet, both in parallel
-with step 5.
+with step 5. The sources of a queue sit in banks of eight entries, each an
+instance of ``sf_iq_src``, so the grant fanout of step 4 reaches every bank.
 
 The table below gives the loop slack measured at 2,500 ps at the slow corner
 after synthesis, with ideal clocks and no wire load.
