@@ -42,6 +42,7 @@ rtl/units/sf_freelist_file.sv
 rtl/units/sf_freelist.sv
 rtl/units/sf_iq_age.sv
 rtl/units/sf_iq_pick.sv
+rtl/units/sf_iq_issue.sv
 rtl/units/sf_iq_free.sv
 rtl/units/sf_iq_lane.sv
 rtl/units/sf_iq_src.sv

@@ -72,8 +72,7 @@ module sf_iq_loop_syn_top
   sf_iq_queue #(
     .Q        (Q),
     .NUM_ALU  (NUM_ALU),
-    .ALU_IN_B (4'b1100),
-    .NUM_WK   (NUM_WK)
+    .ALU_IN_B (4'b1100)
   ) u_queue (
     .clk               (clk),
     .rst_n             (rst_n),

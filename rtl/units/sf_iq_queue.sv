@@ -462,17 +462,17 @@ module sf_iq_queue
     end
   end
 
-  // one-hot selects are built as AND-OR, the grants are one-hot
-  always_comb begin
-    for (int l = 0; l < PORTS; l++) begin
-      pick_valid[l] = |(port_grant[l] & pick_ok);
-      pick_pkt[l]   = '0;
-      pick_idx[l]   = '0;
-      for (int e = 0; e < ENTRIES; e++) begin
-        pick_pkt[l] |= entry_pkt[e] & {$bits(pkt_t) {port_grant[l][e]}};
-        pick_idx[l] |= iq_idx_t'(e) & {IQ_IDX_W{port_grant[l][e]}};
-      end
-    end
+  for (genvar l = 0; l < PORTS; l++) begin : g_issue
+    sf_iq_issue #(
+        .ENTRIES(ENTRIES)
+    ) u_issue (
+        .grant     (port_grant[l]),
+        .pick_ok   (pick_ok),
+        .entry_pkt (entry_pkt),
+        .pick_valid(pick_valid[l]),
+        .pick_pkt  (pick_pkt[l]),
+        .pick_idx  (pick_idx[l])
+    );
   end
 
   // ---------------------------------------------------------------------------

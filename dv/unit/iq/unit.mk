@@ -4,7 +4,7 @@
 
 UNIT_TESTS += test-iq
 
-IQ_RTL   := rtl/units/sf_iq_age.sv rtl/units/sf_iq_pick.sv rtl/units/sf_iq_free.sv rtl/units/sf_iq_lane.sv \
+IQ_RTL   := rtl/units/sf_iq_age.sv rtl/units/sf_iq_pick.sv rtl/units/sf_iq_issue.sv rtl/units/sf_iq_free.sv rtl/units/sf_iq_lane.sv \
             rtl/units/sf_iq_src.sv rtl/units/sf_iq_queue.sv rtl/units/sf_iq.sv
 IQ_DV    := rtl/chk/sf_iq_chk.sv dv/bind/sf_iq_bind.sv dv/unit/iq/sf_iq_model_pkg.sv dv/unit/iq/sf_iq_stim_pkg.sv \
             dv/unit/iq/tb_iq.sv
