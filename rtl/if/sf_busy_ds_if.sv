@@ -8,7 +8,8 @@ interface sf_busy_ds_if;
 
   localparam int NSRC = 3;
 
-  // lookups, with the wakeups, hit clears and cancels of this cycle applied
+  // lookups, with the wakeups of this cycle and the hit clears and cancels of
+  // the last applied
   ptag_t   [WIDTH-1:0][NSRC-1:0] src_tag;
   logic    [WIDTH-1:0][NSRC-1:0] src_ready;
   shadow_t [WIDTH-1:0][NSRC-1:0] src_shadow;

@@ -12,7 +12,8 @@ interface sf_sched_if;
   logic  [NUM_PORTS-1:0]             iss_valid;
   pkt_t  [NUM_PORTS-1:0]             iss_pkt;
 
-  // registered tag wakeups, consumers may be selected next cycle
+  // Registered tag wakeups, consumers may be selected next cycle. Each
+  // receiver applies the kill, cancel and hit clear of the cycle itself.
   logic  [NWK-1:0]                   wk_valid;
   ptag_t [NWK-1:0]                   wk_tag;
   shadow_t [NWK-1:0]                 wk_shadow;
