@@ -448,15 +448,17 @@ after synthesis, with ideal clocks and no wire load.
 ====================================  ===========  ===========================
 View                                  Loop slack   Make target
 ====================================  ===========  ===========================
-Whole unit, worst of the five queues  +1,256 ps    ``make synth-iq``
+Whole unit, worst of the five queues  +957 ps      ``make synth-iq``
 One integer queue, its own grants     +1,511 ps    ``make synth-iq_loop``
 closed through the producer records
 ====================================  ===========  ===========================
 
 The one-queue figure was measured before the spare pick was added, and the
-whole-unit figure includes it. The spare pick adds the OR of the port's
-requests and a two-way select behind the picker, about 160 ps of the loop.
-The one-queue view reaches 64 sources from each grant bit, against 272 in
+whole-unit figure includes it. The whole-unit figure was +1,256 ps before the
+sources were split into banks of eight entries and the packet selects moved
+into modules of their own, each mapped on its own. The spare pick adds the OR
+of the port's requests and a two-way select behind the picker, about 160 ps
+of the loop. The one-queue view reaches 64 sources from each grant bit, against 272 in
 the whole unit, so the whole unit adds about one buffer level to step 4.
 
 4 Thread Select
