@@ -5,16 +5,20 @@
 module sf_busy_bank
   import sf_build_pkg::*, sf_pkg::*;
 #(
-    parameter int                BASE   = 0,
-    parameter int                COUNT  = 32,
-    parameter bit                FP     = 1'b0,
-    parameter int                NUM_WK = 16,
-    parameter logic [NUM_WK-1:0] LANES  = '1,
-    parameter bit                PROD   = 1'b1,
-    parameter int                DATA_W = SHADOW_W
+    parameter  int                COUNT  = 32,
+    parameter  bit                FP     = 1'b0,
+    parameter  int                NUM_WK = 16,
+    parameter  logic [NUM_WK-1:0] LANES  = '1,
+    parameter  bit                PROD   = 1'b1,
+    parameter  int                DATA_W = SHADOW_W,
+    localparam int                BANK_W = PREG_W - $clog2(COUNT)
 ) (
     input logic clk,
     input logic rst_n,
+
+    // The bank number is a constant input, not a parameter, so that every
+    // bank of a file has the same body and synthesis can map it once.
+    input logic [BANK_W-1:0] bank,
 
     // ---------------------------------------------------------------------------
     // Wakeups of this cycle, hit clears and cancels of the last
@@ -41,7 +45,7 @@ module sf_busy_bank
     output logic [COUNT-1:0][DATA_W-1:0] data
 );
 
-  localparam int OFFSET_W = (COUNT > 1) ? $clog2(COUNT) : 1;
+  localparam int OFFSET_W = $clog2(COUNT);
 
   typedef logic [OFFSET_W-1:0] offset_t;
 
@@ -65,11 +69,7 @@ module sf_busy_bank
   // Each lane and write is decoded once against the bank, and every register
   // then takes one bit of the decode.
   function automatic logic in_bank(ptag_t tag);
-    return (tag.fp == FP) && (int'(tag.preg) >= BASE) && (int'(tag.preg) < BASE + COUNT);
-  endfunction
-
-  function automatic offset_t offset(preg_t preg);
-    return offset_t'(int'(preg) - BASE);
+    return (tag.fp == FP) && (tag.preg[PREG_W-1:OFFSET_W] == bank);
   endfunction
 
   logic [NUM_WK-1:0][COUNT-1:0] wake_hit;
@@ -78,11 +78,12 @@ module sf_busy_bank
   always_comb begin
     for (int l = 0; l < NUM_WK; l++) begin
       wake_hit[l] = '0;
-      if (LANES[l] && wk_valid[l] && in_bank(wk_tag[l])) wake_hit[l][offset(wk_tag[l].preg)] = 1'b1;
+      if (LANES[l] && wk_valid[l] && in_bank(wk_tag[l]))
+        wake_hit[l][offset_t'(wk_tag[l].preg)] = 1'b1;
     end
     for (int i = 0; i < WIDTH; i++) begin
       write_hit[i] = '0;
-      if (dst_valid[i] && in_bank(dst_tag[i])) write_hit[i][offset(dst_tag[i].preg)] = 1'b1;
+      if (dst_valid[i] && in_bank(dst_tag[i])) write_hit[i][offset_t'(dst_tag[i].preg)] = 1'b1;
     end
   end
 
@@ -130,7 +131,7 @@ module sf_busy_bank
       end
 
       // p0 holds zero and is never written
-      if (BASE + k == 0) begin
+      if (bank == '0 && k == 0) begin
         ready_d[k] = 1'b1;
         data_d[k]  = '0;
       end

@@ -57,13 +57,15 @@ module sf_busy_table
   logic [REGS-1:0]             ready;
   logic [REGS-1:0][DATA_W-1:0] data;
 
+  if (REGS % BANK != 0) begin : g_bank_check
+    $error("sf_busy_table: %0d registers are not a whole number of banks", REGS);
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     localparam int BASE = b * BANK;
-    localparam int COUNT = (REGS - BASE < BANK) ? REGS - BASE : BANK;
 
     sf_busy_bank #(
-        .BASE  (BASE),
-        .COUNT (COUNT),
+        .COUNT (BANK),
         .FP    (FP),
         .NUM_WK(NUM_WK),
         .LANES (LANES),
@@ -72,6 +74,7 @@ module sf_busy_table
     ) u_bank (
         .clk           (clk),
         .rst_n         (rst_n),
+        .bank          ((PREG_W - $clog2(BANK))'(b)),
         .wk_valid      (wk_valid),
         .wk_tag        (wk_tag),
         .wk_shadow     (wk_shadow),
@@ -82,8 +85,8 @@ module sf_busy_table
         .dst_prod_valid(dst_prod_valid),
         .dst_prod_b    (dst_prod_b),
         .dst_prod_idx  (dst_prod_idx),
-        .ready         (ready[BASE+:COUNT]),
-        .data          (data[BASE+:COUNT])
+        .ready         (ready[BASE+:BANK]),
+        .data          (data[BASE+:BANK])
     );
   end
 
