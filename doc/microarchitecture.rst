@@ -254,7 +254,8 @@ the FP table three. Only one-cycle integer ops record a producer entry, so
 the FP table keeps none. A ready register holds its shadow mask and a busy one
 its producer entry, in the same flops. Each table sits in banks of 32
 registers (``sf_busy_bank``) and each lookup is a module of its own
-(``sf_busy_read``).
+(``sf_busy_read``). A bank takes its number as a constant input rather than a
+parameter, so every bank of a file has the same body.
 
 A queued source compares only the lanes of the files it may name, and takes a
 mask only from a lane that carries one. An FP op reads an integer register
