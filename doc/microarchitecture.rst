@@ -213,11 +213,11 @@ a register, one cycle after ``sf_replay`` drives them. A DS lookup in cycle
 ``T`` returns the table as registered, with the cancels and hit clears of
 ``T-1`` applied and the wakeup lanes of ``T`` bypassed, and it never sees the
 cancel or hit clear of ``T``. The queue applies those to the entry it writes
-in ``T``: a source that is ready with a cancelled bit is written not ready,
+in ``T``. A source that is ready with a cancelled bit is written not ready,
 and cleared bits are dropped. A consumer in DS in the cycle its load's hit or
-miss acts (finding R5 of the design review) therefore keeps no dead bit and
-does not escape the cancel, and no cancel crosses ``sf_busy`` into dispatch
-or a queue in its own cycle.
+miss acts (finding R5 of the Safi-SMT Engine Design Review) therefore keeps
+no dead bit and does not escape the cancel, and no cancel crosses
+``sf_busy`` into dispatch or a queue in its own cycle.
 
 The wakeup lanes leave ``sf_busy`` without the kill, cancel and hit clear of
 their own cycle. Every receiver applies them itself. A queued source ignores
