@@ -3,7 +3,7 @@
 // =============================================================================
 
 module sf_busy
-  import sf_build_pkg::*, sf_pkg::*;
+  import sf_build_pkg::*, sf_pkg::*, sf_busy_wake_pkg::*;
 (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -21,50 +21,37 @@ module sf_busy
     input logic                                 fdiv_rej
 );
 
-  localparam int NUM_WK = 16;
   localparam int NSRC = 3;
-
-  // ---------------------------------------------------------------------------
-  // Wakeup lanes
-  // ---------------------------------------------------------------------------
-  localparam logic [NUM_CLASSES-1:0] ONE_CLASSES = 11'b100_0000_0011;
-  localparam logic [NUM_CLASSES-1:0] SCHED_CLASSES = 11'b001_0001_0100;
-  localparam logic [NUM_CLASSES-1:0] LOAD_CLASSES = 11'b000_0001_0000;
-
-  // ports below p that execute one of the classes
-  function automatic int rank(logic [NUM_CLASSES-1:0] classes, int p);
-    int count = 0;
-    for (int q = 0; q < p; q++) if (|(PORT_CLASSES[q] & classes)) count++;
-    return count;
-  endfunction
 
   function automatic int ld_rank(int p);
     for (int k = 0; k < NUM_LD_PORTS; k++) if (LD_PORT[k] == p) return k;
     return 0;
   endfunction
 
-  localparam int L_ONE = 0;
-  localparam int L_SCHED = L_ONE + rank(ONE_CLASSES, NUM_PORTS);
-  localparam int L_CONF = L_SCHED + rank(SCHED_CLASSES, NUM_PORTS);
-  localparam int L_DIV = L_CONF + rank(LOAD_CLASSES, NUM_PORTS);
-  localparam int L_FDIV = L_DIV + 1;
-  localparam int L_REFILL = L_FDIV + 1;
-  localparam int L_USED = L_REFILL + NUM_LD_PORTS;
-
   if (L_USED > NUM_WK) begin : g_lane_check
     $error("sf_busy: %0d wakeup sources exceed %0d lanes", L_USED, NUM_WK);
   end
 
   // ---------------------------------------------------------------------------
-  // Hit clears of the last cycle
+  // Hit clears and cancels of the last cycle
   // ---------------------------------------------------------------------------
-  // A packet may carry a bit whose hit was confirmed in its own pick cycle.
+  // The ready tables take this cycle's cancels and hit clears only from these
+  // registers, a cycle late, so no cancel reaches a table flop or a DS lookup
+  // in its own cycle. The queue applies the same cycle's to the entry it
+  // writes. A packet may also carry a bit whose hit was confirmed in its own
+  // pick cycle.
+  shadow_t cancel_prev_q;
   shadow_t clear_prev_q;
   logic [$clog2(SHADOW_SLOTS)-1:0] slot_prev;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) clear_prev_q <= '0;
-    else clear_prev_q <= sched.clear_mask;
+    if (!rst_n) begin
+      cancel_prev_q <= '0;
+      clear_prev_q  <= '0;
+    end else begin
+      cancel_prev_q <= sched.cancel_mask;
+      clear_prev_q  <= sched.clear_mask;
+    end
   end
 
   assign slot_prev = sched.slot_now - 1'b1;
@@ -271,53 +258,104 @@ module sf_busy
   // ---------------------------------------------------------------------------
   // Ready tables
   // ---------------------------------------------------------------------------
-  logic    [1:0][WIDTH-1:0][NSRC-1:0] file_ready;
-  shadow_t [1:0][WIDTH-1:0][NSRC-1:0] file_shadow;
-  logic    [1:0][WIDTH-1:0][NSRC-1:0] file_prod_valid;
-  logic    [1:0][WIDTH-1:0][NSRC-1:0] file_prod_b;
-  iq_idx_t [1:0][WIDTH-1:0][NSRC-1:0] file_prod_idx;
+  // No integer op has a third source, so the integer table serves two lookups
+  // a slot and the FP table three. Producer entries are integer only.
+  localparam int INT_SRCS = 2;
 
-  for (genvar f = 0; f < 2; f++) begin : g_file
-    sf_busy_table #(
-        .REGS  (f == 0 ? INT_PREGS : FP_PREGS),
-        .FP    (f == 1),
-        .NUM_WK(NUM_WK),
-        .NSRC  (NSRC)
-    ) u_table (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .wk_valid      (lane_valid),
-        .wk_tag        (lane_tag),
-        .wk_shadow     (lane_shadow),
-        .cancel_mask   (sched.cancel_mask),
-        .clear_mask    (sched.clear_mask),
-        .dst_valid     (busy_ds.dst_valid),
-        .dst_tag       (busy_ds.dst_tag),
-        .dst_prod_valid(busy_ds.dst_prod_valid),
-        .dst_prod_b    (busy_ds.dst_prod_b),
-        .dst_prod_idx  (busy_ds.dst_prod_idx),
-        .src_tag       (busy_ds.src_tag),
-        .src_ready     (file_ready[f]),
-        .src_shadow    (file_shadow[f]),
-        .src_prod_valid(file_prod_valid[f]),
-        .src_prod_b    (file_prod_b[f]),
-        .src_prod_idx  (file_prod_idx[f])
-    );
+  logic    [WIDTH-1:0][INT_SRCS-1:0] int_ready;
+  shadow_t [WIDTH-1:0][INT_SRCS-1:0] int_shadow;
+  logic    [WIDTH-1:0][INT_SRCS-1:0] int_prod_valid;
+  logic    [WIDTH-1:0][INT_SRCS-1:0] int_prod_b;
+  iq_idx_t [WIDTH-1:0][INT_SRCS-1:0] int_prod_idx;
+  ptag_t   [WIDTH-1:0][INT_SRCS-1:0] int_tag;
+  logic    [WIDTH-1:0][    NSRC-1:0] fp_ready;
+  shadow_t [WIDTH-1:0][    NSRC-1:0] fp_shadow;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      for (int j = 0; j < INT_SRCS; j++) int_tag[i][j] = busy_ds.src_tag[i][j];
+    end
   end
+
+  sf_busy_table #(
+      .REGS  (INT_PREGS),
+      .FP    (1'b0),
+      .NUM_WK(NUM_WK),
+      .LANES (INT_LANES),
+      .NSRC  (INT_SRCS),
+      .PROD  (1'b1)
+  ) u_int (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wk_valid      (lane_valid),
+      .wk_tag        (lane_tag),
+      .wk_shadow     (lane_shadow),
+      .cancel_prev   (cancel_prev_q),
+      .clear_prev    (clear_prev_q),
+      .dst_valid     (busy_ds.dst_valid),
+      .dst_tag       (busy_ds.dst_tag),
+      .dst_prod_valid(busy_ds.dst_prod_valid),
+      .dst_prod_b    (busy_ds.dst_prod_b),
+      .dst_prod_idx  (busy_ds.dst_prod_idx),
+      .src_tag       (int_tag),
+      .src_ready     (int_ready),
+      .src_shadow    (int_shadow),
+      .src_prod_valid(int_prod_valid),
+      .src_prod_b    (int_prod_b),
+      .src_prod_idx  (int_prod_idx)
+  );
+
+  sf_busy_table #(
+      .REGS  (FP_PREGS),
+      .FP    (1'b1),
+      .NUM_WK(NUM_WK),
+      .LANES (FP_LANES),
+      .NSRC  (NSRC),
+      .PROD  (1'b0)
+  ) u_fp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wk_valid      (lane_valid),
+      .wk_tag        (lane_tag),
+      .wk_shadow     (lane_shadow),
+      .cancel_prev   (cancel_prev_q),
+      .clear_prev    (clear_prev_q),
+      .dst_valid     (busy_ds.dst_valid),
+      .dst_tag       (busy_ds.dst_tag),
+      .dst_prod_valid(busy_ds.dst_prod_valid),
+      .dst_prod_b    (busy_ds.dst_prod_b),
+      .dst_prod_idx  (busy_ds.dst_prod_idx),
+      .src_tag       (busy_ds.src_tag),
+      .src_ready     (fp_ready),
+      .src_shadow    (fp_shadow),
+      .src_prod_valid(),
+      .src_prod_b    (),
+      .src_prod_idx  ()
+  );
 
   // p0 of either file is always ready
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      for (int j = 0; j < NSRC; j++) begin
-        automatic ptag_t tag  = busy_ds.src_tag[i][j];
-        automatic int    file = tag.fp ? 1 : 0;
+      for (int j = 0; j < INT_SRCS; j++) begin
+        automatic ptag_t tag = busy_ds.src_tag[i][j];
         automatic logic  zero = tag.preg == '0;
 
-        busy_ds.src_ready[i][j]      = zero || file_ready[file][i][j];
-        busy_ds.src_shadow[i][j]     = zero ? '0 : file_shadow[file][i][j];
-        busy_ds.src_prod_valid[i][j] = !zero && file_prod_valid[file][i][j];
-        busy_ds.src_prod_b[i][j]     = file_prod_b[file][i][j];
-        busy_ds.src_prod_idx[i][j]   = file_prod_idx[file][i][j];
+        busy_ds.src_ready[i][j]      = zero || (tag.fp ? fp_ready[i][j] : int_ready[i][j]);
+        busy_ds.src_shadow[i][j]     = zero ? '0 : (tag.fp ? fp_shadow[i][j] : int_shadow[i][j]);
+        busy_ds.src_prod_valid[i][j] = !zero && !tag.fp && int_prod_valid[i][j];
+        busy_ds.src_prod_b[i][j]     = int_prod_b[i][j];
+        busy_ds.src_prod_idx[i][j]   = int_prod_idx[i][j];
+      end
+
+      // a third source is FP or p0
+      for (int j = INT_SRCS; j < NSRC; j++) begin
+        automatic logic zero = busy_ds.src_tag[i][j].preg == '0;
+
+        busy_ds.src_ready[i][j]      = zero || fp_ready[i][j];
+        busy_ds.src_shadow[i][j]     = zero ? '0 : fp_shadow[i][j];
+        busy_ds.src_prod_valid[i][j] = 1'b0;
+        busy_ds.src_prod_b[i][j]     = 1'b0;
+        busy_ds.src_prod_idx[i][j]   = '0;
       end
     end
   end
