@@ -57,6 +57,7 @@ elab-%:
 # -----------------------------------------------------------------------------
 UNIT_TESTS :=
 TOP_TESTS  :=
+include dv/cov/cov.mk
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
 

@@ -13,7 +13,7 @@ TB_KNOWN     := dv/tb/known_failures.list
 TB_LISTS      = $(sort $(wildcard dv/tb/tests*.list))
 
 # Bound checkers are picked up as they land
-TB_CHECKERS   = $(wildcard rtl/chk/*.sv) $(wildcard dv/bind/*.sv)
+TB_CHECKERS   = $(wildcard rtl/chk/*.sv) $(wildcard dv/bind/*.sv) $(TB_COV)
 
 # The generated C++ of the whole engine is large. Its fast path is built at
 # -O1, which runs the suites about seven times faster than -O0 for a third
@@ -42,7 +42,7 @@ $(TB_DIR)/libsfm.a: $(TB_C) $(TB_H)
 # -----------------------------------------------------------------------------
 # The simulator's own makefile does not relink when only the model library
 # changed, so the old binary is removed first.
-TB_RTL        = $(wildcard rtl/*/*.sv rtl/*.f dv/bind/*.sv)
+TB_RTL        = $(wildcard rtl/*/*.sv rtl/*.f dv/bind/*.sv) $(TB_COV)
 
 $(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL) dv/tb/top.mk
 	@mkdir -p $(@D)

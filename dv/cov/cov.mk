@@ -1,0 +1,49 @@
+# =============================================================================
+# cov.mk : line, branch and cover-point coverage of the suites
+# =============================================================================
+
+COVERAGE       ?= 0
+COV_BUILD      := $(BUILD_DIR)/cov
+COV_DATA        = $(abspath $(BUILD_DIR))/cov-data
+COV_OUT         = $(BUILD_DIR)/cov-report
+COV_EXCLUSIONS := dv/cov/exclusions.list
+COV_TARGET     := 90
+
+# -----------------------------------------------------------------------------
+# Instrumented simulators
+# -----------------------------------------------------------------------------
+# With COVERAGE=1 every simulator, unit and top level, is built with line,
+# branch and user coverage around a loop of the project's own, which writes
+# one file per run into the folder of the test target. The top-level
+# testbench also gets the cover points. The model class is read from the
+# simulator makefile, so the make reference reaches it unexpanded.
+ifeq ($(COVERAGE),1)
+VL_SIM := --cc --exe --timing --coverage-line --coverage-user \
+          -CFLAGS -DSF_COV_MODEL='$$(VM_PREFIX)' $(abspath dv/cov/sf_cov_main.cpp)
+TB_COV := $(wildcard dv/cov/*.sv)
+$(shell mkdir -p $(COV_DATA))
+test-%: export SF_COV_DIR = $(COV_DATA)/$@
+endif
+
+# Every suite of both builds leaves data in its own folder
+COV_RUNS = $(foreach unit,$(UNIT_TESTS),$(unit)-main $(unit)-edge) $(TOP_TESTS)
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+# make coverage builds and runs every suite instrumented in a folder of its
+# own and reports. coverage-report reads the data of an instrumented run
+# made before, as CI does after its test run.
+.PHONY: coverage coverage-report
+
+coverage:
+	rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/cov-report
+	status=0; \
+	$(MAKE) -k COVERAGE=1 BUILD_DIR=$(COV_BUILD) test || status=1; \
+	$(MAKE) COVERAGE=1 BUILD_DIR=$(COV_BUILD) coverage-report || status=1; \
+	exit $$status
+
+coverage-report:
+	@mkdir -p $(COV_OUT)
+	python3 dv/cov/sf_cov_report.py --data $(COV_DATA) --exclusions $(COV_EXCLUSIONS) \
+	  --target $(COV_TARGET) --out $(COV_OUT) --runs $(COV_RUNS)
