@@ -14,15 +14,19 @@ COV_TARGET     := 90
 # -----------------------------------------------------------------------------
 # With COVERAGE=1 every simulator, unit and top level, is built with line,
 # branch and user coverage around a loop of the project's own, which writes
-# one file per run into the folder of the test target. The top-level
+# one file per run into the folder of the test target. Only the RTL is
+# instrumented for lines and branches. The top-level
 # testbench also gets the cover points. The model class is read from the
 # simulator makefile, so the make reference reaches it unexpanded.
 ifeq ($(COVERAGE),1)
 VL_SIM := --cc --exe --timing --coverage-line --coverage-user \
-          -CFLAGS -DSF_COV_MODEL='$$(VM_PREFIX)' $(abspath dv/cov/sf_cov_main.cpp)
+          -CFLAGS -DSF_COV_MODEL='$$(VM_PREFIX)' $(abspath dv/cov/sf_cov_main.cpp) \
+          $(abspath dv/cov/sf_cov.vlt)
 TB_COV := $(wildcard dv/cov/*.sv)
 $(shell mkdir -p $(COV_DATA))
 test-%: export SF_COV_DIR = $(COV_DATA)/$@
+$(foreach build,$(BUILDS),$(BUILD_DIR)/dv/top_$(build)/Vtb_top): \
+  dv/cov/sf_cov.vlt dv/cov/sf_cov_main.cpp dv/cov/cov.mk
 endif
 
 # Every suite of both builds leaves data in its own folder
@@ -37,7 +41,7 @@ COV_RUNS = $(foreach unit,$(UNIT_TESTS),$(unit)-main $(unit)-edge) $(TOP_TESTS)
 .PHONY: coverage coverage-report
 
 coverage:
-	rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/cov-report
+	rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/cov-report $(COV_BUILD)/dv/top_*/logs
 	status=0; \
 	$(MAKE) -k COVERAGE=1 BUILD_DIR=$(COV_BUILD) test || status=1; \
 	$(MAKE) COVERAGE=1 BUILD_DIR=$(COV_BUILD) coverage-report || status=1; \
@@ -46,4 +50,5 @@ coverage:
 coverage-report:
 	@mkdir -p $(COV_OUT)
 	python3 dv/cov/sf_cov_report.py --data $(COV_DATA) --exclusions $(COV_EXCLUSIONS) \
-	  --target $(COV_TARGET) --out $(COV_OUT) --runs $(COV_RUNS)
+	  --target $(COV_TARGET) --out $(COV_OUT) --runs $(COV_RUNS) \
+	  --logs $(foreach build,$(BUILDS),test-top-$(build)=$(BUILD_DIR)/dv/top_$(build)/logs)

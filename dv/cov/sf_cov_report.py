@@ -61,12 +61,39 @@ def unit_of(path):
     return None
 
 
+def cover_label(fields):
+    """Name of a cover point, with the index of its generate block if any.
+    Cover points of the bound checkers keep their instance path."""
+    hier = fields.get("h", "")
+    name = fields.get("o", "")
+    if hier.endswith("." + name):
+        hier = hier[:-len(name) - 1]
+    if ".u_cov_points" not in hier:
+        return re.sub(r"^tb_top\.", "", hier) + "." + name
+    indices = re.findall(r"\[(\d+)\]", hier.split(".u_cov_points", 1)[1])
+    return name + "".join(f"[{index}]" for index in indices)
+
+
 def expand_lines(text, line):
     lines = set()
     for part in filter(None, text.split(",")):
         low, _, high = part.partition("-")
         lines.update(range(int(low), int(high or low) + 1))
     return lines or {line}
+
+
+def merge(inputs, output):
+    listing = output[:-len(".dat")] + ".inputs"
+    with open(listing, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(inputs) + "\n")
+    result = subprocess.run(["verilator_coverage", "--write", output] + inputs,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            check=False)
+    if result.returncode != 0 or not os.path.isfile(output):
+        print(result.stdout[-2000:])
+        print(f"coverage: FAIL verilator_coverage could not merge into {output}")
+        return False
+    return True
 
 
 # -----------------------------------------------------------------------------
@@ -106,48 +133,59 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def shown(hit, total):
+    return f"{percent(hit, total):.1f}" if total else "-"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--runs", nargs="+", required=True)
+    parser.add_argument("--logs", nargs="*", help="suite=folder of top-level test verdicts")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     failures = []
 
-    # Every suite must have left its data
-    files = []
+    # Every suite must have left its data, and every top-level test its file
+    suites = {}
     for run in args.runs:
         found = sorted(glob.glob(os.path.join(args.data, run, "*.dat")))
         if not found:
             failures.append(f"no coverage data from {run}")
-        files += found
-    if not files:
+        else:
+            suites[run] = found
+    for pair in args.logs or []:
+        run, _, logs = pair.partition("=")
+        names = [os.path.basename(v)[:-len(".verdict")]
+                 for v in glob.glob(os.path.join(logs, "*.verdict"))]
+        if not names:
+            failures.append(f"no test verdict in {logs}")
+        for name in sorted(names):
+            if not glob.glob(os.path.join(args.data, run, f"*.{name}.*.dat")):
+                failures.append(f"no coverage data from {run} test {name}")
+    if not suites:
         print("coverage: FAIL no coverage data at all")
         return 1
 
-    # Merge with the Verilator tool, then fold instances and builds together
+    # Merge with the Verilator tool, each suite and then all of them
+    merged_suites = {}
+    for run, found in suites.items():
+        merged_suites[run] = os.path.join(args.out, f"{run}.dat")
+        if not merge(found, merged_suites[run]):
+            return 1
     merged = os.path.join(args.out, "merged.dat")
-    listing = os.path.join(args.out, "inputs.txt")
-    with open(listing, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(files) + "\n")
-    result = subprocess.run(["verilator_coverage", "--write", merged] + files,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                            check=False)
-    if result.returncode != 0 or not os.path.isfile(merged):
-        print(result.stdout[-2000:])
-        print("coverage: FAIL verilator_coverage could not merge the data")
+    if not merge(list(merged_suites.values()), merged):
         return 1
+    files = [path for found in suites.values() for path in found]
 
     line_hits = collections.defaultdict(int)
     branch_hits = collections.defaultdict(int)
-    cover_hits = collections.defaultdict(int)
     for fields, count in read_points(merged):
         page = fields.get("page", "")
         if page.startswith("v_user/"):
-            cover_hits[(fields.get("h", ""), fields.get("o", ""))] += count
             continue
         path = source_path(fields.get("f", ""))
         if path is None:
@@ -190,8 +228,8 @@ def main():
     rows = [("Unit", "Lines", "Line %", "Branches", "Branch %", "Excluded")]
     for unit in sorted(totals):
         figures = totals[unit]
-        rows.append((unit, f"{figures[0]}/{figures[1]}", f"{percent(figures[0], figures[1]):.1f}",
-                     f"{figures[2]}/{figures[3]}", f"{percent(figures[2], figures[3]):.1f}",
+        rows.append((unit, f"{figures[0]}/{figures[1]}", shown(figures[0], figures[1]),
+                     f"{figures[2]}/{figures[3]}", shown(figures[2], figures[3]),
                      f"{figures[4]}+{figures[5]}"))
     rows.append(("overall", f"{overall[0]}/{overall[1]}", f"{percent(overall[0], overall[1]):.1f}",
                  f"{overall[2]}/{overall[3]}", f"{percent(overall[2], overall[3]):.1f}",
@@ -204,7 +242,7 @@ def main():
 
     for unit in sorted(totals):
         figures = totals[unit]
-        if percent(figures[0], figures[1]) < args.target:
+        if figures[1] and percent(figures[0], figures[1]) < args.target:
             failures.append(f"{unit}: lines {percent(figures[0], figures[1]):.1f}% "
                             f"below {args.target:.0f}%")
         if figures[3] and percent(figures[2], figures[3]) < args.target:
@@ -220,18 +258,22 @@ def main():
         if not rule["used"]:
             failures.append(f"exclusion {rule['where']} matches no point")
 
-    # Cover points by name, instances folded
-    named = collections.defaultdict(int)
-    for (hier, name), count in cover_hits.items():
-        scope = hier.split(".u_cov_points", 1)[-1].lstrip(".")
-        scope = re.sub(r"^g_[a-z]+\.|\.g_[a-z]+\.", ".", scope).strip(".")
-        label = f"{scope}.{name}" if scope and not scope.endswith(name) else name
-        named[label] += count
+    # Cover points by name, instances folded, with the count of each suite
+    named = collections.defaultdict(lambda: collections.defaultdict(int))
+    top_runs = [run for run in merged_suites if run.startswith("test-top-")]
+    for run in top_runs:
+        for fields, count in read_points(merged_suites[run]):
+            if fields.get("page", "").startswith("v_user/"):
+                named[cover_label(fields)][run] += count
     report.append("")
-    report.append(f"cover points: {sum(1 for c in named.values() if c)} of {len(named)} hit")
+    hit = sum(1 for counts in named.values() if sum(counts.values()))
+    report.append(f"cover points: {hit} of {len(named)} hit")
+    report.append("  " + "".join(f"{run[len('test-top-'):]:>10}" for run in top_runs) + "  point")
     for label in sorted(named):
-        report.append(f"  {named[label]:>10}  {label}")
-        if not named[label]:
+        counts = named[label]
+        report.append("  " + "".join(f"{counts.get(run, 0):>10}" for run in top_runs) +
+                      f"  {label}")
+        if not sum(counts.values()):
             failures.append(f"cover point {label} not hit")
     if not named:
         failures.append("no cover point in the data")

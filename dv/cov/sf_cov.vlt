@@ -1,0 +1,12 @@
+// =============================================================================
+// sf_cov.vlt : line and branch coverage kept to the RTL
+// =============================================================================
+
+`verilator_config
+
+// Testbenches, checkers, interfaces and the simulator library. Cover
+// properties keep their counts under coverage_off.
+coverage_off -file "*dv/*"
+coverage_off -file "*rtl/chk/*"
+coverage_off -file "*rtl/if/*"
+coverage_off -file "*verilated_std*"
