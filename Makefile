@@ -79,13 +79,18 @@ clean:
 # -----------------------------------------------------------------------------
 # Lint, elaboration and every test run under one make, sized from nproc, with
 # the longest jobs named first so that they start first. Each top-level suite
-# runs half as many tests at once as there are processors.
+# runs half as many tests at once as there are processors. The simulators are
+# built with coverage in a folder of their own, so that the one test run also
+# gives the coverage report.
 .PHONY: ci ci-checks
 CI_JOBS  := $(NPROC)
 TOP_HALF := $(shell n=$$(( $(NPROC) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
 
 ci:
-	TOP_JOBS=$(TOP_HALF) $(MAKE) -j$(CI_JOBS) -k --output-sync=target ci-checks
+	rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/cov-report $(COV_BUILD)/dv/top_*/logs
+	TOP_JOBS=$(TOP_HALF) $(MAKE) -j$(CI_JOBS) -k --output-sync=target COVERAGE=1 \
+	  BUILD_DIR=$(COV_BUILD) ci-checks
+	$(MAKE) COVERAGE=1 BUILD_DIR=$(COV_BUILD) coverage-report
 	$(MAKE) mutants-ci
 
 ci-checks: elab-main top-sim-main top-sim-edge elab-edge lint test
