@@ -81,7 +81,7 @@ clean:
 # the longest jobs named first so that they start first. Each top-level suite
 # runs half as many tests at once as there are processors. The simulators are
 # built with coverage in a folder of their own, so that the one test run also
-# gives the coverage report.
+# gives the coverage report. The proofs take job slots beside them.
 .PHONY: ci ci-checks
 CI_JOBS  := $(NPROC)
 TOP_HALF := $(shell n=$$(( $(NPROC) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
@@ -93,4 +93,4 @@ ci:
 	$(MAKE) COVERAGE=1 BUILD_DIR=$(COV_BUILD) coverage-report
 	$(MAKE) mutants-ci
 
-ci-checks: elab-main top-sim-main top-sim-edge elab-edge lint test
+ci-checks: elab-main top-sim-main top-sim-edge elab-edge lint test formal
