@@ -126,6 +126,11 @@ module sf_cov_points
   assign fence_next = NUM_PORTS'((pwdata & byte_mask) | (32'(fence_q) & ~byte_mask));
   assign apply_ok   = write_ok && paddr == APPLY_ADDR && pstrb[0] && pwdata[0];
 
+  function automatic logic fence_rise(int port);
+    if (port < 0 || port >= NUM_PORTS || !FENCE_PORTS[port]) return 1'b0;
+    return write_ok && paddr == FENCE_ADDR && fence_next[port] && !fence_q[port];
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mode_q         <= MODE_W'(1);
@@ -513,14 +518,19 @@ module sf_cov_points
   reconf_interrupt: cover property (@(posedge clk) disable iff (!rst_n)
     (irq_ack & ~irq_ack_q) != '0);
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    if (FENCE_PORTS[p]) begin : g_fence
-      reconf_fence: cover property (@(posedge clk) disable iff (!rst_n)
-        write_ok && paddr == FENCE_ADDR && fence_next[p] && !fence_q[p]);
-      reconf_unfence: cover property (@(posedge clk) disable iff (!rst_n)
-        write_ok && paddr == FENCE_ADDR && !fence_next[p] && fence_q[p]);
-    end
-  end
+  // Fences by port name, ports that the build cannot fence never count
+  reconf_fence_alu1: cover property (@(posedge clk) disable iff (!rst_n)
+    fence_rise(P_ALU1));
+  reconf_fence_alu2: cover property (@(posedge clk) disable iff (!rst_n)
+    fence_rise(P_ALU2));
+  reconf_fence_alu3: cover property (@(posedge clk) disable iff (!rst_n)
+    fence_rise(P_ALU3));
+  reconf_fence_ld1: cover property (@(posedge clk) disable iff (!rst_n)
+    fence_rise(P_LD1));
+  reconf_fence_fp0: cover property (@(posedge clk) disable iff (!rst_n)
+    fence_rise(P_FP0));
+  reconf_unfence: cover property (@(posedge clk) disable iff (!rst_n)
+    write_ok && paddr == FENCE_ADDR && (~fence_next & fence_q) != '0);
 
   // ---------------------------------------------------------------------------
   // Refused changes and accesses
@@ -557,10 +567,30 @@ module sf_cov_points
   // ---------------------------------------------------------------------------
   // Stall reasons, counted by the engine and read through APB
   // ---------------------------------------------------------------------------
-  for (genvar s = 1; s <= STALL_REASONS; s++) begin : g_stall
-    stall_reason: cover property (@(posedge clk) disable iff (!rst_n)
-      stall_read[s]);
-  end
+  stall_empty: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[1]);
+  stall_rob: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[2]);
+  stall_int_regs: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[3]);
+  stall_fp_regs: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[4]);
+  stall_queue: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[5]);
+  stall_load_credits: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[6]);
+  stall_store_credits: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[7]);
+  stall_serial: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[8]);
+  stall_recovery: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[9]);
+  stall_branch_cap: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[10]);
+  stall_slots: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[11]);
+  stall_thread_state: cover property (@(posedge clk) disable iff (!rst_n)
+    stall_read[12]);
 
   // ---------------------------------------------------------------------------
   // Replay causes
