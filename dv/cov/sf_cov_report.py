@@ -149,23 +149,40 @@ def main():
 
     failures = []
 
-    # Every suite must have left its data, and every top-level test its file
+    # Every suite must have left its data
     suites = {}
+    skipped = []
     for run in args.runs:
         found = sorted(glob.glob(os.path.join(args.data, run, "*.dat")))
         if not found:
             failures.append(f"no coverage data from {run}")
         else:
             suites[run] = found
+    # Only passing top-level tests count, and each of them must have left a
+    # file. A failing test stops at $fatal, which writes no coverage.
     for pair in args.logs or []:
         run, _, logs = pair.partition("=")
-        names = [os.path.basename(v)[:-len(".verdict")]
-                 for v in glob.glob(os.path.join(logs, "*.verdict"))]
-        if not names:
+        verdicts = {}
+        for path in glob.glob(os.path.join(logs, "*.verdict")):
+            with open(path, encoding="utf-8", errors="replace") as handle:
+                verdicts[os.path.basename(path)[:-len(".verdict")]] = handle.read().strip()
+        if not verdicts:
             failures.append(f"no test verdict in {logs}")
-        for name in sorted(names):
-            if not glob.glob(os.path.join(args.data, run, f"*.{name}.*.dat")):
+        kept = []
+        for path in suites.get(run, []):
+            name = os.path.basename(path).split(".")[1]
+            if verdicts.get(name) == "pass":
+                kept.append(path)
+        for name in sorted(verdicts):
+            if verdicts[name] != "pass":
+                skipped.append(f"{run} {name}")
+            elif not any(os.path.basename(path).split(".")[1] == name for path in kept):
                 failures.append(f"no coverage data from {run} test {name}")
+        if run in suites:
+            suites[run] = kept
+            if not kept:
+                failures.append(f"no coverage data from a passing test of {run}")
+                del suites[run]
     if not suites:
         print("coverage: FAIL no coverage data at all")
         return 1
@@ -236,6 +253,8 @@ def main():
                  f"{overall[4]}+{overall[5]}"))
     widths = [max(len(row[i]) for row in rows) for i in range(len(rows[0]))]
     report = [f"coverage data: {len(files)} files from {len(args.runs)} suites"]
+    if skipped:
+        report.append(f"left out, test not passing: {', '.join(skipped)}")
     for row in rows:
         report.append("  ".join(cell.ljust(widths[i]) if i == 0 else cell.rjust(widths[i])
                                 for i, cell in enumerate(row)))
