@@ -100,21 +100,58 @@ def merge(inputs, output):
 # Exclusions
 # -----------------------------------------------------------------------------
 def read_exclusions(path):
-    """file:line kind reason, kind being line, branch or all."""
+    """location kind ["text"] reason. The location is file:line, file:first-last
+    or file:function=name, the kind line, branch or all. A quoted text must
+    appear on every line named, so that an exclusion left behind by an edit
+    of the RTL fails instead of hiding another point."""
     rules = []
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(line|branch|all)\s+(\S.*)$", text)
+            where = f"{path}:{number}"
+            match = re.match(r'^(\S+?):(?:(\d+)(?:-(\d+))?|function=(\w+))\s+(line|branch|all)'
+                             r'(?:\s+"([^"]+)")?\s+(\S.*)$', text)
             if not match:
-                raise ValueError(f"{path}:{number}: not 'file:line kind reason'")
-            rules.append({"file": match.group(1), "low": int(match.group(2)),
-                          "high": int(match.group(3) or match.group(2)),
-                          "kind": match.group(4), "reason": match.group(5),
-                          "where": f"{path}:{number}", "used": 0})
+                raise ValueError(f"{where}: not 'location kind [\"text\"] reason'")
+            source = match.group(1)
+            if match.group(4):
+                low, high = function_lines(source, match.group(4), where)
+            else:
+                low = int(match.group(2))
+                high = int(match.group(3) or low)
+            if match.group(6):
+                check_text(source, low, high, match.group(6), where)
+            rules.append({"file": source, "low": low, "high": high,
+                          "kind": match.group(5), "reason": match.group(7),
+                          "where": where, "used": 0})
     return rules
+
+
+def source_lines(source, where):
+    if not os.path.isfile(source):
+        raise ValueError(f"{where}: no file {source}")
+    with open(source, encoding="utf-8", errors="replace") as handle:
+        return handle.read().split("\n")
+
+
+def function_lines(source, name, where):
+    lines = source_lines(source, where)
+    for index, text in enumerate(lines):
+        if re.match(rf"^\s*function\b.*\b{name}\s*\(", text):
+            for end in range(index, len(lines)):
+                if re.match(r"^\s*endfunction\b", lines[end]):
+                    return index + 1, end + 1
+            break
+    raise ValueError(f"{where}: no function {name} in {source}")
+
+
+def check_text(source, low, high, text, where):
+    lines = source_lines(source, where)
+    for line in range(low, high + 1):
+        if line > len(lines) or text not in lines[line - 1]:
+            raise ValueError(f"{where}: {source}:{line} does not hold \"{text}\"")
 
 
 def excluded(rules, path, line, kind):
