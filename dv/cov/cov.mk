@@ -12,12 +12,12 @@ COV_TARGET     := 90
 # -----------------------------------------------------------------------------
 # Instrumented simulators
 # -----------------------------------------------------------------------------
-# With COVERAGE=1 every simulator, unit and top level, is built with line,
-# branch and user coverage around a loop of the project's own, which writes
-# one file per run into the folder of the test target. Only the RTL is
-# instrumented for lines and branches. The top-level
-# testbench also gets the cover points. The model class is read from the
-# simulator makefile, so the make reference reaches it unexpanded.
+# With COVERAGE=1 every unit and top-level simulator is built with line,
+# branch and user coverage of the RTL, and the top-level testbench gets the
+# cover points. A simulation loop of the project's own writes one file per
+# run into the folder of its test target, so that parallel runs never share
+# a file. It names the model class from the simulator makefile, which is why
+# the make reference is passed through unexpanded.
 ifeq ($(COVERAGE),1)
 VL_SIM := --cc --exe --timing --coverage-line --coverage-user \
           -CFLAGS -DSF_COV_MODEL='$$(VM_PREFIX)' $(abspath dv/cov/sf_cov_main.cpp) \
