@@ -7,6 +7,7 @@ COV_BUILD      := $(BUILD_DIR)/cov
 COV_DATA        = $(abspath $(BUILD_DIR))/cov-data
 COV_OUT         = $(BUILD_DIR)/cov-report
 COV_EXCLUSIONS := dv/cov/exclusions.list
+COV_KNOWN      := dv/cov/known_shortfalls.list
 COV_TARGET     := 90
 
 # -----------------------------------------------------------------------------
@@ -49,6 +50,6 @@ coverage:
 
 coverage-report:
 	@mkdir -p $(COV_OUT)
-	python3 dv/cov/sf_cov_report.py --data $(COV_DATA) --exclusions $(COV_EXCLUSIONS) \
+	python3 dv/cov/sf_cov_report.py --data $(COV_DATA) --exclusions $(COV_EXCLUSIONS) --known $(COV_KNOWN) \
 	  --target $(COV_TARGET) --out $(COV_OUT) --runs $(COV_RUNS) \
 	  --logs $(foreach build,$(BUILDS),test-top-$(build)=$(BUILD_DIR)/dv/top_$(build)/logs)

@@ -174,6 +174,37 @@ def shown(hit, total):
     return f"{percent(hit, total):.1f}" if total else "-"
 
 
+# -----------------------------------------------------------------------------
+# Listed shortfalls
+# -----------------------------------------------------------------------------
+def read_known(path):
+    """Maps each listed shortfall key to its reason.
+
+    A key is "cover <point>" or "<unit> lines" or "<unit> branches". A listed
+    shortfall is reported as KNOWN and does not fail the report, as a listed
+    test does in the top-level runner."""
+    known = {}
+    if not path:
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 2)
+            if len(parts) < 3:
+                raise ValueError(f"{path}:{number}: needs a kind, a name and a reason")
+            kind, name, reason = parts
+            if kind == "cover":
+                key = f"cover {name}"
+            elif kind in ("lines", "branches"):
+                key = f"{name} {kind}"
+            else:
+                raise ValueError(f"{path}:{number}: unknown kind {kind}")
+            known[key] = reason
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
@@ -182,9 +213,12 @@ def main():
     parser.add_argument("--logs", nargs="*", help="suite=folder of top-level test verdicts")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--known", help="listed shortfalls that do not fail the report")
     args = parser.parse_args()
 
     failures = []
+    shortfalls = []
+    known = read_known(args.known)
 
     # Every suite must have left its data
     suites = {}
@@ -299,11 +333,11 @@ def main():
     for unit in sorted(totals):
         figures = totals[unit]
         if figures[1] and percent(figures[0], figures[1]) < args.target:
-            failures.append(f"{unit}: lines {percent(figures[0], figures[1]):.1f}% "
-                            f"below {args.target:.0f}%")
+            shortfalls.append((f"{unit} lines", f"{unit}: lines "
+                               f"{percent(figures[0], figures[1]):.1f}% below {args.target:.0f}%"))
         if figures[3] and percent(figures[2], figures[3]) < args.target:
-            failures.append(f"{unit}: branches {percent(figures[2], figures[3]):.1f}% "
-                            f"below {args.target:.0f}%")
+            shortfalls.append((f"{unit} branches", f"{unit}: branches "
+                               f"{percent(figures[2], figures[3]):.1f}% below {args.target:.0f}%"))
     if not overall[1] or percent(overall[0], overall[1]) < args.target:
         failures.append(f"overall: lines {percent(overall[0], overall[1]):.1f}% "
                         f"below {args.target:.0f}%")
@@ -330,7 +364,7 @@ def main():
         report.append("  " + "".join(f"{counts.get(run, 0):>10}" for run in top_runs) +
                       f"  {label}")
         if not sum(counts.values()):
-            failures.append(f"cover point {label} not hit")
+            shortfalls.append((f"cover {label}", f"cover point {label} not hit"))
     if not named:
         failures.append("no cover point in the data")
 
@@ -339,6 +373,23 @@ def main():
     report.append("")
     report.append(f"uncovered points: {len(missed)}, listed in "
                   f"{os.path.join(args.out, 'uncovered.txt')}")
+    # A listed shortfall is KNOWN, a met one FIXED, an unlisted one fails
+    short_keys = set()
+    for key, text in shortfalls:
+        short_keys.add(key)
+        if key in known:
+            report.append(f"KNOWN {text}: {known[key]}")
+        else:
+            failures.append(text)
+    names = set(named) | set(totals)
+    for key in sorted(known):
+        if key in short_keys:
+            continue
+        name = key.split(" ", 1)[1] if key.startswith("cover ") else key.split(" ", 1)[0]
+        if name not in names:
+            failures.append(f"listed shortfall {key} names no cover point or unit")
+        else:
+            report.append(f"FIXED {key} is met and can leave the list")
     for failure in failures:
         report.append(f"FAIL {failure}")
     report.append("coverage: " + ("FAIL" if failures else "PASS"))
