@@ -54,6 +54,7 @@ rtl/units/sf_rob_bank.sv
 rtl/units/sf_rob_entries.sv
 rtl/units/sf_rob_segs.sv
 rtl/units/sf_rob_retire.sv
+rtl/units/sf_rob_cmt_table.sv
 rtl/units/sf_rob_cmt.sv
 rtl/units/sf_rob_recov.sv
 rtl/units/sf_rob_walk.sv

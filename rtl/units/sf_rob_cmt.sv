@@ -26,30 +26,31 @@ module sf_rob_cmt
     output preg_t [NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map
 );
 
-  preg_t [NUM_THREADS-1:0][MAP_ENTRIES-1:0] map_q;
-  preg_t [NUM_THREADS-1:0][MAP_ENTRIES-1:0] map_d;
+  // One table per thread, so that synthesis maps a quarter of the logic once
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    logic [WIDTH-1:0]            wr_valid;
+    logic [WIDTH-1:0][MAP_W-1:0] wr_idx;
+    logic [WIDTH-1:0]            clr_mine;
 
-  always_comb begin
-    map_d = map_q;
-    for (int i = 0; i < WIDTH; i++) begin
-      if (clr_valid[i]) map_d[clr_tid][clr_idx[i]] = '0;
+    always_comb begin
+      for (int i = 0; i < WIDTH; i++) begin
+        wr_valid[i] = cw_valid[i] && cw_tid[i] == tid_t'(t);
+        wr_idx[i]   = {cw_areg[i].fp, cw_areg[i].idx};
+        clr_mine[i] = clr_valid[i] && clr_tid == tid_t'(t);
+      end
     end
-    for (int i = 0; i < WIDTH; i++) begin
-      if (cw_valid[i]) map_d[cw_tid[i]][{cw_areg[i].fp, cw_areg[i].idx}] = cw_preg[i];
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (init[t]) map_d[t] = '0;
-    end
+
+    sf_rob_cmt_table u_table (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .wr_valid (wr_valid),
+        .wr_idx   (wr_idx),
+        .wr_preg  (cw_preg),
+        .clr_valid(clr_mine),
+        .clr_idx  (clr_idx),
+        .init     (init[t]),
+        .map      (cm_map[t])
+    );
   end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      map_q <= '0;
-    end else begin
-      map_q <= map_d;
-    end
-  end
-
-  assign cm_map = map_q;
 
 endmodule

@@ -10,6 +10,7 @@ ROB_UNIT_SRC := rtl/if/*.sv \
                 rtl/units/sf_rob_entries.sv \
                 rtl/units/sf_rob_segs.sv \
                 rtl/units/sf_rob_retire.sv \
+                rtl/units/sf_rob_cmt_table.sv \
                 rtl/units/sf_rob_cmt.sv \
                 rtl/units/sf_rob_recov.sv \
                 rtl/units/sf_rob_walk.sv \
