@@ -259,26 +259,46 @@ module sf_rob_entries
     end
   end
 
+  // Each count moves by the number of its increments less its decrements,
+  // so that no lane waits for the lane before it.
+  typedef logic [SLOT_W+1:0] step_t;
+
   always_comb begin
-    tid_t owner;
+    tid_t rt_owner;
+    tid_t wk_owner;
     logic is_load;
     logic is_store;
-    ld_occ_d = ld_occ_q;
-    st_occ_d = st_occ_q;
-    // An atomic takes a load credit only, and keeps its store bit for the
-    // retire report.
-    for (int i = 0; i < WIDTH; i++) begin
-      is_load  = ds_cls[i] inside {OC_LOAD, OC_AMO};
-      is_store = ds_cls[i] inside {OC_STORE, OC_STA, OC_STD};
-      if (ds_valid[i] && !ds_killed[i] && is_load) ld_occ_d[ds_tid[i]] = ld_occ_d[ds_tid[i]] + 1'b1;
-      if (ds_valid[i] && !ds_killed[i] && is_store)
-        st_occ_d[ds_tid[i]] = st_occ_d[ds_tid[i]] + 1'b1;
-      owner = seg_owner[rt_clr_rob[i][ROB_ID_W-1:OFF_W]];
-      if (rt_ld[i]) ld_occ_d[owner] = ld_occ_d[owner] - 1'b1;
-      if (rt_st[i]) st_occ_d[owner] = st_occ_d[owner] - 1'b1;
-      owner = seg_owner[wk_clr_rob[i][ROB_ID_W-1:OFF_W]];
-      if (wk_ld[i]) ld_occ_d[owner] = ld_occ_d[owner] - 1'b1;
-      if (wk_st[i]) st_occ_d[owner] = st_occ_d[owner] - 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      step_t ld_up;
+      step_t st_up;
+      step_t ld_down;
+      step_t st_down;
+      ld_up   = '0;
+      st_up   = '0;
+      ld_down = '0;
+      st_down = '0;
+      // An atomic takes a load credit only, and keeps its store bit for the
+      // retire report.
+      for (int i = 0; i < WIDTH; i++) begin
+        is_load  = ds_cls[i] inside {OC_LOAD, OC_AMO};
+        is_store = ds_cls[i] inside {OC_STORE, OC_STA, OC_STD};
+        rt_owner = seg_owner[rt_clr_rob[i][ROB_ID_W-1:OFF_W]];
+        wk_owner = seg_owner[wk_clr_rob[i][ROB_ID_W-1:OFF_W]];
+        if (ds_valid[i] && !ds_killed[i] && ds_tid[i] == tid_t'(t)) begin
+          ld_up = ld_up + step_t'(is_load);
+          st_up = st_up + step_t'(is_store);
+        end
+        if (rt_owner == tid_t'(t)) begin
+          ld_down = ld_down + step_t'(rt_ld[i]);
+          st_down = st_down + step_t'(rt_st[i]);
+        end
+        if (wk_owner == tid_t'(t)) begin
+          ld_down = ld_down + step_t'(wk_ld[i]);
+          st_down = st_down + step_t'(wk_st[i]);
+        end
+      end
+      ld_occ_d[t] = ld_occ_q[t] + cnt_t'(ld_up) - cnt_t'(ld_down);
+      st_occ_d[t] = st_occ_q[t] + cnt_t'(st_up) - cnt_t'(st_down);
     end
   end
 

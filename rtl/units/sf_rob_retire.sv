@@ -148,7 +148,10 @@ module sf_rob_retire
       logic   stop;
       count_t run;
 
+      // The kill point and the block act on each slot from registers, off
+      // the path through the flags.
       in_flight = tail_seq[t] - next_seq_q[t];
+      to_kill   = kill_seq[t] - next_seq_q[t];
       stop      = 1'b0;
       run       = '0;
       for (int j = 0; j < WIDTH; j++) begin
@@ -156,19 +159,17 @@ module sf_rob_retire
         logic exc;
         logic serial;
         logic mispredict;
-        logic lane;
+        logic open;
         logic ok;
-        {done, exc, serial, mispredict, lane} = flags[t][j];
-        ok = has_seg[t] && (in_flight > seq_t'(j)) && done && !exc && !(serial && j != 0);
+        {done, exc, serial, mispredict} = flags[t][j][FLAG_W-1:1];
+        open = has_seg[t] && (in_flight > seq_t'(j)) && !block[t] &&
+            !(kill_valid[t] && to_kill <= seq_t'(j));
+        ok = open && done && !exc && !(serial && j != 0);
         if (!ok) stop = 1'b1;
         if (!stop) run = run + 1'b1;
         // Ops behind a mispredicted branch are about to be killed.
         if (ok && mispredict) stop = 1'b1;
       end
-
-      to_kill = kill_seq[t] - next_seq_q[t];
-      if (kill_valid[t] && to_kill < seq_t'(run)) run = count_t'(to_kill);
-      if (block[t]) run = '0;
       ready[t]                        = run;
 
       head_valid[t]                   = has_seg[t] && (in_flight != '0);
