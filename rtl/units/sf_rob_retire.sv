@@ -213,8 +213,8 @@ module sf_rob_retire
       t    = rotate_q + tid_t'(k);
       take = '0;
       for (int j = 1; j <= WIDTH; j++) begin
-        if (count_t'(j) <= ready[t] && used + count_t'(j) <= count_t'(WIDTH) &&
-            used_lanes + lanes_before[t][j] <= lane_cap) begin
+        if (count_t'(j) <= ready[t] && count_t'(j) <= count_t'(WIDTH) - used &&
+            lanes_before[t][j] <= lane_cap - used_lanes) begin
           take = count_t'(j);
         end
       end
