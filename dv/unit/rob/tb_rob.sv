@@ -1621,6 +1621,128 @@ module tb_rob;
     run(100);
   endtask
 
+  // The walker's offline turn. The other threads keep the walker busy with
+  // backward and forward walks of mispredicted branches without checkpoints
+  // while thread 0 releases its committed registers. Every committed entry
+  // of thread 0 holds a register, so each turn releases at least one of them
+  // and no more than LANE_TURN-1 cycles may pass between two such releases.
+  // The whole release must finish within 33 turns.
+  localparam int OFFLINE_BOUND = 33 * LANE_TURN + LANE_TURN;
+
+  int round_ops = 40;
+  int round_latency = 8;
+
+  function automatic void walk_round(int t);
+    RobOp b;
+    b = branch(t, 1'b1, 1'b0);
+    b.withhold = 1'b0;
+    b.latency  = round_latency;
+    restart_ops[t].push_back(b);
+    for (int i = 0; i < round_ops; i++) restart_ops[t].push_back(alu(t, 1));
+  endfunction
+
+  function automatic bit thread_drained(int t);
+    if (script[t].size() != 0 || count_inflight(t) != 0 || !thr.idle[t]) return 1'b0;
+    foreach (ts_grp[i]) if (ts_grp[i].tid == t) return 1'b0;
+    foreach (live[t][i]) if (live[t][i].retire_cycle == NEVER) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic test_offline_turn();
+    RobOp op;
+    int   waited;
+    int   busy;
+    int   gap;
+    int   worst_gap;
+    int   first_at;
+    bit   served;
+    bit   committed[int];
+
+    void'($value$plusargs("round_ops=%d", round_ops));
+    void'($value$plusargs("round_latency=%d", round_latency));
+
+    // thread 0 maps every integer and FP register
+    for (int i = 1; i < NUM_AREGS; i++) begin
+      op = alu(0, 1);
+      op.adst.idx = AREG_W'(i);
+      script[0].push_back(op);
+    end
+    for (int i = 0; i < NUM_AREGS; i++) begin
+      op = make_op(0, OC_FPU);
+      op.adst    = '{valid: 1'b1, fp: 1'b1, idx: AREG_W'(i)};
+      op.latency = 1;
+      script[0].push_back(op);
+    end
+
+    // the other threads walk round after round
+    for (int t = 1; t < T_N; t++) begin
+      scripted[t] = 1'b1;
+      walk_round(t);
+      script_restart(t);
+      walk_round(t);
+    end
+    for (int n = 0; n < 400 && !thread_drained(0); n++) begin
+      step();
+      for (int t = 1; t < T_N; t++) if (restart_ops[t].size() == 0) walk_round(t);
+    end
+    for (int i = 0; i < MAP_ENTRIES; i++) begin
+      if (cmt[0][i] == '0 && i != 0) fail($sformatf("offline setup: entry %0d not mapped", i));
+    end
+    if (!thr.idle[0]) fail("offline setup: thread 0 not idle");
+
+    // release while the walks go on
+    ctl.state[0] = TS_RELEASING;
+    for (int i = 0; i < MAP_ENTRIES; i++) begin
+      if (cmt[0][i] != '0) begin
+        int key;
+        key = {i >= NUM_AREGS, cmt[0][i]};
+        if (!owe_rel.exists(key)) owe_rel[key] = 0;
+        owe_rel[key]++;
+        committed[key] = 1'b1;
+      end
+    end
+    thr.release_req[0] = 1'b1;
+    waited    = 0;
+    busy      = 0;
+    gap       = 0;
+    worst_gap = 0;
+    first_at  = -1;
+    while (!thr.release_done[0] && waited < 1000) begin
+      step();
+      waited++;
+      if ((dut.u_walk.walk_q | dut.u_walk.back_q) >> 1 != '0) busy++;
+      served = 1'b0;
+      for (int s = 0; s < W; s++) begin
+        if (release_bus.rel_valid[s] && committed.exists(tag_key(release_bus.rel_tag[s])))
+          served = 1'b1;
+      end
+      if (served && first_at < 0) first_at = waited;
+      gap = served ? 0 : gap + 1;
+      if (first_at >= 0 && gap > worst_gap) worst_gap = gap;
+      for (int t = 1; t < T_N; t++) if (restart_ops[t].size() == 0) walk_round(t);
+    end
+    $display("offline release of thread 0 took %0d cycles, %0d with a walk pending, first release after %0d, longest gap %0d",
+             waited, busy, first_at, worst_gap);
+    if (first_at < 0 || first_at > LANE_TURN + 1)
+      fail($sformatf("first offline release after %0d cycles", first_at));
+    if (worst_gap > LANE_TURN - 1)
+      fail($sformatf("%0d cycles between two offline releases", worst_gap));
+    if (!thr.release_done[0]) fail("offline release of thread 0 did not finish");
+    else if (waited > OFFLINE_BOUND)
+      fail($sformatf("offline release took %0d cycles, bound %0d", waited, OFFLINE_BOUND));
+    // The edge build has one other thread, whose walks leave the walker idle
+    // between rounds, so the busy share is required of the main build only.
+    if (T_N > 2 && busy * 4 < waited * 3)
+      fail($sformatf("walker busy in only %0d of %0d release cycles", busy, waited));
+
+    thr.release_req[0] = 1'b0;
+    for (int i = 0; i < MAP_ENTRIES; i++) cmt[0][i] = '0;
+    run(3);
+    ctl.state[0] = TS_PARKED;
+    for (int t = 1; t < T_N; t++) restart_ops[t] = {};
+    run(200);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Drain, park, offline release and bring-up
   // ---------------------------------------------------------------------------
@@ -1853,6 +1975,7 @@ module tb_rob;
       "r4":      test_r4();
       "r10":     test_r10();
       "exc_irq": test_exc_irq();
+      "offline_turn": test_offline_turn();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 
