@@ -287,18 +287,31 @@ offline release goes first in one cycle of every four whatever else is
 pending, so mispredictions on other threads cannot hold an offline change
 past its bound.
 
-Retire and the walker share the release lanes, and the walker takes the
-lanes above the last one that retire fills. Retire uses its full width in
-every cycle but the offline turn. In that cycle it leaves two lanes free if
-an offline release is pending or the walker was refused a lane since the
-previous turn. A thread that no walk or release names can therefore lose at
-most two retire lanes in one cycle of every four, which is one twelfth of the
-retire width on the main build and one eighth on the edge build, and only
-while the walker is short of lanes. A walker refused a lane finds two lanes
-free at most five cycles later, and a release of the 63 committed entries
-that can hold a register takes at most 33 turns (132 cycles). The bound
-checker asserts the free lanes of the offline turn, the five-cycle wait and
-that a pending offline release never waits four cycles for the walker.
+Retire and the walker share the release lanes. A retire lane is used only
+when its op releases an old register or decrements an occupancy count, and
+the walker takes the lanes that retire leaves unused, lowest first. Whether
+an op uses a lane is recorded in its entry at dispatch and read by RT1 with
+its completion flags, so RT2 tells the walker which lanes are taken from a
+register.
+
+Retire uses its full width in every cycle but the offline turn. In that
+cycle at most two fewer of its picks than the retire width may use a lane,
+if an offline release is pending or the walker was refused a lane since the
+previous turn. Picks that use no lane (ops without a destination register,
+such as stores and most branches) are not limited, so a thread whose ops
+release nothing keeps its full width. A thread that no walk or release
+names can lose at most two retire slots in one cycle of every four, which
+is one twelfth of the retire width on the main build and one eighth on the
+edge build, and only while the walker is short of lanes. A walker refused a
+lane finds two lanes free at most five cycles later, and a release of the
+63 committed entries that can hold a register takes at most 33 turns (132
+cycles). The bound checker asserts the free lanes of the offline turn, the
+five-cycle wait, that retire drives exactly the lanes it announced and the
+walker none of them, and that a pending offline release never waits four
+cycles for the walker. The ROB unit test keeps the walker busy with the
+walks of three threads while the fourth releases, and requires a committed
+register to be released in every turn and the release to end within the 33
+turns.
 
 2.13 Issue Port Binding
 -----------------------
@@ -352,9 +365,21 @@ performed.
 Each ROB segment keeps its entries in its own instance of ``sf_rob_bank``.
 A bank decodes every write, completion and clear that names one of its
 eight entries, and it reports which clear lanes free a load or store credit.
-Every read across all entries (the RT1 window, the RT2 lanes and the walker
-window) is an instance of ``sf_rob_read``. Hierarchical synthesis therefore
-maps the entry logic one segment at a time and each read port on its own.
+The segment number reaches a bank as a constant input, not a parameter, so
+the 40 banks (24 on the edge build) are instances of one module body. Every
+read across all entries (the RT1 window, the RT2 lanes and the walker
+window) is an instance of ``sf_rob_read``, and the committed alias table of
+each thread is an instance of ``sf_rob_cmt_table``.
+
+The load and store counts of a thread move once per cycle by the number of
+their increments less the number of their decrements, so no lane of the
+update waits for the lane before it.
+
+The synthesis front end elaborates every instance into a module of its own,
+whose body differs from its siblings' only in the numbering of internal
+names. Hierarchical synthesis therefore maps the identical banks, reads and
+tables once each only when the flow merges identical module bodies before
+mapping (15 distinct modules instead of 93 in the unit).
 
 3 Wakeup-Select Loop
 ====================
