@@ -287,31 +287,21 @@ offline release goes first in one cycle of every four whatever else is
 pending, so mispredictions on other threads cannot hold an offline change
 past its bound.
 
-Retire and the walker share the release lanes. A retire lane is used only
-when its op releases an old register or decrements an occupancy count, and
-the walker takes the lanes that retire leaves unused, lowest first. Whether
-an op uses a lane is recorded in its entry at dispatch and read by RT1 with
-its completion flags, so RT2 tells the walker which lanes are taken from a
-register.
-
-Retire uses its full width in every cycle but the offline turn. In that
-cycle at most two fewer of its picks than the retire width may use a lane,
-if an offline release is pending or the walker was refused a lane since the
-previous turn. Picks that use no lane (ops without a destination register,
-such as stores and most branches) are not limited, so a thread whose ops
-release nothing keeps its full width. A thread that no walk or release
-names can lose at most two retire slots in one cycle of every four, which
-is one twelfth of the retire width on the main build and one eighth on the
-edge build, and only while the walker is short of lanes. A walker refused a
-lane finds two lanes free at most five cycles later, and a release of the
-63 committed entries that can hold a register takes at most 33 turns (132
-cycles). The bound checker asserts the free lanes of the offline turn, the
-five-cycle wait, that retire drives exactly the lanes it announced and the
-walker none of them, and that a pending offline release never waits four
-cycles for the walker. The ROB unit test keeps the walker busy with the
-walks of three threads while the fourth releases, and requires a committed
-register to be released in every turn and the release to end within the 33
-turns.
+Retire and the walker share the release lanes, and the walker takes the
+lanes above the last one that retire fills. Retire uses its full width in
+every cycle but the offline turn. In that cycle it leaves two lanes free if
+an offline release is pending or the walker was refused a lane since the
+previous turn. A thread that no walk or release names can therefore lose at
+most two retire lanes in one cycle of every four, which is one twelfth of the
+retire width on the main build and one eighth on the edge build, and only
+while the walker is short of lanes. A walker refused a lane finds two lanes
+free at most five cycles later, and a release of the 63 committed entries
+that can hold a register takes at most 33 turns (132 cycles). The bound
+checker asserts the free lanes of the offline turn, the five-cycle wait and
+that a pending offline release never waits four cycles for the walker. The
+ROB unit test keeps the walker busy with the walks of three threads while
+the fourth releases, and requires a committed register to be released in
+every turn and the release to end within the 33 turns.
 
 2.13 Issue Port Binding
 -----------------------

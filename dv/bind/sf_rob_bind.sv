@@ -73,8 +73,6 @@ bind sf_rob sf_rob_chk u_rob_chk (
     .wk_want_offline(u_walk.want_offline),
     .offline_turn   (u_walk.OFFLINE_TURN),
     .lane_reserve   (lane_reserve),
-    .lane_used      (rt2_lane),
-    .rt_lane        (rt_rel_valid | rt_occ_valid),
-    .wk_lane        (wk_rel_valid | wk_occ_valid),
+    .lane_base      (rt2_count),
     .wk_short       (u_walk.short_lanes)
 );

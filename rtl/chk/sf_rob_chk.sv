@@ -93,11 +93,9 @@ module sf_rob_chk
     input int                     offline_turn,
 
     // release lanes shared by retire and the walker
-    input logic             lane_reserve,
-    input logic [WIDTH-1:0] lane_used,
-    input logic [WIDTH-1:0] rt_lane,
-    input logic [WIDTH-1:0] wk_lane,
-    input logic             wk_short
+    input logic            lane_reserve,
+    input logic [SLOT_W:0] lane_base,
+    input logic            wk_short
 );
 
   // ---------------------------------------------------------------------------
@@ -120,9 +118,6 @@ module sf_rob_chk
   // ---------------------------------------------------------------------------
   logic        reserve_q;
   int unsigned short_wait;
-  int unsigned lane_base;
-
-  assign lane_base = $countones(lane_used);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -138,15 +133,6 @@ module sf_rob_chk
   a_lane_reserve :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_q |-> int'(lane_base) <= WIDTH - 2)
   else $error("retire took a lane reserved for the walker");
-
-  // Retire uses exactly the lanes it announced, and the walker none of them
-  a_lane_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) rt_lane == lane_used)
-  else $error("retire used release lanes %b, announced %b", rt_lane, lane_used);
-
-  a_lane_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) (rt_lane & wk_lane) == '0)
-  else $error("retire and the walker both drive release lanes %b", rt_lane & wk_lane);
 
   // A walker refused a lane sees two free within one turn and one cycle.
   a_lane_wait :

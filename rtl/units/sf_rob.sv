@@ -78,7 +78,6 @@ module sf_rob
   logic    [     ENTRIES-1:0]                  ent_mispredict;
   logic    [     ENTRIES-1:0]                  ent_serial;
   logic    [     ENTRIES-1:0]                  ent_alloc;
-  logic    [     ENTRIES-1:0]                  ent_lane;
   logic    [     ENTRIES-1:0]                  ent_store;
   logic    [     ENTRIES-1:0]                  ent_load;
   cause_t                                      ent_cause         [ ENTRIES];
@@ -132,7 +131,7 @@ module sf_rob
   brtag_t  [ NUM_THREADS-1:0]                  head_br_tag;
   logic    [ NUM_THREADS-1:0]                  pend_valid;
   brtag_t  [ NUM_THREADS-1:0]                  pend_br_tag;
-  logic    [       WIDTH-1:0]                  rt2_lane;
+  logic    [        SLOT_W:0]                  rt2_count;
   logic    [ NUM_THREADS-1:0]                  rt2_busy;
   logic    [       WIDTH-1:0]                  cw_valid;
   tid_t    [       WIDTH-1:0]                  cw_tid;
@@ -244,7 +243,6 @@ module sf_rob
       .ent_mispredict   (ent_mispredict),
       .ent_serial       (ent_serial),
       .ent_alloc        (ent_alloc),
-      .ent_lane         (ent_lane),
       .ent_store        (ent_store),
       .ent_load         (ent_load),
       .ent_cause        (ent_cause),
@@ -314,7 +312,6 @@ module sf_rob
       .ent_mispredict(ent_mispredict),
       .ent_serial    (ent_serial),
       .ent_alloc     (ent_alloc),
-      .ent_lane      (ent_lane),
       .ent_store     (ent_store),
       .ent_load      (ent_load),
       .ent_cause     (ent_cause),
@@ -343,7 +340,7 @@ module sf_rob
       .head_exc      (head_exc),
       .head_cause    (head_cause),
       .head_br_tag   (head_br_tag),
-      .rt2_lane      (rt2_lane),
+      .rt2_count     (rt2_count),
       .rt2_busy      (rt2_busy),
       .cw_valid      (cw_valid),
       .cw_tid        (cw_tid),
@@ -485,7 +482,7 @@ module sf_rob
       .idle        (idle_q),
       .cm_map      (cm_map),
       .release_done(thr.release_done),
-      .lane_used   (rt2_lane),
+      .lane_base   (rt2_count),
       .rel_valid   (wk_rel_valid),
       .rel_tag     (wk_rel_tag),
       .occ_valid   (wk_occ_valid),

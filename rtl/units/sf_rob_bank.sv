@@ -67,7 +67,6 @@ module sf_rob_bank
     output logic    [SEG_ENTRIES-1:0] ent_mispredict,
     output logic    [SEG_ENTRIES-1:0] ent_serial,
     output logic    [SEG_ENTRIES-1:0] ent_alloc,
-    output logic    [SEG_ENTRIES-1:0] ent_lane,
     output logic    [SEG_ENTRIES-1:0] ent_store,
     output logic    [SEG_ENTRIES-1:0] ent_load,
     output cause_t  [SEG_ENTRIES-1:0] ent_cause,
@@ -87,10 +86,6 @@ module sf_rob_bank
 
   typedef logic [SEG_ENTRIES-1:0] vec_t;
 
-  function automatic logic writes_map(areg_t dst);
-    return dst.valid && (dst.fp || dst.idx != '0);
-  endfunction
-
   function automatic vec_t pick(logic valid, rob_id_t id, seg_t here);
     return (valid && id[ROB_ID_W-1:OFF_W] == here) ? vec_t'(1) << id[OFF_W-1:0] : '0;
   endfunction
@@ -109,7 +104,6 @@ module sf_rob_bank
   vec_t                      branch_q;
   vec_t                      serial_q;
   vec_t                      alloc_q;
-  vec_t                      lane_q;
   vec_t                      store_q;
   vec_t                      load_q;
   vec_t                      credit_q;
@@ -288,7 +282,6 @@ module sf_rob_bank
           pold_q[j]   <= ds_pold[i];
           br_tag_q[j] <= ds_br_tag[i];
           alloc_q[j]  <= ds_alloc[i];
-          lane_q[j]   <= ds_alloc[i] || (writes_map(ds_adst[i]) && ds_pold[i] != '0);
           need2_q[j]  <= ds_two_halves[i] && !ds_done[i];
           branch_q[j] <= ds_cls[i] == OC_BRANCH;
           serial_q[j] <= ds_serial[i];
@@ -320,7 +313,6 @@ module sf_rob_bank
   assign ent_mispredict = mispredict_q;
   assign ent_serial     = serial_q;
   assign ent_alloc      = alloc_q;
-  assign ent_lane       = lane_q;
   assign ent_store      = store_q;
   assign ent_load       = load_q;
   assign ent_cause      = cause_q;

@@ -68,7 +68,6 @@ module sf_rob_entries
     output logic    [ENTRIES-1:0] ent_mispredict,
     output logic    [ENTRIES-1:0] ent_serial,
     output logic    [ENTRIES-1:0] ent_alloc,
-    output logic    [ENTRIES-1:0] ent_lane,
     output logic    [ENTRIES-1:0] ent_store,
     output logic    [ENTRIES-1:0] ent_load,
     output cause_t                ent_cause     [ENTRIES],
@@ -147,7 +146,6 @@ module sf_rob_entries
   logic    [ ENTRIES-1:0]            mispredict;
   logic    [ ENTRIES-1:0]            serial;
   logic    [ ENTRIES-1:0]            alloc;
-  logic    [ ENTRIES-1:0]            lane;
   logic    [ ENTRIES-1:0]            store;
   logic    [ ENTRIES-1:0]            load;
   cause_t  [ ENTRIES-1:0]            cause;
@@ -216,7 +214,6 @@ module sf_rob_entries
         .ent_mispredict   (mispredict[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_serial       (serial[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_alloc        (alloc[s*SEG_ENTRIES+:SEG_ENTRIES]),
-        .ent_lane         (lane[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_store        (store[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_load         (load[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_cause        (cause[s*SEG_ENTRIES+:SEG_ENTRIES]),
@@ -322,7 +319,6 @@ module sf_rob_entries
   assign ent_mispredict = mispredict;
   assign ent_serial     = serial;
   assign ent_alloc      = alloc;
-  assign ent_lane       = lane;
   assign ent_store      = store;
   assign ent_load       = load;
 

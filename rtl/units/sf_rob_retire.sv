@@ -16,7 +16,6 @@ module sf_rob_retire
     input logic    [    ENTRIES-1:0]          ent_mispredict,
     input logic    [    ENTRIES-1:0]          ent_serial,
     input logic    [    ENTRIES-1:0]          ent_alloc,
-    input logic    [    ENTRIES-1:0]          ent_lane,
     input logic    [    ENTRIES-1:0]          ent_store,
     input logic    [    ENTRIES-1:0]          ent_load,
     input cause_t                             ent_cause     [ ENTRIES],
@@ -51,7 +50,7 @@ module sf_rob_retire
     output brtag_t  [NUM_THREADS-1:0]           head_br_tag,
 
     // RT2 results
-    output logic  [      WIDTH-1:0] rt2_lane,
+    output logic  [       SLOT_W:0] rt2_count,
     output logic  [NUM_THREADS-1:0] rt2_busy,
     output logic  [      WIDTH-1:0] cw_valid,
     output tid_t  [      WIDTH-1:0] cw_tid,
@@ -80,7 +79,7 @@ module sf_rob_retire
   logic    [      WIDTH-1:0]           rt2_valid_q;
   tid_t    [      WIDTH-1:0]           rt2_tid_q;
   rob_id_t [      WIDTH-1:0]           rt2_rob_q;
-  logic    [      WIDTH-1:0]           rt2_lane_q;
+  count_t                              rt2_count_q;
   logic    [      WIDTH-1:0]           rt_valid_q;
   retire_t [      WIDTH-1:0]           rt_q;
   logic    [NUM_THREADS-1:0][SLOT_W:0] retired_q;
@@ -88,7 +87,7 @@ module sf_rob_retire
   // ---------------------------------------------------------------------------
   // RT1 window of each thread
   // ---------------------------------------------------------------------------
-  localparam int FLAG_W = 5;
+  localparam int FLAG_W = 4;
   localparam int HEAD_W = CAUSE_W + BRTAG_W;
 
   rob_id_t [NUM_THREADS-1:0][ WIDTH-1:0]             window;
@@ -111,7 +110,7 @@ module sf_rob_retire
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      flag_data[e] = {ent_done[e], ent_exc[e], ent_serial[e], ent_mispredict[e], ent_lane[e]};
+      flag_data[e] = {ent_done[e], ent_exc[e], ent_serial[e], ent_mispredict[e]};
       head_data[e] = {ent_cause[e], ent_br_tag[e]};
     end
   end
@@ -161,7 +160,7 @@ module sf_rob_retire
         logic mispredict;
         logic open;
         logic ok;
-        {done, exc, serial, mispredict} = flags[t][j][FLAG_W-1:1];
+        {done, exc, serial, mispredict} = flags[t][j];
         open = has_seg[t] && (in_flight > seq_t'(j)) && !block[t] &&
             !(kill_valid[t] && to_kill <= seq_t'(j));
         ok = open && done && !exc && !(serial && j != 0);
@@ -173,7 +172,7 @@ module sf_rob_retire
       ready[t]                        = run;
 
       head_valid[t]                   = has_seg[t] && (in_flight != '0);
-      head_exc[t]                     = head_valid[t] && flags[t][0][3];
+      head_exc[t]                     = head_valid[t] && flags[t][0][2];
       {head_cause[t], head_br_tag[t]} = head_info[t];
     end
   end
@@ -181,62 +180,40 @@ module sf_rob_retire
   // ---------------------------------------------------------------------------
   // RT1 slot fill from the rotating thread
   // ---------------------------------------------------------------------------
-  // In the walker's turn at most WIDTH-2 picks may use a release lane. Ops
-  // that free nothing and decrement no count do not count against it.
-  count_t [NUM_THREADS-1:0]          base;
-  count_t [NUM_THREADS-1:0][WIDTH:0] lanes_before;
-  logic   [      WIDTH-1:0]          pick_valid;
-  logic   [      WIDTH-1:0]          pick_lane;
-  tid_t   [      WIDTH-1:0]          pick_tid;
+  count_t [NUM_THREADS-1:0] base;
+  logic   [      WIDTH-1:0] pick_valid;
+  tid_t   [      WIDTH-1:0] pick_tid;
+  count_t                   pick_count;
 
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      lanes_before[t][0] = '0;
-      for (int j = 0; j < WIDTH; j++) begin
-        lanes_before[t][j+1] = lanes_before[t][j] + count_t'(flags[t][j][0]);
-      end
-    end
-  end
-
-  always_comb begin
-    count_t                   lane_cap;
+    count_t                   cap;
     count_t                   used;
-    count_t                   used_lanes;
     count_t [NUM_THREADS-1:0] order_take;
     count_t [NUM_THREADS-1:0] order_base;
-    lane_cap   = lane_reserve ? count_t'(WIDTH - 2) : count_t'(WIDTH);
-    used       = '0;
-    used_lanes = '0;
+    cap  = lane_reserve ? count_t'(WIDTH - 2) : count_t'(WIDTH);
+    used = '0;
     for (int k = 0; k < NUM_THREADS; k++) begin
-      tid_t   t;
-      count_t take;
-      t    = rotate_q + tid_t'(k);
-      take = '0;
-      for (int j = 1; j <= WIDTH; j++) begin
-        if (count_t'(j) <= ready[t] && count_t'(j) <= count_t'(WIDTH) - used &&
-            lanes_before[t][j] <= lane_cap - used_lanes) begin
-          take = count_t'(j);
-        end
-      end
-      order_take[k] = take;
+      count_t avail;
+      count_t room;
+      avail         = ready[rotate_q+tid_t'(k)];
+      room          = cap - used;
+      order_take[k] = (avail < room) ? avail : room;
       order_base[k] = used;
-      used          = used + take;
-      used_lanes    = used_lanes + lanes_before[t][take];
+      used          = used + order_take[k];
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       rt_take[t] = order_take[tid_t'(t)-rotate_q];
       base[t]    = order_base[tid_t'(t)-rotate_q];
     end
+    pick_count = used;
 
     pick_valid = '0;
-    pick_lane  = '0;
     pick_tid   = '0;
     rt_clr_rob = '0;
     for (int s = 0; s < WIDTH; s++) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (count_t'(s) >= base[t] && count_t'(s) < base[t] + rt_take[t]) begin
           pick_valid[s] = 1'b1;
-          pick_lane[s]  = flags[t][SLOT_W'(count_t'(s)-base[t])][0];
           pick_tid[s]   = tid_t'(t);
           rt_clr_rob[s] = window[t][SLOT_W'(count_t'(s)-base[t])];
         end
@@ -256,12 +233,12 @@ module sf_rob_retire
       next_seq_q  <= '0;
       rotate_q    <= '0;
       rt2_valid_q <= '0;
-      rt2_lane_q  <= '0;
+      rt2_count_q <= '0;
     end else begin
       next_seq_q  <= next_seq_d;
       rotate_q    <= rotate_q + 1'b1;
       rt2_valid_q <= pick_valid;
-      rt2_lane_q  <= pick_lane;
+      rt2_count_q <= pick_count;
     end
   end
 
@@ -375,10 +352,10 @@ module sf_rob_retire
     rt_q <= report;
   end
 
-  assign next_seq = next_seq_q;
-  assign rt2_lane = rt2_lane_q;
-  assign rt_valid = rt_valid_q;
-  assign rt       = rt_q;
-  assign retired  = retired_q;
+  assign next_seq  = next_seq_q;
+  assign rt2_count = rt2_count_q;
+  assign rt_valid  = rt_valid_q;
+  assign rt        = rt_q;
+  assign retired   = retired_q;
 
 endmodule

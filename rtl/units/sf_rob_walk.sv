@@ -39,8 +39,8 @@ module sf_rob_walk
     input  preg_t [NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map,
     output logic  [NUM_THREADS-1:0]                  release_done,
 
-    // release lanes that retire leaves free, undo writes
-    input  logic  [WIDTH-1:0] lane_used,
+    // release lanes from lane_base up, undo writes
+    input  logic  [ SLOT_W:0] lane_base,
     output logic  [WIDTH-1:0] rel_valid,
     output ptag_t [WIDTH-1:0] rel_tag,
     output logic  [WIDTH-1:0] occ_valid,
@@ -162,13 +162,12 @@ module sf_rob_walk
   // ---------------------------------------------------------------------------
   // Window of the chosen thread
   // ---------------------------------------------------------------------------
-  span_t                            budget;
-  logic     [WIDTH-1:0][SLOT_W-1:0] free_lane;
-  span_t                            remain;
-  rob_id_t  [WIDTH-1:0]             spot;
-  logic     [WIDTH-1:0]             in_range;
-  logic     [WIDTH-1:0]             need;
-  map_pos_t                         map_base;
+  span_t                budget;
+  span_t                remain;
+  rob_id_t  [WIDTH-1:0] spot;
+  logic     [WIDTH-1:0] in_range;
+  logic     [WIDTH-1:0] need;
+  map_pos_t             map_base;
 
   always_comb begin
     seg_t  s;
@@ -177,14 +176,7 @@ module sf_rob_walk
     offs_t o;
     span_t q;
     span_t r;
-    budget = '0;
-    free_lane = '0;
-    for (int l = 0; l < WIDTH; l++) begin
-      if (!lane_used[l]) begin
-        free_lane[budget[SLOT_W-1:0]] = SLOT_W'(l);
-        budget                        = budget + 1'b1;
-      end
-    end
+    budget   = span_t'(WIDTH) - span_t'(lane_base);
     remain   = '0;
     spot     = '0;
     in_range = '0;
@@ -322,7 +314,7 @@ module sf_rob_walk
 
     for (int j = 0; j < WIDTH; j++) begin
       go   = !stop && (mode != MODE_NONE) && in_range[j] && (!need[j] || lanes < budget);
-      lane = free_lane[lanes[SLOT_W-1:0]];
+      lane = SLOT_W'(lane_base + (SLOT_W + 1)'(lanes));
       if (!stop && (mode != MODE_NONE) && in_range[j] && need[j] && lanes >= budget) begin
         short_lanes = 1'b1;
       end

@@ -92,11 +92,6 @@ package rob_tb_pkg;
     function bit owes_release();
       return maps() && pdst.preg != '0;
     endfunction
-
-    // retire drives a release or a count decrement on its lane
-    function bit uses_lane();
-      return alloc || (maps() && pold != '0);
-    endfunction
   endclass
 
   // ---------------------------------------------------------------------------

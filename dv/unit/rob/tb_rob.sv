@@ -160,7 +160,6 @@ module tb_rob;
   int          n_undo_writes;
   int          n_walk_rel;
   int          n_wide_in_walk;
-  int          n_lane_lent;
   int          n_traps;
   int          n_stale;
   int          n_table_checks;
@@ -762,27 +761,16 @@ module tb_rob;
       end
     end
 
-    // In the walker's turn only the picks that use a release lane are capped
     for (int pass = 0; pass < 2; pass++) begin
-      int lane_cap;
+      int cap;
       int used;
-      int used_lanes;
-      lane_cap   = (pass == 0) ? W : W - 2;
-      used       = 0;
-      used_lanes = 0;
+      cap  = (pass == 0) ? W : W - 2;
+      used = 0;
       for (int k = 0; k < T_N; k++) begin
         int t;
         int take;
-        int lanes;
-        t     = (rotate + k) % T_N;
-        take  = 0;
-        lanes = 0;
-        for (int j = 0; j < ready[t] && used + j < W; j++) begin
-          if (used_lanes + lanes + int'(window[t][j].uses_lane()) > lane_cap) break;
-          lanes += int'(window[t][j].uses_lane());
-          take = j + 1;
-        end
-        used_lanes += lanes;
+        t    = (rotate + k) % T_N;
+        take = (ready[t] < cap - used) ? ready[t] : cap - used;
         for (int j = 0; j < take; j++) begin
           if (pass == 0) lanes_full.push_back(window[t][j]);
           else lanes_less.push_back(window[t][j]);
@@ -842,20 +830,16 @@ module tb_rob;
           r.fflags != (op.cls == OC_FPU ? op.fflags : '0)) begin
         fail($sformatf("retire report fields of t%0d:%0d", op.tid, op.seq));
       end
-      // the release of the old register travels on the same lane, and a lane
-      // that the op does not use is left to the walker
+      // the release of the old register travels on the same lane
       old_tag = '{fp: op.adst.fp, preg: op.pold};
-      if (!op.uses_lane()) begin
-        n_lane_lent += int'(release_bus.rel_valid[s] || release_bus.occ_valid[s]);
-      end else if (release_bus.rel_valid[s] != (op.maps() && op.pold != '0)) begin
+      if (release_bus.rel_valid[s] != (op.maps() && op.pold != '0)) begin
         fail($sformatf("retire lane %0d release valid wrong for t%0d:%0d", s, op.tid, op.seq));
       end else if (release_bus.rel_valid[s]) begin
         if (release_bus.rel_tag[s] != old_tag)
           fail($sformatf("retire lane %0d released the wrong register", s));
         else release_reg(old_tag, "retire");
       end
-      if (!op.uses_lane()) begin
-      end else if (release_bus.occ_valid[s] != op.alloc) begin
+      if (release_bus.occ_valid[s] != op.alloc) begin
         fail($sformatf("retire lane %0d count decrement wrong for t%0d:%0d", s, op.tid, op.seq));
       end else if (op.alloc && (int'(release_bus.occ_tid[s]) != op.tid || release_bus.occ_fp[s] != op.adst.fp)) begin
         fail($sformatf("retire lane %0d count decrement names the wrong thread or file", s));
@@ -870,9 +854,8 @@ module tb_rob;
       n_retired++;
     end
 
-    // walker lanes are the ones that retire leaves unused
-    for (int s = 0; s < W; s++) begin
-      if (s < chosen.size() && chosen[s].uses_lane()) continue;
+    // walker lanes sit above the retire lanes
+    for (int s = chosen.size(); s < W; s++) begin
       if (release_bus.rel_valid[s]) begin
         int key;
         key = tag_key(release_bus.rel_tag[s]);
@@ -897,6 +880,10 @@ module tb_rob;
           fail($sformatf("walker count decrement for t%0d file %0d not owed", t, f));
         else owe_occ[t][f]--;
       end
+    end
+    for (int s = 0; s < chosen.size(); s++) begin
+      if (release_bus.rel_valid[s] && !chosen[s].maps())
+        fail("release on a retire lane without a mapping");
     end
 
     // forget ops that no later RT1 can see
@@ -1417,10 +1404,9 @@ module tb_rob;
         irq_drop[t] = int'(rng.below(4));
       end
       if (flush_rest[t] > 0) flush_rest[t]--;
-      // A new request waits until the checker has seen the old one drop
       if (thr.flush_ack[t]) begin
         thr.flush_req[t] = 1'b0;
-        flush_rest[t]    = 3;
+        flush_rest[t]    = 2;
       end else if (!thr.flush_req[t] && flush_rest[t] == 0 && traffic_on && !quiet[t] && rng.chance(
               p_flush
           )) begin
@@ -1993,9 +1979,9 @@ module tb_rob;
       fail("R10: the second kill missed the backward walk");
 
     $display(
-        "%s seed %0d: %0d cycles, %0d retired, %0d kills (%0d during walks, %0d during backward walks), %0d traps, %0d undo writes, %0d walker releases, %0d wide retires during walks, %0d walker releases on retire lanes, %0d stale, %0d table checks, %0d committed table checks",
+        "%s seed %0d: %0d cycles, %0d retired, %0d kills (%0d during walks, %0d during backward walks), %0d traps, %0d undo writes, %0d walker releases, %0d wide retires during walks, %0d stale, %0d table checks, %0d committed table checks",
         test_name, seed, cyc, n_retired, n_kills, n_kill_in_walk, n_kill_in_undo, n_traps,
-        n_undo_writes, n_walk_rel, n_wide_in_walk, n_lane_lent, n_stale, n_table_checks, n_commit_checks);
+        n_undo_writes, n_walk_rel, n_wide_in_walk, n_stale, n_table_checks, n_commit_checks);
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
     $display("PASS %s", test_name);
     $finish;
