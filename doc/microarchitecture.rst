@@ -402,7 +402,10 @@ while the walker is short of lanes. A walker refused a lane finds two lanes
 free at most five cycles later, and a release of the 63 committed entries
 that can hold a register takes at most 33 turns (132 cycles). The bound
 checker asserts the free lanes of the offline turn, the five-cycle wait and
-that a pending offline release never waits four cycles for the walker.
+that a pending offline release never waits four cycles for the walker. The
+ROB unit test keeps the walker busy with the walks of three threads while
+the fourth releases, and requires a committed register to be released in
+every turn and the release to end within the 33 turns.
 
 2.13 Issue Port Binding
 -----------------------
@@ -456,9 +459,21 @@ performed.
 Each ROB segment keeps its entries in its own instance of ``sf_rob_bank``.
 A bank decodes every write, completion and clear that names one of its
 eight entries, and it reports which clear lanes free a load or store credit.
-Every read across all entries (the RT1 window, the RT2 lanes and the walker
-window) is an instance of ``sf_rob_read``. Hierarchical synthesis therefore
-maps the entry logic one segment at a time and each read port on its own.
+The segment number reaches a bank as a constant input, not a parameter, so
+the 40 banks (24 on the edge build) are instances of one module body. Every
+read across all entries (the RT1 window, the RT2 lanes and the walker
+window) is an instance of ``sf_rob_read``, and the committed alias table of
+each thread is an instance of ``sf_rob_cmt_table``.
+
+The load and store counts of a thread move once per cycle by the number of
+their increments less the number of their decrements, so no lane of the
+update waits for the lane before it.
+
+The synthesis front end elaborates every instance into a module of its own,
+whose body differs from its siblings' only in the numbering of internal
+names. Hierarchical synthesis therefore maps the identical banks, reads and
+tables once each only when the flow merges identical module bodies before
+mapping (15 distinct modules instead of 93 in the unit).
 
 3 Wakeup-Select Loop
 ====================
