@@ -10,3 +10,7 @@ coverage_off -file "*dv/*"
 coverage_off -file "*rtl/chk/*"
 coverage_off -file "*rtl/if/*"
 coverage_off -file "*verilated_std*"
+
+// The coverage build keeps the head read rows of the free list as one
+// variable and reports them as a loop. Each row depends on registers only.
+lint_off -rule UNOPTFLAT -file "*rtl/units/sf_freelist_file.sv" -match "*read_row*"
