@@ -30,6 +30,9 @@ SYN_LOOP_FROM_sf_iq_loop := u_src[./]ready_q\[
 SYN_LOOP_SIDE_sf_iq      := u_queue[./](issued_q|valid_q)\[
 SYN_LOOP_SIDE_sf_iq_loop := u_queue[./](issued_q|valid_q)\[
 
+# Layout utilization of a unit whose die is set by its port count
+PNR_UTIL_sf_replay := 20
+
 # Hierarchical mapping everywhere, because flat mapping of the larger units
 # does not finish in reasonable time
 SYN_HIERARCHICAL ?= 1
@@ -40,7 +43,7 @@ SYN_HIERARCHICAL ?= 1
 # every pass and of every abc call can be read from it.
 SYN_TIME_LIMIT ?=
 
-.PHONY: synth synth-unit syn-time pnr $(addprefix synth-,$(SYN_UNITS)) syn-check-flow
+.PHONY: synth synth-unit syn-time pnr pnr-check $(addprefix synth-,$(SYN_UNITS)) syn-check-flow
 
 syn-check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
@@ -138,13 +141,37 @@ syn-time: syn-check-flow $(SYN_LIBS)
 # -----------------------------------------------------------------------------
 # Layout, one unit at a time
 # -----------------------------------------------------------------------------
+PNR_WORK = $(abspath $(PNR_DIR)/$(UNIT))
+
+PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
+  SF_ROOT=$(CURDIR) SF_UNIT=$(UNIT) SF_TOP=$(SYN_TOP) \
+  SF_SOURCES="$(addprefix $(CURDIR)/,$(SYN_SRC))" \
+  SDC_FILE=$(CURDIR)/$(PNR_SDC) \
+  SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
+  $(if $(PNR_UTIL_$(UNIT)),SF_UTILIZATION=$(PNR_UTIL_$(UNIT))) \
+  WORK_HOME=$(PNR_WORK)
+
+# Wall-clock limit of the whole layout run in seconds, none when empty
+PNR_TIME_LIMIT ?=
+PNR_LIMIT_CMD   = $(if $(strip $(PNR_TIME_LIMIT)),timeout -k 60 $(PNR_TIME_LIMIT))
+
 pnr: syn-check-flow
 	@test -n "$(UNIT)" || { echo "pnr: set UNIT=<module>" >&2; exit 1; }
-	@mkdir -p $(PNR_DIR)/$(UNIT)
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory \
-	  DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
-	  SF_ROOT=$(CURDIR) SF_UNIT=$(UNIT) SF_TOP=$(SYN_TOP) \
-	  SF_SOURCES="$(addprefix $(CURDIR)/,$(SYN_SRC))" \
-	  SDC_FILE=$(CURDIR)/$(PNR_SDC) \
-	  SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
-	  WORK_HOME=$(abspath $(PNR_DIR)/$(UNIT))
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	@echo "pnr: $(UNIT) (top $(SYN_TOP))"
+	@set -o pipefail; start=$$(date +%s); status=0; \
+	TMPDIR=/tmp $(PNR_LIMIT_CMD) $(SYN_FLOW_MAKE) $(PNR_FLOW_VARS) finish 2>&1 | \
+	  while IFS= read -r line; do printf '%6d %s\n' $$(( SECONDS )) "$$line"; done \
+	  > $(PNR_WORK)/flow.log || status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_WORK)/pnr_seconds; \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+	  echo "pnr: $(UNIT) stopped at the limit of $(PNR_TIME_LIMIT) s, see $(PNR_WORK)/flow.log" >&2; exit 1; fi; \
+	if [ $$status -ne 0 ]; then \
+	  echo "pnr: layout flow failed, see $(PNR_WORK)/flow.log" >&2; \
+	  grep -m5 -E '\[ERROR' $(PNR_WORK)/flow.log >&2; exit 1; fi
+	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT)
+
+# Figures and pass rule of a finished layout run
+pnr-check:
+	@test -n "$(UNIT)" || { echo "pnr-check: set UNIT=<module>" >&2; exit 1; }
+	python3 scripts/pnr_check.py --work $(PNR_WORK) --unit $(UNIT) --top $(SYN_TOP)

@@ -31,7 +31,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION    = 40
+# A small unit with wide interfaces is bound by its ports, not its cells, so
+# its utilization is lowered until the die edge holds every pin.
+SF_UTILIZATION            ?= 40
+export CORE_UTILIZATION    = $(SF_UTILIZATION)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.55
