@@ -12,6 +12,8 @@ set start_seconds [clock seconds]
 set loop_to       [expr {[info exists ::env(STA_LOOP_TO)]   ? $::env(STA_LOOP_TO)   : ""}]
 set loop_from     [expr {[info exists ::env(STA_LOOP_FROM)] ? $::env(STA_LOOP_FROM) : ""}]
 set loop_side     [expr {[info exists ::env(STA_LOOP_SIDE)] ? $::env(STA_LOOP_SIDE) : ""}]
+set chain_name    [expr {[info exists ::env(STA_CHAIN_NAME)] ? $::env(STA_CHAIN_NAME) : ""}]
+set chain         [expr {[info exists ::env(STA_CHAIN)]      ? $::env(STA_CHAIN)      : ""}]
 
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
@@ -265,6 +267,56 @@ if {[dict size $unit_clk] > 1} {
 }
 
 # -----------------------------------------------------------------------------
+# Named path across units
+# -----------------------------------------------------------------------------
+# The chain is the instance of the launching flops, the pins of other
+# instances that the path passes in order (instance:port prefix), and the
+# instance of the capturing flops.
+proc instance_pins {instance prefix} {
+  set kept {}
+  set pattern "^[string map {. {\\\\?\\.}} $prefix]"
+  foreach pin [get_pins -quiet -of_objects [get_cells $instance]] {
+    set name [get_full_name $pin]
+    set port [string range $name [expr {[string last / $name] + 1}] end]
+    if {[regexp -- $pattern $port]} {
+      lappend kept $pin
+    }
+  }
+  return $kept
+}
+
+set chain_path {}
+if {$chain ne ""} {
+  set from [dict get $unit_clk [lindex $chain 0]]
+  set to   [dict get $unit_data [lindex $chain end]]
+  set through_args {}
+  foreach step [lrange $chain 1 end-1] {
+    lassign [split $step :] instance prefix
+    set pins [instance_pins $instance $prefix]
+    if {[llength $pins] == 0} {
+      puts "Error: no pin $prefix on $instance for the $chain_name path"
+      exit 1
+    }
+    lappend through_args -through $pins
+  }
+  foreach path_end [find_timing_paths -path_delay max -from $from {*}$through_args -to $to \
+                      -group_path_count 1 -endpoint_path_count 1] {
+    set slack [get_property $path_end slack]
+    if {[llength $chain_path] == 0 || $slack < [lindex $chain_path 0]} {
+      set chain_path [list $slack \
+                        [get_full_name [get_property $path_end startpoint]] \
+                        [get_full_name [get_property $path_end endpoint]] \
+                        {*}[path_depth $path_end]]
+      set chain_report [list -from $from {*}$through_args -to $to]
+    }
+  }
+  if {[llength $chain_path] == 0} {
+    puts "Error: no $chain_name path through [join [lrange $chain 1 end-1] {, }]"
+    exit 1
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 set file $out/report.txt
@@ -305,6 +357,9 @@ foreach instance [lsort [dict keys $instance_cells]] {
 foreach {instance path} $cross_paths {
   puts $report [path_line "leaving $instance" $path]
 }
+if {$chain ne ""} {
+  puts $report [path_line "$chain_name path" $chain_path]
+}
 puts $report "synthesis time           $synth_seconds s"
 puts $report "timing time              [expr {[clock seconds] - $start_seconds}] s"
 puts $report ""
@@ -320,6 +375,13 @@ foreach {name path} $group_paths {
 }
 if {[llength $cross_worst] != 0 && [lindex $cross_worst 0] < 1e20} {
   report_path $file "worst path between units" $cross_worst
+}
+if {[llength $chain_path] != 0} {
+  set channel [open $file a]
+  puts $channel "worst $chain_name path"
+  close $channel
+  report_checks -path_delay max {*}$chain_report -fields {fanout cap slew input_pins} \
+    -digits 1 >> $file
 }
 if {[llength $loop] != 0} {
   report_path $file "worst wakeup-select loop path" $loop

@@ -10,8 +10,11 @@ SYN_UNITS      := thread_sel rat freelist ckpt dispatch rob iq iq_loop busy repl
 SYN_CORES      ?= 2
 STA            ?= sta
 
-# Packages, interfaces and units of the main build, without the top
-SYN_RTL        := $(filter-out rtl/top/sf_engine.sv,$(shell grep -v '^//' rtl/sf_main.f))
+# Build whose sizes are synthesized: main, edge or the reduced layout build
+SYN_BUILD      ?= main
+
+# Packages, interfaces and units of the build, without the top
+SYN_RTL         = $(filter-out rtl/top/sf_engine.sv,$(shell grep -v '^//' rtl/sf_$(SYN_BUILD).f))
 
 # Slow-corner RVT libraries of the platform's WC corner, unpacked for OpenSTA
 SYN_LIB_DIR    := $(SYN_DIR)/lib
@@ -66,7 +69,8 @@ SYN_SRC  = $(if $(filter sf_engine,$(UNIT)),$(SYN_RTL) rtl/top/sf_engine.sv,\
              $(SYN_RTL) $(wildcard syn/$(UNIT)_syn_top.sv))
 SYN_SDC  = $(if $(filter sf_engine,$(UNIT)),syn/sf_engine.sdc,syn/sf_unit.sdc)
 PNR_SDC  = $(if $(filter sf_engine,$(UNIT)),syn/sf_engine.sdc,syn/orfs/constraint.sdc)
-SYN_WORK = $(abspath $(SYN_DIR)/$(UNIT))
+SYN_TAG  = $(if $(filter main,$(SYN_BUILD)),$(UNIT),$(SYN_BUILD)/$(UNIT))
+SYN_WORK = $(abspath $(SYN_DIR)/$(SYN_TAG))
 SYN_BASE = asap7/$(UNIT)/base
 SYN_NET  = $(SYN_WORK)/results/$(SYN_BASE)/1_2_yosys.v
 
@@ -106,13 +110,135 @@ synth-unit: syn-check-flow $(SYN_LIBS)
 	@if grep -qi 'logic loop' $(SYN_WORK)/reports/$(SYN_BASE)/synth_check.txt; then \
 	  echo "synth: $(UNIT) has a combinational loop:" >&2; \
 	  grep -i -A3 'logic loop' $(SYN_WORK)/reports/$(SYN_BASE)/synth_check.txt >&2; exit 1; fi
-	@$(MAKE) --no-print-directory syn-time UNIT=$(UNIT)
+	@$(MAKE) --no-print-directory syn-time UNIT=$(UNIT) SYN_BUILD=$(SYN_BUILD)
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	@$(MAKE) --no-print-directory synth-unit UNIT=sf_$*
 
+# -----------------------------------------------------------------------------
+# Whole engine, bottom up
+# -----------------------------------------------------------------------------
+# Each part elaborates the whole engine, keeps one unit and turns the others
+# into black boxes (syn/sf_part.tcl), so that every part's netlist links under
+# the same sf_engine. The part "top" holds the logic of sf_engine alone.
+# Parts are listed longest first, because make starts them in that order.
+ENG_UNITS      := busy iq rob thread_sel freelist rat dispatch ckpt cfg replay
+ENG_PARTS      := $(addprefix sf_,$(ENG_UNITS)) top
+ENG_DIR         = $(abspath $(SYN_DIR)/engine_$(SYN_BUILD))
+ENG_RTL         = $(addprefix $(CURDIR)/,$(shell grep -v '^//' rtl/sf_$(SYN_BUILD).f))
+ENG_LIMIT      ?= $(or $(SYN_TIME_LIMIT),3600)
+
+# Parallel parts, from the cores and the memory available now. A part holds
+# the elaborated engine (about 1.2 GB) besides its own unit.
+SYN_JOB_GB     ?= 6
+SYN_JOBS       ?= $(shell cores=$$(( $$(nproc) / $(SYN_CORES) )); \
+                    mem=$$(( $$(awk '/^MemAvailable/ {print int($$2 / 1048576)}' /proc/meminfo) / $(SYN_JOB_GB) )); \
+                    jobs=$$(( cores < mem ? cores : mem )); echo $$(( jobs > 0 ? jobs : 1 )))
+
+# The move-elimination count path of RN2: instance of the launching flops,
+# pins it passes in order and instance of the capturing flops. It is a named
+# path, which only the main build has (MOVE_ELIM)
+ENG_CHAIN_NAME := move-elimination count
+ENG_CHAIN       = $(if $(filter main,$(SYN_BUILD)),u_rat u_freelist:rename.rc_tag u_rat:rename.rc_count u_freelist:rename.alloc_ u_freelist)
+
+ENG_PART_DIR   = $(ENG_DIR)/$(PART)
+ENG_PART_NET   = $(ENG_PART_DIR)/results/asap7/$(PART)/base/1_2_yosys.v
+ENG_PART_STAT  = $(ENG_PART_DIR)/reports/asap7/$(PART)/base/synth_stat.txt
+
+ENG_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
+  SF_ROOT=$(CURDIR) SF_UNIT=$(PART) SF_TOP=sf_engine \
+  SF_SOURCES="$(ENG_RTL)" \
+  SDC_FILE=$(CURDIR)/syn/sf_engine.sdc \
+  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/sf_part.tcl \
+  SF_PART=$(PART) SF_ENGINE_UNITS="$(ENG_UNITS)" \
+  SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
+  WORK_HOME=$(ENG_PART_DIR)
+
+.PHONY: synth-edge eng-parts eng-part eng-part-time eng-net eng-time eng-report $(addprefix eng-part-,$(ENG_PARTS))
+
 synth:
-	@$(MAKE) --no-print-directory synth-unit UNIT=sf_engine
+	@rm -rf $(ENG_DIR) && mkdir -p $(ENG_DIR)
+	@echo "synth: $(SYN_BUILD) build bottom up, $(SYN_JOBS) parts at a time, $(ENG_LIMIT) s limit each"
+	@date +%s > $(ENG_DIR)/start_seconds
+	@$(MAKE) --no-print-directory -k -j$(SYN_JOBS) eng-parts || true
+	@$(MAKE) --no-print-directory eng-time || true
+	@$(MAKE) --no-print-directory eng-report
+
+synth-edge:
+	@$(MAKE) --no-print-directory synth SYN_BUILD=edge
+
+eng-parts: $(addprefix eng-part-,$(ENG_PARTS))
+
+$(addprefix eng-part-,$(ENG_PARTS)): eng-part-%: syn-check-flow $(SYN_LIBS)
+	@$(MAKE) --no-print-directory eng-part PART=$*
+
+# One part: the flow's synthesis step, then the unit alone with the unit SDC.
+# The part's status file says how it ended.
+eng-part:
+	@rm -rf $(ENG_PART_DIR) && mkdir -p $(ENG_PART_DIR)
+	@echo "synth: $(SYN_BUILD) part $(PART) started"
+	@set -o pipefail; start=$$(date +%s); status=0; \
+	TMPDIR=/tmp timeout -k 60 $(ENG_LIMIT) $(SYN_FLOW_MAKE) $(ENG_FLOW_VARS) $(ENG_PART_NET) 2>&1 | \
+	  while IFS= read -r line; do printf '%6d %s\n' $$(( SECONDS )) "$$line"; done \
+	  > $(ENG_PART_DIR)/flow.log || status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(ENG_PART_DIR)/synth_seconds; \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+	  echo "stopped at the limit of $(ENG_LIMIT) s" > $(ENG_PART_DIR)/status; \
+	  echo "synth: $(SYN_BUILD) part $(PART) stopped at the limit of $(ENG_LIMIT) s" >&2; exit 1; fi; \
+	if [ $$status -ne 0 ] || [ ! -s $(ENG_PART_NET) ] || [ ! -s $(ENG_PART_STAT) ]; then \
+	  echo "failed in synthesis" > $(ENG_PART_DIR)/status; \
+	  echo "synth: $(SYN_BUILD) part $(PART) failed, see $(ENG_PART_DIR)/flow.log" >&2; exit 1; fi
+	@if grep -qE 'D[HL]Lx[0-9]' $(ENG_PART_STAT); then \
+	  echo "failed: latches" > $(ENG_PART_DIR)/status; \
+	  echo "synth: $(SYN_BUILD) part $(PART) infers latches" >&2; exit 1; fi
+	@if grep -qi 'logic loop' $(ENG_PART_DIR)/reports/asap7/$(PART)/base/synth_check.txt; then \
+	  echo "failed: combinational loop" > $(ENG_PART_DIR)/status; \
+	  echo "synth: $(SYN_BUILD) part $(PART) has a combinational loop" >&2; exit 1; fi
+	@if [ "$(PART)" = top ]; then echo finished > $(ENG_PART_DIR)/status; \
+	else $(MAKE) --no-print-directory eng-part-time PART=$(PART) && \
+	  echo finished > $(ENG_PART_DIR)/status || \
+	  { echo "failed in timing" > $(ENG_PART_DIR)/status; exit 1; }; fi
+	@echo "synth: $(SYN_BUILD) part $(PART) finished in $$(cat $(ENG_PART_DIR)/synth_seconds) s"
+
+eng-part-time:
+	@TMPDIR=/tmp STA_TOP=$(PART) STA_UNIT=$(PART) STA_OUT=$(ENG_PART_DIR) STA_NETLIST=$(ENG_PART_NET) \
+	  STA_LIBS="$(SYN_LIBS)" STA_SDC=syn/sf_unit.sdc STA_CORNER="$(SYN_CORNER)" \
+	  STA_SYNTH_SECONDS=$$(cat $(ENG_PART_DIR)/synth_seconds) \
+	  $(STA) -no_init -no_splash -exit syn/sf_sta.tcl > $(ENG_PART_DIR)/sta.log 2>&1 || \
+	  { echo "synth: sta failed on $(PART), see $(ENG_PART_DIR)/sta.log" >&2; exit 1; }
+	@if grep -E '^(Error|Warning)' $(ENG_PART_DIR)/sta.log | grep -qv '^Warning 1212:'; then \
+	  echo "synth: sta reported problems on $(PART), see $(ENG_PART_DIR)/sta.log" >&2; exit 1; fi
+
+# The engine netlist is the top part's sf_engine with every unit part's
+# modules. A unit part's own copy of sf_engine is left out.
+eng-time: syn-check-flow $(SYN_LIBS)
+	@for part in $(ENG_PARTS); do grep -qx finished $(ENG_DIR)/$$part/status 2>/dev/null || \
+	  { echo "synth: part $$part did not finish, the engine is not timed" >&2; exit 1; }; done
+	@mkdir -p $(ENG_DIR)/engine
+	@$(MAKE) --no-print-directory -s eng-net PART=top > $(ENG_DIR)/engine/engine.v
+	@for unit in $(ENG_UNITS); do \
+	  $(MAKE) --no-print-directory -s eng-net PART=sf_$$unit | \
+	    awk '/^module sf_engine[ (]/ {skip = 1} !skip {print} skip && /^endmodule/ {skip = 0}' \
+	    >> $(ENG_DIR)/engine/engine.v; done
+	@cat $(foreach part,$(ENG_PARTS),$(ENG_DIR)/$(part)/synth_seconds) | \
+	  awk '{sum += $$1} END {print sum}' > $(ENG_DIR)/engine/synth_seconds
+	@TMPDIR=/tmp STA_TOP=sf_engine STA_UNIT=sf_engine STA_OUT=$(ENG_DIR)/engine \
+	  STA_NETLIST=$(ENG_DIR)/engine/engine.v \
+	  STA_LIBS="$(SYN_LIBS)" STA_SDC=syn/sf_engine.sdc STA_CORNER="$(SYN_CORNER)" \
+	  STA_SYNTH_SECONDS=$$(cat $(ENG_DIR)/engine/synth_seconds) \
+	  STA_CHAIN_NAME='$(ENG_CHAIN_NAME)' STA_CHAIN='$(ENG_CHAIN)' \
+	  $(STA) -no_init -no_splash -exit syn/sf_sta.tcl > $(ENG_DIR)/engine/sta.log 2>&1 || \
+	  { echo "synth: sta failed on the engine, see $(ENG_DIR)/engine/sta.log" >&2; exit 1; }
+	@if grep -E '^(Error|Warning)' $(ENG_DIR)/engine/sta.log | grep -qv '^Warning 1212:'; then \
+	  echo "synth: sta reported problems on the engine, see $(ENG_DIR)/engine/sta.log" >&2; exit 1; fi
+	@echo finished > $(ENG_DIR)/engine/status
+
+eng-net:
+	@cat $(ENG_PART_NET)
+
+eng-report:
+	@python3 scripts/syn_report.py --dir $(ENG_DIR) --build $(SYN_BUILD) \
+	  --parts "$(ENG_PARTS)" $(if $(ENG_CHAIN),--chain '$(ENG_CHAIN_NAME)')
 
 # Timing of the synthesized netlist alone. Warning 1212 is the ASAP7 libraries'
 # own timing groups on output pins, which OpenSTA ignores.
@@ -141,7 +267,7 @@ syn-time: syn-check-flow $(SYN_LIBS)
 # -----------------------------------------------------------------------------
 # Layout, one unit at a time
 # -----------------------------------------------------------------------------
-PNR_WORK = $(abspath $(PNR_DIR)/$(UNIT))
+PNR_WORK = $(abspath $(PNR_DIR)/$(SYN_TAG))
 
 PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
   SF_ROOT=$(CURDIR) SF_UNIT=$(UNIT) SF_TOP=$(SYN_TOP) \
@@ -169,7 +295,7 @@ pnr: syn-check-flow
 	if [ $$status -ne 0 ]; then \
 	  echo "pnr: layout flow failed, see $(PNR_WORK)/flow.log" >&2; \
 	  grep -m5 -E '\[ERROR' $(PNR_WORK)/flow.log >&2; exit 1; fi
-	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT)
+	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) SYN_BUILD=$(SYN_BUILD)
 
 # Figures and pass rule of a finished layout run
 pnr-check:

@@ -1,7 +1,8 @@
 `verilator_config
-// Both build packages declare sf_build_pkg, so the file list picks the build.
+// Every build package declares sf_build_pkg, so the file list picks the build.
 lint_off -rule DECLFILENAME -file "*sf_build_main_pkg.sv"
 lint_off -rule DECLFILENAME -file "*sf_build_edge_pkg.sv"
+lint_off -rule DECLFILENAME -file "*sf_build_small_pkg.sv"
 // Packages describe the whole build; each unit imports them and uses a part.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // Helpers in the common package read only some fields of a micro-op.

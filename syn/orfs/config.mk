@@ -40,3 +40,8 @@ export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(SF_ROOT)/syn/orfs/corners.tcl
