@@ -46,7 +46,7 @@ SYN_HIERARCHICAL ?= 1
 # every pass and of every abc call can be read from it.
 SYN_TIME_LIMIT ?=
 
-.PHONY: synth synth-unit syn-time pnr pnr-check $(addprefix synth-,$(SYN_UNITS)) syn-check-flow
+.PHONY: synth synth-unit syn-time pnr pnr-check gl-reset $(addprefix synth-,$(SYN_UNITS)) syn-check-flow
 
 syn-check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
@@ -301,3 +301,28 @@ pnr: syn-check-flow
 pnr-check:
 	@test -n "$(UNIT)" || { echo "pnr-check: set UNIT=<module>" >&2; exit 1; }
 	python3 scripts/pnr_check.py --work $(PNR_WORK) --unit $(UNIT) --top $(SYN_TOP)
+
+# -----------------------------------------------------------------------------
+# Gate level
+# -----------------------------------------------------------------------------
+# The netlist of one part of the bottom-up run (UNIT=sf_<unit>), or of the
+# whole engine (UNIT=sf_engine), started from unknown flop values in Icarus.
+GL_DIR    = $(abspath $(BUILD_DIR)/gl/$(SYN_BUILD)/$(UNIT))
+GL_NET    = $(strip $(if $(filter sf_engine,$(UNIT)),$(ENG_DIR)/engine/engine.v,\
+              $(ENG_DIR)/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v))
+GL_CELLS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+IVERILOG ?= iverilog
+VVP      ?= vvp
+
+gl-reset:
+	@test -n "$(UNIT)" || { echo "gl-reset: set UNIT=<module>" >&2; exit 1; }
+	@test -s "$(GL_NET)" || { echo "gl-reset: no netlist $(GL_NET), run make synth first" >&2; exit 1; }
+	@test -n "$(GL_CELLS)" || { echo "gl-reset: no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
+	@command -v $(IVERILOG) >/dev/null || { echo "gl-reset: $(IVERILOG) not found" >&2; exit 1; }
+	@rm -rf $(GL_DIR) && mkdir -p $(GL_DIR)
+	python3 dv/gl/gl_reset_tb.py --netlist $(GL_NET) --module $(UNIT) --out $(GL_DIR)/sf_gl_reset_tb.v
+	$(IVERILOG) -g2012 -o $(GL_DIR)/sim -s sf_gl_reset_tb $(GL_DIR)/sf_gl_reset_tb.v $(GL_NET) $(GL_CELLS) \
+	  > $(GL_DIR)/compile.log 2>&1 || { tail -20 $(GL_DIR)/compile.log >&2; exit 1; }
+	$(VVP) -n $(GL_DIR)/sim > $(GL_DIR)/run.log 2>&1 || { tail -20 $(GL_DIR)/run.log >&2; exit 1; }
+	@grep '^gl-reset:' $(GL_DIR)/run.log | tail -20
+	@grep -q '^gl-reset: pass' $(GL_DIR)/run.log
