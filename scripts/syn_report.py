@@ -117,7 +117,13 @@ def main():
 
     # Whole engine
     engine = os.path.join(args.dir, "engine")
-    if status(engine) != "finished":
+    engine_state = status(engine)
+    label = "engine"
+    if engine_state.startswith("partial"):
+        problems.append(f"engine: {engine_state}")
+        lines.append(f"engine                   {engine_state}, not a figure of the engine")
+        label = "partial"
+    if engine_state not in ("finished",) and not engine_state.startswith("partial"):
         problems.append("engine: not timed")
         lines.append("engine                   not timed")
     else:
@@ -126,17 +132,17 @@ def main():
             chain = field(text, f"{args.chain} path", SLACK, path) if args.chain else None
             unit_cells = sum(int(count) for count in
                              re.findall(r"^cells in u_\S+\s+([0-9]+)", text, re.M))
-            lines.append(f"engine cells             {figures['cells']:,}")
-            lines.append(f"engine flops             {figures['flops']:,}")
-            lines.append(f"top-level cells          {figures['cells'] - unit_cells:,}")
-            lines.append(f"engine worst setup       {slack_text(figures['worst'])}")
+            lines.append(f"{label + ' cells':<24} {figures['cells']:,}")
+            lines.append(f"{label + ' flops':<24} {figures['flops']:,}")
+            lines.append(f"{'top-level cells':<24} {figures['cells'] - unit_cells:,}")
+            lines.append(f"{label + ' worst setup':<24} {slack_text(figures['worst'])}")
             for group in GROUPS:
-                lines.append(f"engine {group:<17} {slack_text(figures[group])}")
+                lines.append(f"{label + ' ' + group:<24} {slack_text(figures[group])}")
             if chain is not None:
                 lines.append(f"{args.chain + ' path':<24} {slack_text(chain)}")
             for match in re.finditer(r"^(leaving u_\S+)\s+(\S+ ps|none|unconstrained)", text, re.M):
                 lines.append(f"{match.group(1):<24} {slack_text(match.group(2))}")
-            lines.append(f"engine timing time       {figures['timing']} s")
+            lines.append(f"{label + ' timing time':<24} {figures['timing']} s")
         except ReportError as error:
             problems.append(str(error))
 

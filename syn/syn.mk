@@ -142,7 +142,8 @@ ENG_CHAIN_NAME := move-elimination count
 ENG_CHAIN       = $(if $(filter main,$(SYN_BUILD)),u_rat u_freelist:rename.rc_tag u_rat:rename.rc_count u_freelist:rename.alloc_ u_freelist)
 
 ENG_PART_DIR   = $(ENG_DIR)/$(PART)
-ENG_PART_NET   = $(ENG_PART_DIR)/results/asap7/$(PART)/base/1_2_yosys.v
+ENG_NET_OF     = $(ENG_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+ENG_PART_NET   = $(call ENG_NET_OF,$(PART))
 ENG_PART_STAT  = $(ENG_PART_DIR)/reports/asap7/$(PART)/base/synth_stat.txt
 
 ENG_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
@@ -154,7 +155,7 @@ ENG_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
   SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
   WORK_HOME=$(ENG_PART_DIR)
 
-.PHONY: synth-edge eng-parts eng-part eng-part-time eng-net eng-time eng-report $(addprefix eng-part-,$(ENG_PARTS))
+.PHONY: synth-edge eng-parts eng-part eng-part-time eng-time eng-report $(addprefix eng-part-,$(ENG_PARTS))
 
 synth:
 	@rm -rf $(ENG_DIR) && mkdir -p $(ENG_DIR)
@@ -194,34 +195,43 @@ eng-part:
 	@if grep -qi 'logic loop' $(ENG_PART_DIR)/reports/asap7/$(PART)/base/synth_check.txt; then \
 	  echo "failed: combinational loop" > $(ENG_PART_DIR)/status; \
 	  echo "synth: $(SYN_BUILD) part $(PART) has a combinational loop" >&2; exit 1; fi
-	@if [ "$(PART)" = top ]; then echo finished > $(ENG_PART_DIR)/status; \
-	else $(MAKE) --no-print-directory eng-part-time PART=$(PART) && \
-	  echo finished > $(ENG_PART_DIR)/status || \
-	  { echo "failed in timing" > $(ENG_PART_DIR)/status; exit 1; }; fi
+	@if [ "$(PART)" != top ]; then $(MAKE) --no-print-directory eng-part-time PART=$(PART); fi
+	@echo finished > $(ENG_PART_DIR)/status
 	@echo "synth: $(SYN_BUILD) part $(PART) finished in $$(cat $(ENG_PART_DIR)/synth_seconds) s"
 
+# A line that calls make runs in a dry run as well, so the status files are
+# written only by lines without one.
 eng-part-time:
 	@TMPDIR=/tmp STA_TOP=$(PART) STA_UNIT=$(PART) STA_OUT=$(ENG_PART_DIR) STA_NETLIST=$(ENG_PART_NET) \
 	  STA_LIBS="$(SYN_LIBS)" STA_SDC=syn/sf_unit.sdc STA_CORNER="$(SYN_CORNER)" \
 	  STA_SYNTH_SECONDS=$$(cat $(ENG_PART_DIR)/synth_seconds) \
 	  $(STA) -no_init -no_splash -exit syn/sf_sta.tcl > $(ENG_PART_DIR)/sta.log 2>&1 || \
-	  { echo "synth: sta failed on $(PART), see $(ENG_PART_DIR)/sta.log" >&2; exit 1; }
+	  { echo "failed in timing" > $(ENG_PART_DIR)/status; \
+	    echo "synth: sta failed on $(PART), see $(ENG_PART_DIR)/sta.log" >&2; exit 1; }
 	@if grep -E '^(Error|Warning)' $(ENG_PART_DIR)/sta.log | grep -qv '^Warning 1212:'; then \
+	  echo "failed in timing" > $(ENG_PART_DIR)/status; \
 	  echo "synth: sta reported problems on $(PART), see $(ENG_PART_DIR)/sta.log" >&2; exit 1; fi
 
 # The engine netlist is the top part's sf_engine with every unit part's
-# modules. A unit part's own copy of sf_engine is left out.
+# modules. A unit part's own copy of sf_engine is left out. With ENG_PARTIAL
+# set, a unit whose part did not finish is linked as a black box, so that the
+# paths between the other units can be read. Such a run fails like any other
+# and is marked partial in the report.
+ENG_PARTIAL ?=
+
 eng-time: syn-check-flow $(SYN_LIBS)
-	@for part in $(ENG_PARTS); do grep -qx finished $(ENG_DIR)/$$part/status 2>/dev/null || \
-	  { echo "synth: part $$part did not finish, the engine is not timed" >&2; exit 1; }; done
-	@mkdir -p $(ENG_DIR)/engine
-	@$(MAKE) --no-print-directory -s eng-net PART=top > $(ENG_DIR)/engine/engine.v
-	@for unit in $(ENG_UNITS); do \
-	  $(MAKE) --no-print-directory -s eng-net PART=sf_$$unit | \
-	    awk '/^module sf_engine[ (]/ {skip = 1} !skip {print} skip && /^endmodule/ {skip = 0}' \
-	    >> $(ENG_DIR)/engine/engine.v; done
-	@cat $(foreach part,$(ENG_PARTS),$(ENG_DIR)/$(part)/synth_seconds) | \
-	  awk '{sum += $$1} END {print sum}' > $(ENG_DIR)/engine/synth_seconds
+	@rm -rf $(ENG_DIR)/engine && mkdir -p $(ENG_DIR)/engine
+	@missing=; for part in $(ENG_PARTS); do grep -qx finished $(ENG_DIR)/$$part/status 2>/dev/null || \
+	  missing="$$missing $$part"; done; \
+	if [ -n "$$missing" ] && [ -z "$(ENG_PARTIAL)" ]; then \
+	  echo "synth: parts$$missing did not finish, the engine is not timed" >&2; exit 1; fi; \
+	case " $$missing " in *" top "*) echo "synth: the top part did not finish" >&2; exit 1;; esac; \
+	echo $$missing > $(ENG_DIR)/engine/missing
+	@cp $(call ENG_NET_OF,top) $(ENG_DIR)/engine/engine.v
+	@for unit in $(ENG_UNITS); do grep -qx finished $(ENG_DIR)/sf_$$unit/status 2>/dev/null || continue; \
+	  awk '/^module sf_engine[ (]/ {skip = 1} !skip {print} skip && /^endmodule/ {skip = 0}' \
+	    $(call ENG_NET_OF,sf_$$unit) >> $(ENG_DIR)/engine/engine.v; done
+	@cat $(ENG_DIR)/*/synth_seconds | awk '{sum += $$1} END {print sum}' > $(ENG_DIR)/engine/synth_seconds
 	@TMPDIR=/tmp STA_TOP=sf_engine STA_UNIT=sf_engine STA_OUT=$(ENG_DIR)/engine \
 	  STA_NETLIST=$(ENG_DIR)/engine/engine.v \
 	  STA_LIBS="$(SYN_LIBS)" STA_SDC=syn/sf_engine.sdc STA_CORNER="$(SYN_CORNER)" \
@@ -229,12 +239,14 @@ eng-time: syn-check-flow $(SYN_LIBS)
 	  STA_CHAIN_NAME='$(ENG_CHAIN_NAME)' STA_CHAIN='$(ENG_CHAIN)' \
 	  $(STA) -no_init -no_splash -exit syn/sf_sta.tcl > $(ENG_DIR)/engine/sta.log 2>&1 || \
 	  { echo "synth: sta failed on the engine, see $(ENG_DIR)/engine/sta.log" >&2; exit 1; }
-	@if grep -E '^(Error|Warning)' $(ENG_DIR)/engine/sta.log | grep -qv '^Warning 1212:'; then \
+	@allowed='^Warning 1212:'; for part in $$(cat $(ENG_DIR)/engine/missing); do \
+	  allowed="$$allowed|^Warning 198: .* module $$part not found"; done; \
+	if grep -E '^(Error|Warning)' $(ENG_DIR)/engine/sta.log | grep -qvE "$$allowed"; then \
 	  echo "synth: sta reported problems on the engine, see $(ENG_DIR)/engine/sta.log" >&2; exit 1; fi
-	@echo finished > $(ENG_DIR)/engine/status
-
-eng-net:
-	@cat $(ENG_PART_NET)
+	@if [ -s $(ENG_DIR)/engine/missing ]; then \
+	  echo "partial, without $$(cat $(ENG_DIR)/engine/missing)" > $(ENG_DIR)/engine/status; \
+	  echo "synth: engine timed without $$(cat $(ENG_DIR)/engine/missing), not a figure" >&2; exit 1; \
+	else echo finished > $(ENG_DIR)/engine/status; fi
 
 eng-report:
 	@python3 scripts/syn_report.py --dir $(ENG_DIR) --build $(SYN_BUILD) \
