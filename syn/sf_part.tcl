@@ -32,3 +32,6 @@ if {$part ne "top" && [lsearch -exact $units [string range $part 3 end]] < 0} {
 
 # Submodules of the black boxes are no longer used
 yosys hierarchy -top sf_engine
+
+# One module for every set of identical instances
+source [file join [file dirname [info script]] sf_dedup.tcl]

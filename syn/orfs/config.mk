@@ -14,6 +14,7 @@ export SDC_FILE            = $(SF_ROOT)/syn/orfs/constraint.sdc
 # -----------------------------------------------------------------------------
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
+export SYNTH_CANONICALIZE_TCL = $(SF_ROOT)/syn/sf_dedup.tcl
 export ADDER_MAP_FILE     :=
 
 # Every array is built from flops, so an array that Yosys infers as a memory
