@@ -12,10 +12,10 @@ export SDC_FILE            = $(SF_ROOT)/syn/orfs/constraint.sdc
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_ARGS          = -noabc
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
 export SYNTH_CANONICALIZE_TCL = $(SF_ROOT)/syn/sf_dedup.tcl
-export ADDER_MAP_FILE     :=
+export ADDER_MAP_FILE        :=
 
 # Every array is built from flops, so an array that Yosys infers as a memory
 # is mapped to flops as well and must not stop the flow at its 4,096-bit limit.
