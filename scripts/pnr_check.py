@@ -37,8 +37,8 @@ def corner_slacks(path, corners):
         if not section:
             raise CheckError(f"no section for corner {corner} in {path}")
         body = section.group(1)
-        setup = re.search(rf"^worst slack max {NUMBER}", body, re.M)
-        hold = re.search(rf"^worst slack min {NUMBER}", body, re.M)
+        setup = re.search(rf"^worst setup slack {NUMBER}", body, re.M)
+        hold = re.search(rf"^worst hold slack {NUMBER}", body, re.M)
         if not setup or not hold:
             raise CheckError(f"no setup or hold slack for corner {corner} in {path}")
         slacks[corner] = (float(setup.group(1)), float(hold.group(1)))

@@ -7,13 +7,30 @@ set channel [open $file w]
 close $channel
 
 # Slack per corner
-foreach corner $::env(CORNERS) {
-  set channel [open $file a]
-  puts $channel "corner $corner"
-  close $channel
-  report_worst_slack -max -corner $corner -digits 1 >> $file
-  report_worst_slack -min -corner $corner -digits 1 >> $file
+# A corner without a constrained path gets no slack line, so the check that
+# reads this report fails on it.
+proc corner_worst {corner delay} {
+  set worst ""
+  foreach path_end [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1] {
+    set slack [get_property $path_end slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
 }
+
+set channel [open $file a]
+foreach corner $::env(CORNERS) {
+  puts $channel "corner $corner"
+  foreach {delay name} {max setup min hold} {
+    set worst [corner_worst $corner $delay]
+    if {$worst ne "" && $worst < 1e20} {
+      puts $channel [format "worst %s slack %.1f" $name $worst]
+    }
+  }
+}
+close $channel
 
 # Routing
 # A signal net with more than one connection and no wire is unrouted.
