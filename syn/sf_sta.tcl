@@ -274,11 +274,10 @@ if {[dict size $unit_clk] > 1} {
 # instance of the capturing flops.
 proc instance_pins {instance prefix} {
   set kept {}
-  set pattern "^[string map {. {\\\\?\\.}} $prefix]"
   foreach pin [get_pins -quiet -of_objects [get_cells $instance]] {
     set name [get_full_name $pin]
-    set port [string range $name [expr {[string last / $name] + 1}] end]
-    if {[regexp -- $pattern $port]} {
+    set port [string map {\\ {}} [string range $name [expr {[string last / $name] + 1}] end]]
+    if {[string equal -length [string length $prefix] $prefix $port]} {
       lappend kept $pin
     }
   }
