@@ -8,7 +8,7 @@ import re
 import sys
 
 # Control outputs by the last part of their name
-CONTROL = re.compile(r"^(?:.*[._])?(valid|ready|ack|pready|pslverr|irq|mask|throttle|ld_done|ld_replay)$")
+CONTROL = re.compile(r"^(?:.*[._])?(valid|ready|ack|req|state|init|pready|pslverr|irq|mask|throttle|ld_done|ld_replay)$")
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*;")
 
