@@ -231,7 +231,8 @@ eng-time: syn-check-flow $(SYN_LIBS)
 	@for unit in $(ENG_UNITS); do grep -qx finished $(ENG_DIR)/sf_$$unit/status 2>/dev/null || continue; \
 	  awk '/^module sf_engine[ (]/ {skip = 1} !skip {print} skip && /^endmodule/ {skip = 0}' \
 	    $(call ENG_NET_OF,sf_$$unit) >> $(ENG_DIR)/engine/engine.v; done
-	@cat $(ENG_DIR)/*/synth_seconds | awk '{sum += $$1} END {print sum}' > $(ENG_DIR)/engine/synth_seconds
+	@for part in $(ENG_PARTS); do grep -qx finished $(ENG_DIR)/$$part/status 2>/dev/null && \
+	  cat $(ENG_DIR)/$$part/synth_seconds; done | awk '{sum += $$1} END {print sum}' > $(ENG_DIR)/engine/synth_seconds
 	@TMPDIR=/tmp STA_TOP=sf_engine STA_UNIT=sf_engine STA_OUT=$(ENG_DIR)/engine \
 	  STA_NETLIST=$(ENG_DIR)/engine/engine.v \
 	  STA_LIBS="$(SYN_LIBS)" STA_SDC=syn/sf_engine.sdc STA_CORNER="$(SYN_CORNER)" \
