@@ -129,7 +129,12 @@ def main():
     else:
         try:
             text, path, figures = timing(engine)
-            chain = field(text, f"{args.chain} path", SLACK, path) if args.chain else None
+            chain = None
+            if args.chain:
+                if re.search(rf"^{re.escape(args.chain)} path\s", text, re.M) or label == "engine":
+                    chain = field(text, f"{args.chain} path", SLACK, path)
+                else:
+                    lines.append(f"{args.chain + ' path':<24} not timed, a unit of it is missing")
             unit_cells = sum(int(count) for count in
                              re.findall(r"^cells in u_\S+\s+([0-9]+)", text, re.M))
             lines.append(f"{label + ' cells':<24} {figures['cells']:,}")

@@ -286,6 +286,10 @@ proc instance_pins {instance prefix} {
 
 set chain_path {}
 if {$chain ne ""} {
+  if {![dict exists $unit_clk [lindex $chain 0]] || ![dict exists $unit_data [lindex $chain end]]} {
+    puts "Error: no flops in [lindex $chain 0] or [lindex $chain end] for the $chain_name path"
+    exit 1
+  }
   set from [dict get $unit_clk [lindex $chain 0]]
   set to   [dict get $unit_data [lindex $chain end]]
   set through_args {}

@@ -237,7 +237,9 @@ eng-time: syn-check-flow $(SYN_LIBS)
 	  STA_NETLIST=$(ENG_DIR)/engine/engine.v \
 	  STA_LIBS="$(SYN_LIBS)" STA_SDC=syn/sf_engine.sdc STA_CORNER="$(SYN_CORNER)" \
 	  STA_SYNTH_SECONDS=$$(cat $(ENG_DIR)/engine/synth_seconds) \
-	  STA_CHAIN_NAME='$(ENG_CHAIN_NAME)' STA_CHAIN='$(ENG_CHAIN)' \
+	  STA_CHAIN_NAME='$(ENG_CHAIN_NAME)' \
+	  STA_CHAIN="$$(chain='$(ENG_CHAIN)'; for part in $$(cat $(ENG_DIR)/engine/missing); do \
+	    case " $$chain " in *" u_$${part#sf_}"[:\ ]*) chain=;; esac; done; echo $$chain)" \
 	  $(STA) -no_init -no_splash -exit syn/sf_sta.tcl > $(ENG_DIR)/engine/sta.log 2>&1 || \
 	  { echo "synth: sta failed on the engine, see $(ENG_DIR)/engine/sta.log" >&2; exit 1; }
 	@allowed='^Warning 1212:'; for part in $$(cat $(ENG_DIR)/engine/missing); do \
