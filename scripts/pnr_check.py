@@ -69,10 +69,13 @@ def main():
             rf"^Design area {NUMBER} um\^2 {NUMBER}% utilization", text,
             "design area", final_log)
         usage = text[text.rfind("Cell type report"):] if "Cell type report" in text else ""
-        cells = re.search(rf"^\s*Total\s+([0-9]+)\s+{NUMBER}", usage, re.M)
-        if not cells:
+        # Cells placed by the design, without fill and tap cells
+        total = re.search(rf"^\s*Total\s+([0-9]+)\s+{NUMBER}", usage, re.M)
+        if not total:
             raise CheckError(f"no cell type report total in {final_log}")
-        figures.append(("cells", cells.group(1)))
+        physical = sum(int(count) for count in
+                       re.findall(rf"^\s*(?:Fill|Tap) cell\s+([0-9]+)\s+[0-9.]+$", usage, re.M))
+        figures.append(("cells", str(int(total.group(1)) - physical)))
         figures.append(("area", f"{float(area):.1f} um^2"))
         figures.append(("utilization", f"{float(utilization):.0f}%"))
 
