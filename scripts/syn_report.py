@@ -54,8 +54,10 @@ def timing(directory):
 
 def status(directory):
     path = os.path.join(directory, "status")
-    if not os.path.isfile(path):
+    if not os.path.isdir(directory):
         return "not run"
+    if not os.path.isfile(path):
+        return "started, no result"
     with open(path) as handle:
         return handle.read().strip() or "not run"
 
