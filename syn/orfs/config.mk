@@ -12,9 +12,10 @@ export SDC_FILE            = $(SF_ROOT)/syn/orfs/constraint.sdc
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_ARGS          = -noabc
-export ADDER_MAP_FILE     :=
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export SYNTH_CANONICALIZE_TCL = $(SF_ROOT)/syn/sf_dedup.tcl
+export ADDER_MAP_FILE        :=
 
 # Every array is built from flops, so an array that Yosys infers as a memory
 # is mapped to flops as well and must not stop the flow at its 4,096-bit limit.
@@ -31,9 +32,17 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION    = 40
+# A small unit with wide interfaces is bound by its ports, not its cells, so
+# its utilization is lowered until the die edge holds every pin.
+SF_UTILIZATION            ?= 40
+export CORE_UTILIZATION    = $(SF_UTILIZATION)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(SF_ROOT)/syn/orfs/corners.tcl
