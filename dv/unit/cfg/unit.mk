@@ -11,6 +11,7 @@ CFG_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 CFG_UNIT_SRC := rtl/if/*.sv rtl/units/sf_cfg_apb.sv rtl/units/sf_cfg_thread.sv \
                 rtl/units/sf_cfg_limits.sv rtl/units/sf_cfg_counters.sv rtl/units/sf_cfg.sv \
                 rtl/chk/sf_cfg_chk.sv dv/bind/sf_cfg_bind.sv \
+                rtl/chk/sf_cfg_prop_chk.sv dv/bind/sf_cfg_prop_bind.sv \
                 dv/unit/cfg/tb_cfg_model.sv dv/unit/cfg/tb_cfg.sv
 
 .PHONY: test-cfg test-cfg-main test-cfg-edge

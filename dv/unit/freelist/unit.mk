@@ -11,7 +11,9 @@ FREELIST_SRC  := rtl/units/sf_freelist_read.sv \
                  rtl/units/sf_freelist_file.sv \
                  rtl/units/sf_freelist.sv \
                  rtl/chk/sf_freelist_chk.sv \
+                 rtl/chk/sf_freelist_prop_chk.sv \
                  dv/bind/sf_freelist_bind.sv \
+                 dv/bind/sf_freelist_prop_bind.sv \
                  dv/unit/freelist/tb_freelist.sv
 
 # Light C++ optimization keeps the build and the run each well under a minute.
