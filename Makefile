@@ -69,6 +69,7 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 -include model/model.mk
 -include syn/syn.mk
 -include scripts/mutants.mk
+-include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD_DIR)

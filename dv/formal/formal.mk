@@ -1,0 +1,55 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs of the units at small sizes
+# =============================================================================
+
+SBY           ?= sby
+FORMAL_DIR    := $(BUILD_DIR)/formal
+# Wall-clock limit of one proof task in seconds. A task that reaches it is
+# undecided and fails the target like a counterexample.
+FORMAL_LIMIT  ?= 300
+
+# -----------------------------------------------------------------------------
+# Proof tasks, as proof:task
+# -----------------------------------------------------------------------------
+# Each proof reads rtl/sf_formal.f, which holds every unit file at the sizes of
+# the formal build package, and its own files.f of checkers and harness.
+FORMAL_TASKS  := freelist:heads freelist:counts freelist:free freelist:occ freelist:cover \
+                 iq_pick:prove iq_pick:cover \
+                 cfg:bmc cfg:cover replay_m29:prove
+
+FORMAL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_TASKS)))
+
+.PHONY: formal $(FORMAL_TARGETS)
+formal: $(FORMAL_TARGETS)
+	@echo "formal: every proof passed: $(FORMAL_TASKS)"
+
+# A task passes only on sby's PASS. A bounded task names its depth, read from
+# its own .sby file, so the log says how far it holds. A proof named after a
+# mutant row (replay_m29) runs on a copy of the sources that also holds the
+# mutated module, renamed with the suffix _mutant.
+$(FORMAL_TARGETS): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@proof=$$(echo $* | sed 's/-[a-z0-9]*$$//'); task=$$(echo $* | sed "s/^$$proof-//"); \
+	  sby_file=dv/formal/$$proof/$$proof.sby; \
+	  [ -f $$sby_file ] || { echo "formal: $*: missing $$sby_file" >&2; exit 1; }; \
+	  src=.; \
+	  case $$proof in *_m[0-9]*) \
+	    src=$(FORMAL_DIR)/$*-src; rm -rf $$src; mkdir -p $$src/dv $$src/mutant; \
+	    cp -r rtl $$src/; cp -r dv/formal $$src/dv/; \
+	    python3 scripts/mutants_ops.py copy dv/mutants/mutants.tsv $${proof##*_} $$src/mutant || exit 1;; \
+	  esac; \
+	  (cd $$src && TMPDIR=/tmp timeout $(FORMAL_LIMIT) $(SBY) -f -d $(abspath $(FORMAL_DIR))/$* \
+	    $$sby_file $$task) > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	  mode=$$(sed -n "s/^\($$task: \)\?mode \([a-z]*\)$$/\2/p" $$sby_file | head -n1); \
+	  depth=$$(sed -n "s/^\($$task: \)\?depth \([0-9]*\)$$/\2/p" $$sby_file | head -n1); \
+	  kind="unbounded proof"; \
+	  [ "$$mode" = bmc ] && kind="bounded proof, depth $$depth"; \
+	  [ "$$mode" = cover ] && kind="cover, depth $$depth"; \
+	  if [ $$rc -eq 124 ]; then \
+	    echo "formal: $$proof $$task ($$kind): undecided after $(FORMAL_LIMIT) s, failed" >&2; exit 1; \
+	  fi; \
+	  if [ $$rc -ne 0 ] || ! grep -q 'DONE (PASS, rc=0)' $(FORMAL_DIR)/$*.log; then \
+	    grep -a -E 'failed|Assert|ERROR|summary' $(FORMAL_DIR)/$*.log | tail -n 8 >&2; \
+	    echo "formal: $$proof $$task ($$kind): failed, see $(FORMAL_DIR)/$*.log" >&2; exit 1; \
+	  fi; \
+	  echo "formal: $$proof $$task ($$kind): pass"
