@@ -318,6 +318,29 @@ def main(argv):
             print(reason, file=sys.stderr)
             return 1
         return 0
+    if mode == 'copy':
+        # A renamed copy of the row's file with the fault in it, for an
+        # equivalence proof against the unchanged module
+        table, ident, out_dir = argv[2], argv[3], argv[4]
+        rows = [row for row in read_rows(table) if row['id'] == ident]
+        if len(rows) != 1:
+            print(f'{ident}: {len(rows)} rows in {table}', file=sys.stderr)
+            return 1
+        row = rows[0]
+        text = open(row['file']).read()
+        module = row['unit']
+        renamed = re.sub(rf'^module {module}\b', f'module {module}_mutant', text, count=1,
+                         flags=re.M)
+        if renamed == text:
+            print(f'{ident}: module {module} not found in {row["file"]}', file=sys.stderr)
+            return 1
+        out = os.path.join(out_dir, f'{module}_mutant.sv')
+        open(out, 'w').write(renamed)
+        reason = apply_row(out, int(row['line']), row['old'], row['new'])
+        if reason:
+            print(f'{ident}: {reason}', file=sys.stderr)
+            return 1
+        return 0
     if mode == 'relocate':
         table = argv[2]
         out = []
@@ -338,7 +361,7 @@ def main(argv):
         open(table, 'w').write('\n'.join(out))
         print(f'mutants: {moved} rows moved')
         return 0
-    print('usage: mutants_ops.py check|apply|relocate ...', file=sys.stderr)
+    print('usage: mutants_ops.py check|apply|copy|relocate ...', file=sys.stderr)
     return 2
 
 
