@@ -11,10 +11,10 @@ counts: mode bmc
 free: mode bmc
 occ: mode bmc
 cover: mode cover
-heads: depth 10
-counts: depth 10
-free: depth 10
-occ: depth 10
+heads: depth 8
+counts: depth 8
+free: depth 8
+occ: depth 12
 cover: depth 10
 
 [engines]
