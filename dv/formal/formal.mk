@@ -12,7 +12,9 @@ FORMAL_LIMIT  ?= 300
 # Proof tasks, as proof:task
 # -----------------------------------------------------------------------------
 # Each proof reads rtl/sf_formal.f, which holds every unit file at the sizes of
-# the formal build package, and its own files.f of checkers and harness.
+# the formal build package, and its own files.f of checkers and harness. The
+# mutant proof reads rtl/sf_main.f instead, because its row runs on the main
+# build.
 FORMAL_TASKS  := freelist:heads freelist:counts freelist:free freelist:occ freelist:cover \
                  iq_pick:prove iq_pick:cover \
                  cfg:bmc cfg:cover replay_m29:prove
