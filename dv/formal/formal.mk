@@ -19,19 +19,29 @@ FORMAL_TASKS  := freelist:heads freelist:counts freelist:free freelist:occ freel
                  iq_pick:prove iq_pick:cover \
                  cfg:bmc cfg:cover replay_m29:prove
 
-FORMAL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_TASKS)))
+# Unbounded proofs of the free list heads and free totals, which take several
+# minutes each, so they run outside CI with a longer limit
+FORMAL_FULL_TASKS := freelist:heads_pdr freelist:free_pdr
+FORMAL_FULL_LIMIT ?= 1200
 
-.PHONY: formal $(FORMAL_TARGETS)
+FORMAL_TARGETS      := $(addprefix formal-,$(subst :,-,$(FORMAL_TASKS)))
+FORMAL_FULL_TARGETS := $(addprefix formal-,$(subst :,-,$(FORMAL_FULL_TASKS)))
+
+.PHONY: formal formal-full $(FORMAL_TARGETS) $(FORMAL_FULL_TARGETS)
 formal: $(FORMAL_TARGETS)
 	@echo "formal: every proof passed: $(FORMAL_TASKS)"
+
+formal-full: FORMAL_LIMIT := $(FORMAL_FULL_LIMIT)
+formal-full: $(FORMAL_FULL_TARGETS)
+	@echo "formal: every proof passed: $(FORMAL_FULL_TASKS)"
 
 # A task passes only on sby's PASS. A bounded task names its depth, read from
 # its own .sby file, so the log says how far it holds. A proof named after a
 # mutant row (replay_m29) runs on a copy of the sources that also holds the
 # mutated module, renamed with the suffix _mutant.
-$(FORMAL_TARGETS): formal-%:
+$(FORMAL_TARGETS) $(FORMAL_FULL_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_DIR)
-	@proof=$$(echo $* | sed 's/-[a-z0-9]*$$//'); task=$$(echo $* | sed "s/^$$proof-//"); \
+	@proof=$$(echo $* | sed 's/-.*$$//'); task=$$(echo $* | sed "s/^$$proof-//"); \
 	  sby_file=dv/formal/$$proof/$$proof.sby; \
 	  [ -f $$sby_file ] || { echo "formal: $*: missing $$sby_file" >&2; exit 1; }; \
 	  src=.; \
