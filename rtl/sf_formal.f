@@ -36,7 +36,7 @@ rtl/units/sf_dispatch_ds.sv
 rtl/units/sf_partition.sv
 rtl/units/sf_freelist_read.sv
 rtl/units/sf_freelist_count.sv
-rtl/units/sf_freelist_slots.sv
+rtl/units/sf_freelist_bank.sv
 rtl/units/sf_freelist_file.sv
 rtl/units/sf_freelist.sv
 rtl/units/sf_iq_age.sv

@@ -15,7 +15,7 @@ bind sf_freelist sf_freelist_prop_chk u_freelist_prop_chk (
     .inc_valid  (rename.inc_valid),
     .inc_tag    (rename.inc_tag),
     .rc_tag     (rename.rc_tag),
-    .rc_count   (rename.rc_count),
+    .rc_extra   (rename.rc_extra),
     .rel_valid  (release_bus.rel_valid),
     .rel_tag    (release_bus.rel_tag),
     .occ_valid  (release_bus.occ_valid),

@@ -6,7 +6,9 @@ module sf_freelist_prop_chk
   import sf_build_pkg::*, sf_pkg::*;
 #(
     // Properties asserted: heads, counts, free totals, occupancy
-    parameter logic [3:0] CHECKS = 4'b1111
+    parameter logic [3:0] CHECKS       = 4'b1111,
+    // Heads taken as proven by their own task
+    parameter bit         ASSUME_HEADS = 1'b0
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -20,7 +22,7 @@ module sf_freelist_prop_chk
     input logic  [      WIDTH-1:0]     inc_valid,
     input ptag_t [      WIDTH-1:0]     inc_tag,
     input ptag_t [      WIDTH-1:0]     rc_tag,
-    input logic  [      WIDTH-1:0][2:0] rc_count,
+    input logic  [      WIDTH-1:0][2:0] rc_extra,
     input logic  [      WIDTH-1:0]     rel_valid,
     input ptag_t [      WIDTH-1:0]     rel_tag,
     input logic  [      WIDTH-1:0]     occ_valid,
@@ -47,12 +49,13 @@ module sf_freelist_prop_chk
   // ---------------------------------------------------------------------------
   // Shadow state
   // ---------------------------------------------------------------------------
-  // A register is free when its count was zero at the start of this cycle and
-  // of the one before, because a count that reaches zero is pushed one cycle
-  // later. Every other register is mapped (count above zero) or waiting for
-  // its push, so each register is in exactly one state by construction. The
-  // free total is kept as a count of pushes less pops, which equals the free
-  // set and keeps the proofs off a population count.
+  // The shadow holds the references of each register. A register is free
+  // when it held none at the start of this cycle and of the one before,
+  // because a register whose last reference is released is pushed one cycle
+  // later. Every other register is mapped (one reference or more) or waiting
+  // for its push, so each register is in exactly one state by construction.
+  // The free total is kept as a count of pushes less pops, which equals the
+  // free set and keeps the proofs off a population count.
   rc_t  [FILES-1:0][PREGS_UP-1:0]    count_q;
   logic [FILES-1:0][PREGS_UP-1:0]    zero_prev_q;
   cnt_t [FILES-1:0][NUM_THREADS-1:0] occ_q;
@@ -195,10 +198,13 @@ module sf_freelist_prop_chk
     end
   end
 
+  // Reads give the references beyond the first, and zero for a free register
   always_comb begin
     counts_ok = 1'b1;
     for (int i = 0; i < WIDTH; i++) begin
-      if (rc_count[i] != count_q[rc_tag[i].fp][rc_tag[i].preg]) counts_ok = 1'b0;
+      rc_t refs;
+      refs = count_q[rc_tag[i].fp][rc_tag[i].preg];
+      if (rc_extra[i] != ((refs == '0) ? rc_t'(0) : refs - 1'b1)) counts_ok = 1'b0;
     end
   end
 
@@ -217,6 +223,7 @@ module sf_freelist_prop_chk
       assume (pops_ok);
       assume (refs_ok);
       assume (occ_ok);
+      if (ASSUME_HEADS) assume (heads_ok);
       if (CHECKS[0]) assert (heads_ok);
       if (CHECKS[1]) assert (counts_ok);
       if (CHECKS[2]) assert (free_ok);
@@ -242,7 +249,7 @@ module sf_freelist_prop_chk
 
   a_ref_counts :
   assert property (@(posedge clk) disable iff (!rst_n) counts_ok)
-  else $error("a reference count read differs from the count of earlier cycles");
+  else $error("a reference count read differs from the references of earlier cycles");
 
   a_free_counts :
   assert property (@(posedge clk) disable iff (!rst_n) free_ok)

@@ -5,7 +5,8 @@
 module sf_freelist_fv
   import sf_build_pkg::*, sf_pkg::*;
 #(
-    parameter logic [3:0] CHECKS = 4'b1111
+    parameter logic [3:0] CHECKS       = 4'b1111,
+    parameter bit         ASSUME_HEADS = 1'b0
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -74,7 +75,8 @@ module sf_freelist_fv
   // Properties
   // ---------------------------------------------------------------------------
   sf_freelist_prop_chk #(
-      .CHECKS(CHECKS)
+      .CHECKS      (CHECKS),
+      .ASSUME_HEADS(ASSUME_HEADS)
   ) u_prop (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -88,7 +90,7 @@ module sf_freelist_fv
       .inc_valid  (inc_valid),
       .inc_tag    (inc_tag),
       .rc_tag     (rc_tag),
-      .rc_count   (rename_bus.rc_count),
+      .rc_extra   (rename_bus.rc_extra),
       .rel_valid  (rel_valid),
       .rel_tag    (rel_tag),
       .occ_valid  (occ_valid),
