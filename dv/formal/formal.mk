@@ -21,8 +21,8 @@ FORMAL_TASKS  := freelist:heads freelist:counts freelist:free freelist:occ freel
 
 # The counts task of CI assumes the heads property, because a pop leaves the
 # count alone and so holds only for a free head. Unbounded proofs of the heads,
-# the free totals and the counts without that assumption take several minutes
-# each, so they run outside CI with a longer limit.
+# the free totals and the counts without that assumption run outside CI with a
+# longer limit.
 FORMAL_FULL_TASKS := freelist:heads_pdr freelist:free_pdr freelist:counts_pdr
 FORMAL_FULL_LIMIT ?= 1200
 
