@@ -63,4 +63,5 @@ rtl/units/sf_thread_sel.sv
 rtl/units/sf_thread_sel_prio.sv
 rtl/units/sf_thread_sel_run.sv
 rtl/units/sf_thread_sel_stage.sv
+rtl/units/sf_thread_sel_fit.sv
 rtl/top/sf_engine.sv

@@ -30,6 +30,7 @@ module sf_thread_sel_syn_top
   // Allowances and recovery
   // ---------------------------------------------------------------------------
   input  cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] allow_allow,
+  input  cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] allow_reach,
   input  logic          [NUM_THREADS-1:0][OFF_W:0]     allow_tail_room,
   input  logic                                         allow_int_b_first,
   input  cnt_t          [NUM_RES-1:0]                  allow_pool,
@@ -78,6 +79,7 @@ module sf_thread_sel_syn_top
   assign ts_port  = ts.port;
 
   assign allow.allow       = allow_allow;
+  assign allow.reach       = allow_reach;
   assign allow.tail_room   = allow_tail_room;
   assign allow.int_b_first = allow_int_b_first;
   assign allow.pool        = allow_pool;

@@ -25,13 +25,8 @@ bind sf_thread_sel sf_thread_sel_chk u_sf_thread_sel_chk (
     .win_valid   (win_valid),
     .win_dec     (win_dec),
     .win_uop     (win_uop),
-    .fb_open     (fb_open),
-    .br_room     (br_room),
     .allow       (allow.allow),
     .reach       (allow.reach),
     .pool        (allow.pool),
-    .own_room    (own),
-    .pool_room   (pool),
-    .tail_room   (tail_above),
-    .segs_room   (new_seg)
+    .room_short  (room_short)
 );

@@ -11,19 +11,19 @@ module sf_thread_sel_chk
     // ---------------------------------------------------------------------------
     // Group in RN1, picked in the cycle before
     // ---------------------------------------------------------------------------
-    input logic    [      WIDTH-1:0] g_valid,
-    input tid_t    [      WIDTH-1:0] g_tid,
-    input seq_t    [      WIDTH-1:0] g_seq,
-    input op_dec_t [      WIDTH-1:0] g_dec,
-    input logic    [      WIDTH-1:0] g_ckpt,
-    input queue_t  [      WIDTH-1:0] g_queue,
-    input port_t   [      WIDTH-1:0] g_port,
+    input logic    [WIDTH-1:0] g_valid,
+    input tid_t    [WIDTH-1:0] g_tid,
+    input seq_t    [WIDTH-1:0] g_seq,
+    input op_dec_t [WIDTH-1:0] g_dec,
+    input logic    [WIDTH-1:0] g_ckpt,
+    input queue_t  [WIDTH-1:0] g_queue,
+    input port_t   [WIDTH-1:0] g_port,
 
     // ---------------------------------------------------------------------------
     // Pick cycle: ranks and thread state
     // ---------------------------------------------------------------------------
-    input logic    [NUM_THREADS-1:0] rank0,
-    input logic    [NUM_THREADS-1:0] rank1,
+    input logic [NUM_THREADS-1:0]                          rank0,
+    input logic [NUM_THREADS-1:0]                          rank1,
     input logic [NUM_THREADS-1:0]                          active,
     input logic [NUM_THREADS-1:0]                          hold,
     input logic [NUM_THREADS-1:0]                          kill_valid,
@@ -39,19 +39,15 @@ module sf_thread_sel_chk
     input logic    [NUM_THREADS-1:0][WIDTH-1:0] win_valid,
     input op_dec_t [NUM_THREADS-1:0][WIDTH-1:0] win_dec,
     input uop_t    [NUM_THREADS-1:0][WIDTH-1:0] win_uop,
-    input logic    [NUM_THREADS-1:0]            fb_open,
-    input num_t    [NUM_THREADS-1:0]            br_room,
 
     // ---------------------------------------------------------------------------
-    // Pick cycle: allowances and the room thread select saw
+    // Pick cycle: allowances, and each thread's oldest op short of the room
+    // that thread select saw
     // ---------------------------------------------------------------------------
     input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow,
     input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] reach,
     input cnt_t [    NUM_RES-1:0]              pool,
-    input therm_t [NUM_THREADS-1:0][NUM_RES-1:0]            own_room,
-    input logic   [    NUM_RES-1:0][2*WIDTH-1:0]            pool_room,
-    input therm_t [NUM_THREADS-1:0]                          tail_room,
-    input logic   [NUM_THREADS-1:0]                          segs_room
+    input logic [NUM_THREADS-1:0]              room_short
 );
 
   // ===========================================================================
@@ -59,17 +55,17 @@ module sf_thread_sel_chk
   // ===========================================================================
   // The group reaches RN1 one cycle after its pick, so everything it is
   // checked against is delayed by one cycle here.
-  logic    [NUM_THREADS-1:0]                          active_q;
-  logic    [NUM_THREADS-1:0]                          hold_q;
-  logic    [NUM_THREADS-1:0]                          kill_q;
-  logic    [NUM_THREADS-1:0]                          idle_q;
-  logic    [  NUM_PORTS-1:0]                          fence_q;
-  cnt_t    [NUM_THREADS-1:0][NUM_RES-1:0]             allow_q;
-  cnt_t    [NUM_THREADS-1:0][NUM_RES-1:0]             allow_qq;
-  cnt_t    [NUM_THREADS-1:0][NUM_RES-1:0]             reach_q;
-  cnt_t    [NUM_THREADS-1:0][NUM_RES-1:0]             reach_qq;
-  cnt_t    [    NUM_RES-1:0]                          pool_q;
-  logic    [NUM_THREADS-1:0]                          ready_q;
+  logic [NUM_THREADS-1:0]              active_q;
+  logic [NUM_THREADS-1:0]              hold_q;
+  logic [NUM_THREADS-1:0]              kill_q;
+  logic [NUM_THREADS-1:0]              idle_q;
+  logic [  NUM_PORTS-1:0]              fence_q;
+  cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow_q;
+  cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow_qq;
+  cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] reach_q;
+  cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] reach_qq;
+  cnt_t [    NUM_RES-1:0]              pool_q;
+  logic [NUM_THREADS-1:0]              ready_q;
 
   always_ff @(posedge clk) begin
     active_q <= active;
@@ -184,7 +180,9 @@ module sf_thread_sel_chk
 
       a_window_decode :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !win_valid[t][k] || win_dec[t][k] == op_decode(win_uop[t][k]));
+        !win_valid[t][k] || win_dec[t][k] == op_decode(
+          win_uop[t][k]
+      ));
     end
   end
 
@@ -267,12 +265,12 @@ module sf_thread_sel_chk
   // Starvation bound
   // ===========================================================================
   // A thread is ready when it is active, not held or killed, and its oldest
-  // op is not held by its own serialization or branch cap and fits the room
-  // that thread select derived from its allowance and the free pools. A
-  // pool held empty outside the engine (credits not yet granted) is no wait
-  // of thread select. A bound below the thread count is met as the thread
-  // count, because every thread may fill a group in turn. Readiness is taken
-  // in the pick cycle and service from the group in RN1.
+  // op is not held by its own serialization and fits the room that thread
+  // select derived from its allowance and the free pools. A pool held empty
+  // outside the engine (credits not yet granted) is no wait of thread
+  // select. A bound below the thread count is met as the thread count,
+  // because every thread may fill a group in turn. Readiness is taken in the
+  // pick cycle and service from the group in RN1.
   logic [NUM_THREADS-1:0]      ready;
   logic [NUM_THREADS-1:0]      served;
   logic [NUM_THREADS-1:0][6:0] wait_q;
@@ -280,42 +278,10 @@ module sf_thread_sel_chk
 
   assign bound = (int'(starve_bound) < NUM_THREADS) ? 7'(NUM_THREADS) : 7'(starve_bound);
 
-  function automatic logic room_for(int t, int r);
-    return own_room[t][r][0] && pool_room[r][0];
-  endfunction
-
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      op_dec_t d;
-      takes_t  need;
-      logic    fits;
-      d    = win_dec[t][0];
-      need = op_takes(d, 1'b0, op_queue(d, 1'b0));
-      fits = 1'b1;
-
-      // ROB entry in the tail segment or in a new one
-      if (!own_room[t][RES_ROB][0]) fits = 1'b0;
-      if (!tail_room[t][0] && !segs_room[t]) fits = 1'b0;
-
-      for (int r = RES_IREG; r < NUM_RES; r++) begin
-        if (r != RES_CKPT && r != RES_Q0 + Q_INT_A && r != RES_Q0 + Q_INT_B && need[r] &&
-            !room_for(t, r)) begin
-          fits = 1'b0;
-        end
-      end
-
-      // an ALU op takes either integer queue
-      if (d.alu) begin
-        if (!room_for(t, RES_Q0 + Q_INT_A) && !room_for(t, RES_Q0 + Q_INT_B)) fits = 1'b0;
-      end else if (d.int_a || d.int_b) begin
-        if (!room_for(t, RES_Q0 + (d.int_a ? Q_INT_A : Q_INT_B))) fits = 1'b0;
-      end
-
-      // a branch without a checkpoint waits while another is open
-      if (d.cbr && fb_open[t] && !room_for(t, RES_CKPT)) fits = 1'b0;
-
-      ready[t] = active[t] && !hold[t] && !kill_valid[t] && win_valid[t][0] && fits &&
-                 !(d.serial && !idle[t]) && !(fb_open[t] && br_room[t] == '0);
+      ready[t] = active[t] && !hold[t] && !kill_valid[t] && win_valid[t][0] && !room_short[t] &&
+                 !(win_dec[t][0].serial && !idle[t]);
       served[t] = 1'b0;
       for (int i = 0; i < WIDTH; i++) begin
         if (g_valid[i] && g_tid[i] == tid_t'(t)) served[t] = 1'b1;

@@ -20,8 +20,6 @@ module sf_thread_sel
 
   localparam int STAGED_W = $clog2(STG_DEPTH + 1);
 
-  typedef logic [NUM_RES-1:0] takes_t;
-
   // ===========================================================================
   // Staging
   // ===========================================================================
@@ -32,19 +30,15 @@ module sf_thread_sel
   logic    [NUM_THREADS-1:0][STAGED_W-1:0] staged;
   seq_t    [NUM_THREADS-1:0]               in_flight;
   logic    [NUM_THREADS-1:0]               idle;
-  logic    [NUM_THREADS-1:0]               fb_open;
-  num_t    [NUM_THREADS-1:0]               br_room;
   logic    [NUM_THREADS-1:0]               active;
   logic    [NUM_THREADS-1:0][   WIDTH-1:0] take_f;
-  logic    [NUM_THREADS-1:0]               fb_set;
-  seq_t    [NUM_THREADS-1:0]               fb_set_seq;
+  logic    [NUM_THREADS-1:0][ 2*WIDTH-1:0] ext_valid;
+  op_dec_t [NUM_THREADS-1:0][ 2*WIDTH-1:0] ext_dec;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_stage
     assign active[t] = (ctl.state[t] == TS_ACTIVE);
 
-    sf_thread_sel_stage #(
-        .TID(t)
-    ) u_stage (
+    sf_thread_sel_stage u_stage (
         .clk       (clk),
         .rst_n     (rst_n),
         .in_valid  (in_valid[t]),
@@ -55,12 +49,7 @@ module sf_thread_sel
         .kill_valid(kill.valid[t]),
         .kill_seq  (kill.seq[t]),
         .retired   (stat.retired[t]),
-        .res_valid (recov.res_valid),
-        .res_tid   (recov.res_tid),
-        .res_seq   (recov.res_seq),
         .take      (take_f[t]),
-        .fb_set    (fb_set[t]),
-        .fb_set_seq(fb_set_seq[t]),
         .win_valid (win_valid[t]),
         .win_uop   (win_uop[t]),
         .win_dec   (win_dec[t]),
@@ -68,93 +57,84 @@ module sf_thread_sel
         .staged    (staged[t]),
         .in_flight (in_flight[t]),
         .idle      (idle[t]),
-        .fb_open   (fb_open[t]),
-        .br_room   (br_room[t])
+        .ext_valid (ext_valid[t]),
+        .ext_dec   (ext_dec[t])
     );
   end
 
   // ===========================================================================
-  // Group ahead
+  // Takes of the groups in flight
   // ===========================================================================
-  // Takes of each thread in the group picked last cycle, now in RN1
-  num_t  [NUM_THREADS-1:0][NUM_RES-1:0] lag_q;
-  num_t  [NUM_THREADS-1:0][NUM_RES-1:0] lag_d;
-  num_t  [    NUM_RES-1:0]              lag_all;
-  logic  [NUM_THREADS-1:0]              lag_seg;
-  num_t                                 lag_segs;
-  room_t [NUM_THREADS-1:0]              tail_base_q;
-
-  always_comb begin
-    lag_all  = '0;
-    lag_segs = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_RES; r++) lag_all[r] = lag_all[r] + lag_q[t][r];
-      lag_seg[t] = room_t'(lag_q[t][RES_ROB]) > tail_base_q[t];
-      lag_segs   = lag_segs + num_t'(lag_seg[t]);
-    end
-  end
+  // Takes of each thread, and of the whole group, for the groups picked one
+  // and two cycles ago. The group sums and segment counts are registered at
+  // the pick.
+  num_t [NUM_THREADS-1:0][NUM_RES-1:0] lag_d;
+  num_t [NUM_THREADS-1:0][NUM_RES-1:0] lag_q;
+  num_t [NUM_THREADS-1:0][NUM_RES-1:0] lag_qq;
+  num_t [    NUM_RES-1:0]              sum_d;
+  num_t [    NUM_RES-1:0]              sum_q;
+  num_t [    NUM_RES-1:0]              sum_qq;
+  num_t                                segs_d;
+  num_t                                segs_q;
+  num_t                                segs_qq;
 
   // ===========================================================================
   // Registered room
   // ===========================================================================
   // The allowances cover the groups up to the one picked three cycles ago.
   // The room that they leave after the two groups picked since is
-  // registered as thermometers and used in the next cycle, shifted down by
-  // the takes of the group picked meanwhile. A thread's own takes come off
-  // its headroom, and the takes of every thread come off its reach and the
-  // pools, whose reach into the shared part other threads' takes reduce.
-  // The pools reach one group further than the own room, because the second
-  // pass shifts them again by the use of the first thread. The ROB reach is
-  // in segments, like the ROB pool.
-  localparam int SPAN = 2 * WIDTH;
-  localparam int POOL_SPAN = 3 * WIDTH;
+  // registered as thermometers, bit i set while the room exceeds i. In the
+  // next cycle the fit of every thread is formed from them, shifted down by
+  // the takes of the group picked meanwhile, by the thread's own takes of
+  // the group being picked, and for the shared room by a guard band for the
+  // rest of that group. The ROB reach and pool are in segments.
+  localparam int OWN_SPAN = 3 * WIDTH;
+  localparam int SHARE_SPAN = 4 * WIDTH;
+  localparam int GAP_SPAN = 2 * WIDTH;
   localparam int SEG_SPAN = RANKS + 2;
 
-  typedef logic [SPAN-1:0] span_t;
-  typedef logic [POOL_SPAN-1:0] pool_span_t;
+  typedef logic [OWN_SPAN-1:0] own_span_t;
+  typedef logic [SHARE_SPAN-1:0] share_span_t;
+  typedef logic [GAP_SPAN-1:0] gap_t;
 
-  num_t       [NUM_THREADS-1:0][NUM_RES-1:0] lag_qq;
-  num_t       [    NUM_RES-1:0]              lag_all_q;
-  num_t                                      lag_segs_q;
-  span_t      [NUM_THREADS-1:0][NUM_RES-1:0] own_base_d;
-  span_t      [NUM_THREADS-1:0][NUM_RES-1:0] own_base_q;
-  span_t      [NUM_THREADS-1:0][NUM_RES-1:0] reach_base_d;
-  span_t      [NUM_THREADS-1:0][NUM_RES-1:0] reach_base_q;
-  pool_span_t [    NUM_RES-1:0]              pool_base_d;
-  pool_span_t [    NUM_RES-1:0]              pool_base_q;
-  logic       [   SEG_SPAN-1:0]              segs_base_d;
-  logic       [   SEG_SPAN-1:0]              segs_base_q;
-  room_t      [NUM_THREADS-1:0]              tail_base_d;
-  logic                                      int_b_first_q;
+  own_span_t   [NUM_THREADS-1:0][NUM_RES-1:0] own_base_d;
+  own_span_t   [NUM_THREADS-1:0][NUM_RES-1:0] own_base_q;
+  share_span_t [NUM_THREADS-1:0][NUM_RES-1:0] reach_base_d;
+  share_span_t [NUM_THREADS-1:0][NUM_RES-1:0] reach_base_q;
+  share_span_t [    NUM_RES-1:0]              pool_base_d;
+  share_span_t [    NUM_RES-1:0]              pool_base_q;
+  logic        [   SEG_SPAN-1:0]              segs_base_d;
+  logic        [   SEG_SPAN-1:0]              segs_base_q;
+  room_t       [NUM_THREADS-1:0]              tail_base_d;
+  room_t       [NUM_THREADS-1:0]              tail_base_q;
+  logic                                       int_b_first_q;
 
   // count exceeds the lagging takes plus v
   function automatic logic exceeds(cnt_t count, num_t older, num_t newer, int v);
     return int'(count) > int'(older) + int'(newer) + v;
   endfunction
 
-  // tail segment room after n more entries, a group never passing one segment
-  function automatic room_t tail_after(room_t room, num_t n);
-    return (room_t'(n) <= room) ? room - room_t'(n) : room + room_t'(SEG_ENTRIES) - room_t'(n);
-  endfunction
-
   always_comb begin
     for (int r = 0; r < NUM_RES; r++) begin
-      for (int i = 0; i < POOL_SPAN; i++) begin
-        pool_base_d[r][i] = exceeds(allow.pool[r], lag_all_q[r], lag_all[r], i);
+      for (int i = 0; i < SHARE_SPAN; i++) begin
+        pool_base_d[r][i] = exceeds(allow.pool[r], sum_qq[r], sum_q[r], i);
       end
     end
     for (int s = 0; s < SEG_SPAN; s++) begin
-      segs_base_d[s] = exceeds(allow.pool[RES_ROB], lag_segs_q, lag_segs, s);
+      segs_base_d[s] = exceeds(allow.pool[RES_ROB], segs_qq, segs_q, s);
     end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        for (int i = 0; i < SPAN; i++) begin
+        for (int i = 0; i < OWN_SPAN; i++) begin
           own_base_d[t][r][i] = exceeds(allow.allow[t][r], lag_qq[t][r], lag_q[t][r], i);
+        end
+        for (int i = 0; i < SHARE_SPAN; i++) begin
           if (r == RES_ROB) begin
-            reach_base_d[t][r][i] = exceeds(allow.reach[t][r], lag_segs_q, lag_segs, i);
+            reach_base_d[t][r][i] = (i < SEG_SPAN) &&
+                exceeds(allow.reach[t][r], segs_qq, segs_q, i);
           end else begin
-            reach_base_d[t][r][i] = exceeds(allow.reach[t][r], lag_all_q[r], lag_all[r], i);
+            reach_base_d[t][r][i] = exceeds(allow.reach[t][r], sum_qq[r], sum_q[r], i);
           end
         end
       end
@@ -167,8 +147,10 @@ module sf_thread_sel
     if (!rst_n) begin
       lag_q         <= '0;
       lag_qq        <= '0;
-      lag_all_q     <= '0;
-      lag_segs_q    <= '0;
+      sum_q         <= '0;
+      sum_qq        <= '0;
+      segs_q        <= '0;
+      segs_qq       <= '0;
       own_base_q    <= '0;
       reach_base_q  <= '0;
       pool_base_q   <= '0;
@@ -178,8 +160,10 @@ module sf_thread_sel
     end else begin
       lag_q         <= lag_d;
       lag_qq        <= lag_q;
-      lag_all_q     <= lag_all;
-      lag_segs_q    <= lag_segs;
+      sum_q         <= sum_d;
+      sum_qq        <= sum_q;
+      segs_q        <= segs_d;
+      segs_qq       <= segs_q;
       own_base_q    <= own_base_d;
       reach_base_q  <= reach_base_d;
       pool_base_q   <= pool_base_d;
@@ -190,61 +174,37 @@ module sf_thread_sel
   end
 
   // ===========================================================================
-  // Room for this group
+  // Shared room after the group in RN1
   // ===========================================================================
-  // Room reaches the slot runs as thermometers, bit v set while the room
-  // exceeds v, so the minimum of two rooms is an AND.
-  therm_t [NUM_THREADS-1:0][NUM_RES-1:0] own;
-  span_t  [    NUM_RES-1:0]              pool;
-  logic   [            1:0]              pool_segs;
+  // The reach and the pools less the group in RN1 are exact in this cycle.
+  // The pick checks every thread's fit against them, and the fits of the
+  // next cycle start from them.
+  gap_t   [    NUM_RES-1:0]              pool_room;
+  therm_t [NUM_THREADS-1:0][NUM_RES-1:0] reach_room;
+  logic   [            1:0]              segs_room;
+  logic   [NUM_THREADS-1:0][        1:0] reach_segs;
   room_t  [NUM_THREADS-1:0]              tail;
-  therm_t [NUM_THREADS-1:0]              tail_above;
-  logic   [NUM_THREADS-1:0]              new_seg;
-  logic   [NUM_THREADS-1:0]              reach_seg;
-  logic   [NUM_THREADS-1:0]              pref_b;
 
   always_comb begin
+    pool_room  = '0;
+    reach_room = '0;
     for (int r = 0; r < NUM_RES; r++) begin
-      pool[r] = '0;
       for (int n = 0; n <= WIDTH; n++) begin
-        if (lag_all[r] == num_t'(n)) pool[r] = pool_base_q[r][n+:SPAN];
-      end
-    end
-    pool_segs = '0;
-    for (int n = 0; n <= RANKS; n++) begin
-      if (lag_segs == num_t'(n)) pool_segs = segs_base_q[n+:2];
-    end
-
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int r = 0; r < NUM_RES; r++) begin
-        therm_t head_room;
-        therm_t reach_room;
-        head_room  = '0;
-        reach_room = '0;
-        for (int n = 0; n <= WIDTH; n++) begin
-          if (lag_q[t][r] == num_t'(n)) head_room = own_base_q[t][r][n+:WIDTH];
-          if (lag_all[r] == num_t'(n)) reach_room = reach_base_q[t][r][n+:WIDTH];
+        if (sum_q[r] == num_t'(n)) begin
+          pool_room[r] = pool_base_q[r][n+:GAP_SPAN];
+          for (int t = 0; t < NUM_THREADS; t++) reach_room[t][r] = reach_base_q[t][r][n+:WIDTH];
         end
-        own[t][r] = (r == RES_ROB) ? head_room : head_room & reach_room;
-      end
-
-      // a new ROB segment from the pool and from the thread's reach
-      reach_seg[t] = 1'b0;
-      for (int n = 0; n <= RANKS; n++) begin
-        if (lag_segs == num_t'(n)) reach_seg[t] = reach_base_q[t][RES_ROB][n];
-      end
-      new_seg[t] = pool_segs[0] && reach_seg[t];
-
-      tail[t] = tail_after(tail_base_q[t], lag_q[t][RES_ROB]);
-      for (int v = 0; v < WIDTH; v++) tail_above[t][v] = int'(tail[t]) > v;
-
-      // less occupied integer queue, unless the thread has no room in it
-      if (int_b_first_q) begin
-        pref_b[t] = own[t][RES_Q0+Q_INT_B][0] || !own[t][RES_Q0+Q_INT_A][0];
-      end else begin
-        pref_b[t] = !own[t][RES_Q0+Q_INT_A][0] && own[t][RES_Q0+Q_INT_B][0];
       end
     end
+    segs_room  = '0;
+    reach_segs = '0;
+    for (int n = 0; n <= RANKS; n++) begin
+      if (segs_q == num_t'(n)) begin
+        segs_room = segs_base_q[n+:2];
+        for (int t = 0; t < NUM_THREADS; t++) reach_segs[t] = reach_base_q[t][RES_ROB][n+:2];
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) tail[t] = tail_after(tail_base_q[t], lag_q[t][RES_ROB]);
   end
 
   // ===========================================================================
@@ -252,15 +212,17 @@ module sf_thread_sel
   // ===========================================================================
   // Kill, hold and thread state arrive late, so they only gate a thread's
   // picks after the ranks are set, and a thread stopped in this cycle can
-  // still cost the other thread of the group some room. The ranks use the
-  // same gates one cycle old. The registered room of a thread is stale in
-  // the two cycles after its kill or hold, and every room is stale in the
-  // two cycles after a change of configuration, so no thread picks in them.
+  // still cost the other thread of the group some room. The fits use the
+  // same gates one cycle old. A fit starts from room registered one cycle
+  // before it is formed, which is stale in the three cycles after a kill or
+  // hold of its thread or a change of configuration, so no fit is kept for
+  // a pick in them.
   logic          [NUM_THREADS-1:0]              go;
+  logic          [NUM_THREADS-1:0]              open_next;
   logic          [NUM_THREADS-1:0]              open;
-  logic          [NUM_THREADS-1:0]              active_q;
   logic          [NUM_THREADS-1:0]              recov_q;
   logic          [NUM_THREADS-1:0]              recov_qq;
+  logic                                         stale_d;
   logic                                         stale_q;
   logic                                         stale_qq;
   thread_state_e [NUM_THREADS-1:0]              state_q;
@@ -268,15 +230,17 @@ module sf_thread_sel
   cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] reserve_q;
 
   always_comb begin
+    stale_d = (ctl.state != state_q) || (ctl.limit != limit_q) || (ctl.reserve != reserve_q) ||
+              (ctl.init != '0);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      go[t]   = active[t] && !recov.hold[t] && !kill.valid[t];
-      open[t] = active_q[t] && !recov_q[t] && !recov_qq[t] && !stale_q && !stale_qq;
+      go[t]        = active[t] && !recov.hold[t] && !kill.valid[t];
+      open_next[t] = go[t] && !recov_q[t] && !recov_qq[t] && !stale_d && !stale_q && !stale_qq;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q  <= '0;
+      open      <= '0;
       recov_q   <= '0;
       recov_qq  <= '0;
       stale_q   <= 1'b1;
@@ -285,12 +249,11 @@ module sf_thread_sel
       limit_q   <= '0;
       reserve_q <= '0;
     end else begin
-      active_q  <= active;
+      open      <= open_next;
       recov_q   <= recov.hold | kill.valid;
       recov_qq  <= recov_q;
+      stale_q   <= stale_d;
       stale_qq  <= stale_q;
-      stale_q   <= (ctl.state != state_q) || (ctl.limit != limit_q) ||
-                   (ctl.reserve != reserve_q) || (ctl.init != '0);
       state_q   <= ctl.state;
       limit_q   <= ctl.limit;
       reserve_q <= ctl.reserve;
@@ -298,87 +261,129 @@ module sf_thread_sel
   end
 
   // ===========================================================================
-  // First pass: every thread as if first in the group
+  // Fits, one cycle ahead
   // ===========================================================================
-  logic   [NUM_THREADS-1:0][  WIDTH-1:0] take1;
-  logic   [NUM_THREADS-1:0][  WIDTH-1:0] to_b1;
-  logic   [NUM_THREADS-1:0][  WIDTH-1:0] ckpt1;
-  logic   [NUM_THREADS-1:0][  WIDTH-1:0] fb1;
-  num_t   [NUM_THREADS-1:0][NUM_RES-1:0] used1;
-  stall_e [NUM_THREADS-1:0]              why1;
-  logic   [NUM_THREADS-1:0]              eligible;
+  logic   [NUM_THREADS-1:0][WIDTH-1:0]              fit;
+  num_t   [NUM_THREADS-1:0]                         fit_count;
+  logic   [NUM_THREADS-1:0][WIDTH-1:0]              fit_to_b;
+  logic   [NUM_THREADS-1:0][WIDTH-1:0]              fit_ckpt;
+  logic   [NUM_THREADS-1:0][WIDTH-1:0]              fit_fallback;
+  num_t   [NUM_THREADS-1:0][  WIDTH:0][NUM_RES-1:0] fit_pre_used;
+  room_t  [NUM_THREADS-1:0][  WIDTH:0]              fit_pre_lanes;
+  stall_e [NUM_THREADS-1:0]                         fit_reason;
+  logic   [NUM_THREADS-1:0]                         fit_short;
+  logic   [NUM_THREADS-1:0]                         fit_rest;
 
-  num_t   [NUM_THREADS-1:0][WIDTH:0][NUM_RES-1:0] pre1;
-  room_t  [NUM_THREADS-1:0][WIDTH:0]              pre_lanes1;
-  logic   [NUM_THREADS-1:0][WIDTH:0]              stop1;
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_fit
+    sf_thread_sel_fit u_fit (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .ext_valid    (ext_valid[t]),
+        .ext_dec      (ext_dec[t]),
+        .idle         (idle[t]),
+        .own_base     (own_base_q[t]),
+        .reach_base   (reach_base_q[t]),
+        .lag_own      (lag_q[t]),
+        .lag_all      (sum_q),
+        .lag_segs     (segs_q),
+        .pool_room    (pool_room),
+        .segs_room    (segs_room),
+        .tail         (tail[t]),
+        .int_b_first  (int_b_first_q),
+        .take         (take_f[t]),
+        .open_next    (open_next[t]),
+        .fit          (fit[t]),
+        .fit_count    (fit_count[t]),
+        .fit_to_b     (fit_to_b[t]),
+        .fit_ckpt     (fit_ckpt[t]),
+        .fit_fallback (fit_fallback[t]),
+        .fit_pre_used (fit_pre_used[t]),
+        .fit_pre_lanes(fit_pre_lanes[t]),
+        .fit_reason   (fit_reason[t]),
+        .fit_short    (fit_short[t]),
+        .fit_rest     (fit_rest[t])
+    );
+  end
 
-  function automatic therm_t below(int limit);
-    therm_t t;
-    for (int v = 0; v < WIDTH; v++) t[v] = v < limit;
-    return t;
+  // ===========================================================================
+  // Shared room of each fit
+  // ===========================================================================
+  // Prefix k of a fit passes while the ops up to op k stay within the
+  // thread's reach and the pools, and each op needing a new ROB segment
+  // finds one. The use of every prefix is registered with the fit, so each
+  // check is one thermometer bit picked by a registered count.
+  logic   [NUM_THREADS-1:0][WIDTH-1:0] shared_ok;
+  stall_e [NUM_THREADS-1:0][WIDTH-1:0] shared_why;
+
+  function automatic logic holds(logic [GAP_SPAN-1:0] room, int need);
+    logic h;
+    h = (need == 0);
+    for (int v = 1; v <= GAP_SPAN; v++) begin
+      if (need == v) h = room[v-1];
+    end
+    return h;
   endfunction
 
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_first
-    therm_t [NUM_QUEUES-1:0] cap_q;
-    therm_t                  cap_rob;
-    therm_t                  br_above;
-    room_t                   lanes_used;
+  function automatic stall_e res_reason(int r);
+    if (r == RES_IREG) return STALL_IREG;
+    if (r == RES_FREG) return STALL_FREG;
+    if (r == RES_LDC) return STALL_LDQ;
+    if (r == RES_STC) return STALL_STQ;
+    if (r == RES_CKPT) return STALL_SLOTS;
+    return STALL_IQ;
+  endfunction
 
-    always_comb begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        cap_q[q] = own[t][RES_Q0+q] & pool[RES_Q0+q][WIDTH-1:0] & below(INS_MAX);
-      end
-      for (int v = 0; v < WIDTH; v++) begin
-        cap_rob[v]  = own[t][RES_ROB][v] && (new_seg[t] || tail_above[t][v]);
-        br_above[v] = v < int'(br_room[t]);
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < WIDTH; k++) begin
+        shared_ok[t][k]  = 1'b1;
+        shared_why[t][k] = STALL_NONE;
+        for (int r = NUM_RES - 1; r > RES_ROB; r--) begin
+          int need;
+          need = int'(fit_pre_used[t][k+1][r]);
+          if (!holds(pool_room[r], need) || !holds({{WIDTH{1'b0}}, reach_room[t][r]}, need)) begin
+            shared_ok[t][k]  = 1'b0;
+            shared_why[t][k] = res_reason(r);
+          end
+        end
+        if (k >= int'(tail[t]) && !(segs_room[0] && reach_segs[t][0])) begin
+          shared_ok[t][k]  = 1'b0;
+          shared_why[t][k] = STALL_ROB;
+        end
       end
     end
+  end
 
-    sf_thread_sel_run u_run (
-        .op_valid  (win_valid[t] & {WIDTH{open[t]}}),
-        .op_dec    (win_dec[t]),
-        .slots     ('1),
-        .lanes     ('1),
-        .cap_rob   (cap_rob),
-        .cap_ireg  (own[t][RES_IREG] & pool[RES_IREG][WIDTH-1:0]),
-        .cap_freg  (own[t][RES_FREG] & pool[RES_FREG][WIDTH-1:0]),
-        .cap_ldc   (own[t][RES_LDC] & pool[RES_LDC][WIDTH-1:0]),
-        .cap_stc   (own[t][RES_STC] & pool[RES_STC][WIDTH-1:0]),
-        .cap_q     (cap_q),
-        .ckpt_own  (own[t][RES_CKPT] & pool[RES_CKPT][WIDTH-1:0]),
-        .ckpt_group(below(CKPT_GROUP)),
-        .pref_b    (pref_b[t]),
-        .first     (1'b1),
-        .idle      (idle[t]),
-        .fb_free   (!fb_open[t]),
-        .br_room   (br_above),
-        .take      (take1[t]),
-        .to_b      (to_b1[t]),
-        .ckpt      (ckpt1[t]),
-        .fallback  (fb1[t]),
-        .used      (used1[t]),
-        .lanes_used(lanes_used),
-        .reason    (why1[t]),
-        .pre_used  (pre1[t]),
-        .pre_lanes (pre_lanes1[t]),
-        .stop      (stop1[t])
-    );
+  // oldest op short of room, read by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_THREADS-1:0] room_short;
+  // verilator lint_on UNUSEDSIGNAL
 
-    assign eligible[t] = take1[t][0];
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++)
+    room_short[t] = fit_short[t] || (fit[t][0] && !shared_ok[t][0]);
   end
 
   // ===========================================================================
   // Ranks
   // ===========================================================================
+  logic [NUM_THREADS-1:0]                  eligible;
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead;
   logic [NUM_THREADS-1:0]                  rank0;
   logic [NUM_THREADS-1:0]                  rank1;
 
+  // A thread holding the rest of a fit taken in part yields rank 0 to a
+  // thread with a whole fit for one cycle, and can still take rank 1, so
+  // that rank 0 starts from a whole window when one is there.
+  logic [NUM_THREADS-1:0]                  lead;
+
   always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) eligible[t] = fit[t][0] && shared_ok[t][0];
+    lead = ((eligible & ~fit_rest) != '0) ? eligible & ~fit_rest : eligible;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      rank0[t] = eligible[t];
+      rank0[t] = lead[t];
       for (int j = 0; j < NUM_THREADS; j++) begin
-        if (eligible[j] && ahead[j][t]) rank0[t] = 1'b0;
+        if (lead[j] && ahead[j][t]) rank0[t] = 1'b0;
       end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -390,149 +395,53 @@ module sf_thread_sel
   end
 
   // ===========================================================================
-  // Second pass: room left after the first thread
+  // Second thread of the group
   // ===========================================================================
-  num_t [NUM_RES-1:0] used0;
-  logic               serial0;
+  // The rank 1 thread takes its fit as far as the slots, lanes, checkpoints,
+  // queue inserts, pools and ROB segments that the rank 0 thread's fit
+  // leaves. These are formed for every pair of threads from registers, and
+  // the rank selects one. A serializing op goes alone.
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH-1:0] after;
+  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take1;
+  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take2;
 
   always_comb begin
-    used0   = '0;
-    serial0 = 1'b0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (rank0[t]) begin
-        used0   = used0 | used1[t];
-        serial0 = serial0 | win_dec[t][0].serial;
-      end
-    end
-  end
-
-  logic   [NUM_THREADS-1:0][WIDTH-1:0] take2;
-  logic   [NUM_THREADS-1:0][WIDTH-1:0] to_b2;
-  logic   [NUM_THREADS-1:0][WIDTH-1:0] ckpt2;
-  logic   [NUM_THREADS-1:0][WIDTH-1:0] fb2;
-  stall_e [NUM_THREADS-1:0]            why2;
-  num_t   [NUM_THREADS-1:0][NUM_RES-1:0] used2;
-
-  // The room behind every thread that can take rank 0 is formed for every
-  // length of its pick, from counts ready before the pick ends, and the end
-  // of the pick and the rank select it. The pools are shifted down by the
-  // use of the first thread.
-  therm_t [NUM_THREADS-1:0][   NUM_RES-1:0] pool_after;
-  therm_t [NUM_THREADS-1:0]                 slots_after;
-  therm_t [NUM_THREADS-1:0]                 lanes_after;
-  therm_t [NUM_THREADS-1:0][NUM_QUEUES-1:0] ins_after;
-  therm_t [NUM_THREADS-1:0]                 ckpt_after;
-  logic   [NUM_THREADS-1:0]                 seg_after;
-  logic   [NUM_THREADS-1:0]                 first_after;
-
-  always_comb begin
-    pool_after  = '0;
-    slots_after = '0;
-    lanes_after = '0;
-    ins_after   = '0;
-    ckpt_after  = '0;
-    seg_after   = '0;
     for (int u = 0; u < NUM_THREADS; u++) begin
-      first_after[u] = stop1[u][0];
-      for (int e = 0; e <= WIDTH; e++) begin
-        if (stop1[u][e]) begin
-          for (int v = 0; v < WIDTH; v++) begin
-            for (int r = 0; r < NUM_RES; r++) begin
-              pool_after[u][r][v] = pool_after[u][r][v] | pool[r][int'(pre1[u][e][r])+v];
-            end
-            slots_after[u][v] = slots_after[u][v] | (e + v < WIDTH);
-            lanes_after[u][v] = lanes_after[u][v] | (int'(pre_lanes1[u][e]) + v < WIDTH);
-            ckpt_after[u][v]  = ckpt_after[u][v] | (int'(pre1[u][e][RES_CKPT]) + v < CKPT_GROUP);
-            for (int q = 0; q < NUM_QUEUES; q++) begin
-              ins_after[u][q][v] = ins_after[u][q][v] | (int'(pre1[u][e][RES_Q0+q]) + v < INS_MAX);
+      num_t [NUM_RES-1:0] first_used;
+      logic               first_seg;
+      first_used = fit_pre_used[u][fit_count[u]];
+      first_seg  = room_t'(fit_count[u]) > tail[u];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int k = 0; k < WIDTH; k++) begin
+          logic ok;
+          ok = (u != t) && !win_dec[u][0].serial && !win_dec[t][0].serial &&
+               (int'(fit_count[u]) + k < WIDTH) &&
+               (int'(fit_pre_lanes[u][fit_count[u]]) + int'(fit_pre_lanes[t][k+1]) <= WIDTH) &&
+               (int'(first_used[RES_CKPT]) + int'(fit_pre_used[t][k+1][RES_CKPT]) <= CKPT_GROUP);
+          for (int q = 0; q < NUM_QUEUES; q++) begin
+            if (int'(first_used[RES_Q0+q]) + int'(fit_pre_used[t][k+1][RES_Q0+q]) > INS_MAX) begin
+              ok = 1'b0;
             end
           end
-          seg_after[u] = seg_after[u] | (e > int'(tail[u]));
+          for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
+            if (!holds(pool_room[r], int'(first_used[r]) + int'(fit_pre_used[t][k+1][r]))) begin
+              ok = 1'b0;
+            end
+          end
+          if (k >= int'(tail[t]) && first_seg && !segs_room[1]) ok = 1'b0;
+          after[u][t][k] = ok;
         end
       end
     end
-  end
 
-  therm_t [    NUM_RES-1:0]            pool2;
-  logic                                pool2_segs;
-  therm_t                              slots2;
-  therm_t                              lanes2;
-  therm_t [ NUM_QUEUES-1:0]            ins2;
-  therm_t                              ckpt_group2;
-  logic                                first2;
-
-  always_comb begin
-    logic seg0;
-    pool2       = '0;
-    slots2      = '0;
-    lanes2      = '0;
-    ins2        = '0;
-    ckpt_group2 = '0;
-    first2      = 1'b0;
-    seg0        = 1'b0;
-    for (int u = 0; u < NUM_THREADS; u++) begin
-      if (rank0[u]) begin
-        pool2       = pool2 | pool_after[u];
-        slots2      = slots2 | slots_after[u];
-        lanes2      = lanes2 | lanes_after[u];
-        ins2        = ins2 | ins_after[u];
-        ckpt_group2 = ckpt_group2 | ckpt_after[u];
-        first2      = first2 | first_after[u];
-        seg0        = seg0 | seg_after[u];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      take1[t] = fit[t] & shared_ok[t];
+      take2[t] = '0;
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (rank0[u]) take2[t] = take2[t] | after[u][t];
       end
+      take2[t] = take2[t] & take1[t];
     end
-    if (serial0) slots2 = '0;
-    pool2_segs = seg0 ? pool_segs[1] : pool_segs[0];
-  end
-
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_second
-    therm_t [NUM_QUEUES-1:0] cap_q;
-    therm_t                  cap_rob;
-    therm_t                  br_above;
-    room_t                   lanes_used;
-    // verilator lint_off UNUSEDSIGNAL
-    num_t   [WIDTH:0][NUM_RES-1:0] used_pre;
-    room_t  [WIDTH:0]              lanes_pre;
-    logic   [WIDTH:0]              stop;
-    // verilator lint_on UNUSEDSIGNAL
-
-    always_comb begin
-      for (int q = 0; q < NUM_QUEUES; q++) cap_q[q] = own[t][RES_Q0+q] & pool2[RES_Q0+q] & ins2[q];
-      for (int v = 0; v < WIDTH; v++) begin
-        cap_rob[v]  = own[t][RES_ROB][v] && ((pool2_segs && reach_seg[t]) || tail_above[t][v]);
-        br_above[v] = v < int'(br_room[t]);
-      end
-    end
-
-    sf_thread_sel_run u_run (
-        .op_valid  (win_valid[t] & {WIDTH{open[t]}}),
-        .op_dec    (win_dec[t]),
-        .slots     (slots2),
-        .lanes     (lanes2),
-        .cap_rob   (cap_rob),
-        .cap_ireg  (own[t][RES_IREG] & pool2[RES_IREG]),
-        .cap_freg  (own[t][RES_FREG] & pool2[RES_FREG]),
-        .cap_ldc   (own[t][RES_LDC] & pool2[RES_LDC]),
-        .cap_stc   (own[t][RES_STC] & pool2[RES_STC]),
-        .cap_q     (cap_q),
-        .ckpt_own  (own[t][RES_CKPT] & pool2[RES_CKPT]),
-        .ckpt_group(ckpt_group2),
-        .pref_b    (pref_b[t]),
-        .first     (first2),
-        .idle      (idle[t]),
-        .fb_free   (!fb_open[t]),
-        .br_room   (br_above),
-        .take      (take2[t]),
-        .to_b      (to_b2[t]),
-        .ckpt      (ckpt2[t]),
-        .fallback  (fb2[t]),
-        .used      (used2[t]),
-        .lanes_used(lanes_used),
-        .reason    (why2[t]),
-        .pre_used  (used_pre),
-        .pre_lanes (lanes_pre),
-        .stop      (stop)
-    );
   end
 
   // ===========================================================================
@@ -540,32 +449,37 @@ module sf_thread_sel
   // ===========================================================================
   logic [NUM_THREADS-1:0][WIDTH-1:0] to_b_f;
   logic [NUM_THREADS-1:0][WIDTH-1:0] ckpt_f;
-  logic [NUM_THREADS-1:0][WIDTH-1:0] fb_f;
+  logic [NUM_THREADS-1:0]            fb_set;
+  logic [NUM_THREADS-1:0]            seg_open;
   num_t                              shift_d;
 
   always_comb begin
     shift_d = '0;
+    sum_d   = '0;
+    segs_d  = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [WIDTH:0] stop;
       take_f[t] = '0;
-      lag_d[t]  = '0;
-      if (go[t] && rank0[t]) begin
-        take_f[t] = take1[t];
-        lag_d[t]  = used1[t];
-        shift_d   = used1[t][RES_ROB];
-      end else if (go[t] && rank1[t]) begin
-        take_f[t] = take2[t];
-        lag_d[t]  = used2[t];
-      end
-      to_b_f[t] = rank0[t] ? to_b1[t] : to_b2[t];
-      ckpt_f[t] = (rank0[t] ? ckpt1[t] : ckpt2[t]) & take_f[t];
-      fb_f[t]   = (rank0[t] ? fb1[t] : fb2[t]) & take_f[t];
+      if (go[t] && rank0[t]) take_f[t] = take1[t];
+      else if (go[t] && rank1[t]) take_f[t] = take2[t];
 
-      // at most one branch of a pick goes without a checkpoint
-      fb_set[t]     = |fb_f[t];
-      fb_set_seq[t] = '0;
-      for (int k = 0; k < WIDTH; k++) begin
-        if (fb_f[t][k]) fb_set_seq[t] = fb_set_seq[t] | (head_seq[t] + seq_t'(k));
+      // takes of the pick, selected by its end
+      stop[0] = !take_f[t][0];
+      for (int e = 1; e < WIDTH; e++) stop[e] = take_f[t][e-1] && !take_f[t][e];
+      stop[WIDTH] = take_f[t][WIDTH-1];
+      lag_d[t] = '0;
+      for (int e = 0; e <= WIDTH; e++) begin
+        if (stop[e]) lag_d[t] = lag_d[t] | fit_pre_used[t][e];
       end
+      seg_open[t] = room_t'(lag_d[t][RES_ROB]) > tail[t];
+
+      for (int r = 0; r < NUM_RES; r++) sum_d[r] = sum_d[r] + lag_d[t][r];
+      segs_d = segs_d + num_t'(seg_open[t]);
+      if (go[t] && rank0[t]) shift_d = lag_d[t][RES_ROB];
+
+      to_b_f[t] = fit_to_b[t];
+      ckpt_f[t] = fit_ckpt[t] & take_f[t];
+      fb_set[t] = |(fit_fallback[t] & take_f[t]);
     end
   end
 
@@ -812,9 +726,8 @@ module sf_thread_sel
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      waiting[t] = go[t] && win_valid[t][0] && !(win_dec[t][0].serial && !idle[t]) &&
-                   !(fb_open[t] && br_room[t] == '0);
-      served[t] = take_f[t][0];
+      waiting[t] = go[t] && win_valid[t][0] && !(win_dec[t][0].serial && !idle[t]);
+      served[t]  = take_f[t][0];
     end
   end
 
@@ -835,8 +748,8 @@ module sf_thread_sel
   // ===========================================================================
   // The stall reason of a pick is formed from registers in the next cycle,
   // while its group is in RN1, so it leaves the picks out of the worst path.
-  stall_e [NUM_THREADS-1:0]               why1_q;
-  stall_e [NUM_THREADS-1:0]               why2_q;
+  stall_e [NUM_THREADS-1:0]               why;
+  stall_e [NUM_THREADS-1:0]               why_q;
   logic   [NUM_THREADS-1:0]               rank0_q;
   logic   [NUM_THREADS-1:0]               rank1_q;
   logic   [NUM_THREADS-1:0]               eligible_q;
@@ -850,8 +763,7 @@ module sf_thread_sel
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      why1_q       <= {NUM_THREADS{STALL_NONE}};
-      why2_q       <= {NUM_THREADS{STALL_NONE}};
+      why_q        <= {NUM_THREADS{STALL_NONE}};
       rank0_q      <= '0;
       rank1_q      <= '0;
       eligible_q   <= '0;
@@ -862,8 +774,7 @@ module sf_thread_sel
       staged_q     <= '0;
       fallback_q   <= '0;
     end else begin
-      why1_q       <= why1;
-      why2_q       <= why2;
+      why_q        <= why;
       rank0_q      <= rank0;
       rank1_q      <= rank1;
       eligible_q   <= eligible;
@@ -876,25 +787,40 @@ module sf_thread_sel
     end
   end
 
+  // The first op not taken stops at the fit, at the shared room or at the
+  // room that the rank 0 thread leaves.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      stall_e why;
+      logic [WIDTH-1:0] taken;
+      taken  = rank1[t] ? take2[t] : take1[t];
+      why[t] = fit_reason[t];
+      for (int k = 0; k < WIDTH; k++) begin
+        if ((k == 0 || taken[k-1]) && !taken[k] && fit[t][k]) begin
+          why[t] = shared_ok[t][k] ? STALL_SLOTS : shared_why[t][k];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      stall_e reason;
       num_t   n;
       n = '0;
       for (int k = 0; k < WIDTH; k++) n = n + num_t'(pick_q[t][k]);
 
-      why = rank1_q[t] ? why2_q[t] : why1_q[t];
+      reason = why_q[t];
       if (rank0_q[t] || rank1_q[t] || !eligible_q[t]) begin
-        why = (why == STALL_NONE) ? STALL_SLOTS : why;
+        reason = (reason == STALL_NONE) ? STALL_SLOTS : reason;
       end else begin
-        why = STALL_SLOTS;
+        reason = STALL_SLOTS;
       end
       if (!was_active_q[t]) stall[t] = (staged_q[t] != '0) ? STALL_STATE : STALL_NONE;
       else if (!go_q[t]) stall[t] = STALL_RECOV;
       else if (staged_q[t] == '0) stall[t] = STALL_EMPTY;
       else if (STAGED_W'(n) == staged_q[t]) stall[t] = STALL_NONE;
       else if (!open_q[t] && held_q[t]) stall[t] = STALL_RECOV;
-      else stall[t] = why;
+      else stall[t] = reason;
     end
   end
 

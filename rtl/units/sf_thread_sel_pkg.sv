@@ -13,7 +13,6 @@ package sf_thread_sel_pkg;
   localparam int STG_DEPTH = 2 * WIDTH;
   localparam int INS_MAX = 4;
   localparam int CKPT_GROUP = 2;
-  localparam int BR_CAP = 32;
   localparam int RANKS = 2;
 
   // Room seen by the slot assignment saturates here, above any group's take
@@ -100,6 +99,18 @@ package sf_thread_sel_pkg;
       t[RES_Q0+k] = (op_has_queue(d) && q == queue_t'(k)) || (d.split && k == Q_STD);
     end
     return t;
+  endfunction
+
+  // largest take of one resource by one whole group
+  function automatic int group_max(int r);
+    if (r == RES_CKPT) return CKPT_GROUP;
+    if (r == RES_LDC || r == RES_STC || r >= RES_Q0) return INS_MAX;
+    return WIDTH;
+  endfunction
+
+  // tail segment room after n more entries, a group never passing one segment
+  function automatic room_t tail_after(room_t room, num_t n);
+    return (room_t'(n) <= room) ? room - room_t'(n) : room + room_t'(SEG_ENTRIES) - room_t'(n);
   endfunction
 
   function automatic room_t room_sat(cnt_t v);

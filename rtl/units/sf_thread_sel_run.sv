@@ -11,21 +11,19 @@ module sf_thread_sel_run
     // ---------------------------------------------------------------------------
     // Room for this thread in this group, bit v set while the room exceeds v
     // ---------------------------------------------------------------------------
-    input therm_t                   slots,
-    input therm_t                   lanes,
-    input therm_t                   cap_rob,
-    input therm_t                   cap_ireg,
-    input therm_t                   cap_freg,
-    input therm_t                   cap_ldc,
-    input therm_t                   cap_stc,
+    input therm_t                  slots,
+    input therm_t                  lanes,
+    input therm_t                  cap_rob,
+    input therm_t                  cap_ireg,
+    input therm_t                  cap_freg,
+    input therm_t                  cap_ldc,
+    input therm_t                  cap_stc,
     input therm_t [NUM_QUEUES-1:0] cap_q,
-    input therm_t                   ckpt_own,
-    input therm_t                   ckpt_group,
-    input logic                     pref_b,
-    input logic                     first,
-    input logic                     idle,
-    input logic                     fb_free,
-    input therm_t                   br_room,
+    input therm_t                  ckpt_own,
+    input therm_t                  ckpt_group,
+    input logic                    pref_b,
+    input logic                    first,
+    input logic                    idle,
 
     // ---------------------------------------------------------------------------
     // Accepted prefix
@@ -41,9 +39,9 @@ module sf_thread_sel_run
     // ---------------------------------------------------------------------------
     // Use of every prefix length, and the length taken as a one-hot
     // ---------------------------------------------------------------------------
-    output num_t   [WIDTH:0][NUM_RES-1:0] pre_used,
-    output room_t  [WIDTH:0]              pre_lanes,
-    output logic   [WIDTH:0]              stop
+    output num_t  [WIDTH:0][NUM_RES-1:0] pre_used,
+    output room_t [WIDTH:0]              pre_lanes,
+    output logic  [WIDTH:0]              stop
 );
 
   typedef num_t [WIDTH:0] pre_t;
@@ -54,21 +52,21 @@ module sf_thread_sel_run
   // Every count depends on the window alone, so all are formed in parallel
   // and each check of an op is one bit of a room thermometer picked by its
   // count. Position WIDTH holds the count over the whole window.
-  pre_t                          n_pref;
-  pre_t                          n_other;
-  pre_t                          n_ireg;
-  pre_t                          n_freg;
-  pre_t                          n_ldc;
-  pre_t                          n_stc;
-  pre_t                          n_cbr;
-  pre_t [NUM_QUEUES-1:0]         n_q;
-  room_t [WIDTH:0]               n_lanes;
-  logic [WIDTH-1:0][1:0]         op_lanes;
-  logic [WIDTH-1:0]              bound_pref;
-  logic [WIDTH-1:0]              bound_other;
+  pre_t                        n_pref;
+  pre_t                        n_other;
+  pre_t                        n_ireg;
+  pre_t                        n_freg;
+  pre_t                        n_ldc;
+  pre_t                        n_stc;
+  pre_t                        n_cbr;
+  pre_t  [NUM_QUEUES-1:0]      n_q;
+  room_t [       WIDTH:0]      n_lanes;
+  logic  [     WIDTH-1:0][1:0] op_lanes;
+  logic  [     WIDTH-1:0]      bound_pref;
+  logic  [     WIDTH-1:0]      bound_other;
   // ALU ops ahead that find the preferred queue's room used up, for every
   // room m of that queue
-  pre_t [WIDTH:0]                n_spill;
+  pre_t  [       WIDTH:0]      n_spill;
 
   always_comb begin
     for (int k = 0; k < WIDTH; k++) begin
@@ -141,7 +139,7 @@ module sf_thread_sel_run
   // the room picks one.
   therm_t             cap_pref;
   therm_t             cap_other;
-  logic   [WIDTH:0]   pref_is;
+  logic   [  WIDTH:0] pref_is;
   logic   [WIDTH-1:0] go_pref;
   logic   [WIDTH-1:0] f_pref;
   logic   [WIDTH-1:0] f_other;
@@ -170,19 +168,22 @@ module sf_thread_sel_run
   logic   [WIDTH-1:0][NUM_QUEUES-1:0] ins;
   stall_e [WIDTH-1:0]                 why;
 
+  // One branch of a thread without a checkpoint goes in a group, so that
+  // the fallback count sees each.
+  logic   [WIDTH-1:0]                 fb_ahead;
+
   always_comb begin
     for (int k = 0; k < WIDTH; k++) begin
-      logic    ck_room;
-      logic    f_serial;
-      logic    f_branch;
-      logic    f_slots;
-      logic    f_rob;
-      logic    f_ireg;
-      logic    f_freg;
-      logic    f_queue;
-      logic    f_ldc;
-      logic    f_stc;
-      room_t   lanes_to;
+      logic  ck_room;
+      logic  f_serial;
+      logic  f_slots;
+      logic  f_rob;
+      logic  f_ireg;
+      logic  f_freg;
+      logic  f_queue;
+      logic  f_ldc;
+      logic  f_stc;
+      room_t lanes_to;
 
       ins[k]          = '0;
       ins[k][Q_INT_A] = op_dec[k].int_a || (op_dec[k].alu && !to_b[k]);
@@ -200,30 +201,30 @@ module sf_thread_sel_run
 
       // A serializing op goes alone, first in the group, with nothing of its
       // thread in flight.
-      f_serial = (op_dec[k].serial && !(k == 0 && first && idle)) || (k > 0 && op_dec[0].serial);
-      f_branch = !br_room[k] ||
-                 (op_dec[k].cbr && !ck_room && !(equal(ckpt_own, n_cbr[k]) && fb_free));
-      lanes_to = n_lanes[k] + room_t'(op_lanes[k]);
-      f_slots  = !slots[k] ||
-                 ((lanes_to != '0) && !above(lanes, num_t'(lanes_to - 1'b1))) ||
-                 (int'(lanes_to) > WIDTH) ||
-                 (op_dec[k].cbr && ck_room && !above(ckpt_group, n_cbr[k]));
-      f_rob    = !cap_rob[k];
-      f_ireg   = op_dec[k].ireg && !above(cap_ireg, n_ireg[k]);
-      f_freg   = op_dec[k].freg && !above(cap_freg, n_freg[k]);
-      f_ldc    = op_dec[k].ldc && !above(cap_ldc, n_ldc[k]);
-      f_stc    = op_dec[k].stc && !above(cap_stc, n_stc[k]);
-      f_queue  = f_pref[k] || f_other[k];
+      f_serial    = (op_dec[k].serial && !(k == 0 && first && idle)) || (k > 0 && op_dec[0].serial);
+      lanes_to    = n_lanes[k] + room_t'(op_lanes[k]);
+      fb_ahead[k] = 1'b0;
+      for (int j = 0; j < k; j++) begin
+        if (op_dec[j].cbr && !above(ckpt_own, n_cbr[j])) fb_ahead[k] = 1'b1;
+      end
+      f_slots = !slots[k] || (fallback[k] && fb_ahead[k]) ||
+          ((lanes_to != '0) && !above(lanes, num_t'(lanes_to - 1'b1))) ||
+          (int'(lanes_to) > WIDTH) || (op_dec[k].cbr && ck_room && !above(ckpt_group, n_cbr[k]));
+      f_rob = !cap_rob[k];
+      f_ireg = op_dec[k].ireg && !above(cap_ireg, n_ireg[k]);
+      f_freg = op_dec[k].freg && !above(cap_freg, n_freg[k]);
+      f_ldc = op_dec[k].ldc && !above(cap_ldc, n_ldc[k]);
+      f_stc = op_dec[k].stc && !above(cap_stc, n_stc[k]);
+      f_queue = f_pref[k] || f_other[k];
       for (int q = Q_MEM; q < NUM_QUEUES; q++) begin
         if (ins[k][q] && !above(cap_q[q], n_q[q][k])) f_queue = 1'b1;
       end
 
-      ok[k] = op_valid[k] && !f_serial && !f_branch && !f_slots && !f_rob && !f_ireg &&
+      ok[k] = op_valid[k] && !f_serial && !f_slots && !f_rob && !f_ireg &&
               !f_freg && !f_queue && !f_ldc && !f_stc;
 
       if (!op_valid[k]) why[k] = STALL_NONE;
       else if (f_serial) why[k] = STALL_SERIAL;
-      else if (f_branch) why[k] = STALL_BRCAP;
       else if (f_slots) why[k] = STALL_SLOTS;
       else if (f_rob) why[k] = STALL_ROB;
       else if (f_ireg) why[k] = STALL_IREG;

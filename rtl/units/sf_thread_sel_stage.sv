@@ -4,9 +4,7 @@
 
 module sf_thread_sel_stage
   import sf_build_pkg::*, sf_pkg::*, sf_thread_sel_pkg::*;
-#(
-    parameter int TID = 0
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -20,21 +18,16 @@ module sf_thread_sel_stage
     // ---------------------------------------------------------------------------
     // Thread control
     // ---------------------------------------------------------------------------
-    input logic                    active,
-    input logic                    init,
-    input logic                    kill_valid,
-    input seq_t                    kill_seq,
-    input logic [        SLOT_W:0] retired,
-    input logic [NUM_BR_PORTS-1:0] res_valid,
-    input tid_t [NUM_BR_PORTS-1:0] res_tid,
-    input seq_t [NUM_BR_PORTS-1:0] res_seq,
+    input logic            active,
+    input logic            init,
+    input logic            kill_valid,
+    input seq_t            kill_seq,
+    input logic [SLOT_W:0] retired,
 
     // ---------------------------------------------------------------------------
     // Picks
     // ---------------------------------------------------------------------------
     input logic [WIDTH-1:0] take,
-    input logic fb_set,
-    input seq_t fb_set_seq,
 
     // ---------------------------------------------------------------------------
     // Oldest ops and state
@@ -46,8 +39,12 @@ module sf_thread_sel_stage
     output logic    [$clog2(STG_DEPTH+1)-1:0] staged,
     output seq_t                              in_flight,
     output logic                              idle,
-    output logic                              fb_open,
-    output num_t                              br_room
+
+    // ---------------------------------------------------------------------------
+    // Staged and arriving ops behind the head
+    // ---------------------------------------------------------------------------
+    output logic    [2*WIDTH-1:0] ext_valid,
+    output op_dec_t [2*WIDTH-1:0] ext_dec
 );
 
   localparam int PTR_W = $clog2(STG_DEPTH);
@@ -69,8 +66,6 @@ module sf_thread_sel_stage
   count_t  count_q;
   seq_t    head_seq_q;
   seq_t    ret_seq_q;
-  logic    fb_open_q;
-  seq_t    fb_seq_q;
 
   // ---------------------------------------------------------------------------
   // Window of the oldest ops
@@ -81,7 +76,7 @@ module sf_thread_sel_stage
   op_dec_t [WIDTH-1:0] win_dec_q;
 
   always_comb begin
-    for (int k = 0; k < WIDTH; k++) win_uop[k] = stg_uop_q[wrap(int'(head_q) + k)];
+    for (int k = 0; k < WIDTH; k++) win_uop[k] = stg_uop_q[wrap(int'(head_q)+k)];
   end
 
   assign win_valid = win_valid_q;
@@ -130,10 +125,10 @@ module sf_thread_sel_stage
   // A kill keeps only staged ops older than the flush point, so the next op
   // accepted takes the kill's sequence number. A thread that is not active
   // renames nothing, so its staged ops are dropped.
-  seq_t   kill_dist;
+  seq_t kill_dist;
   count_t kept;
-  ptr_t   head_next;
-  seq_t   seq_next;
+  ptr_t head_next;
+  seq_t seq_next;
   count_t count_next;
 
   // The picks arrive late as a prefix of the window, so every outcome is
@@ -145,8 +140,8 @@ module sf_thread_sel_stage
     for (int e = 1; e < WIDTH; e++) stop[e] = take[e-1] && !take[e];
     stop[WIDTH] = take[WIDTH-1];
 
-    head_next  = '0;
-    seq_next   = '0;
+    head_next = '0;
+    seq_next = '0;
     count_next = '0;
     for (int e = 0; e <= WIDTH; e++) begin
       if (stop[e]) begin
@@ -162,15 +157,13 @@ module sf_thread_sel_stage
   // ---------------------------------------------------------------------------
   // Op m behind the head is staged or arrives now. The next window starts
   // at the end of the pick, or stays at the head on a kill.
-  logic    [2*WIDTH-1:0] ext_valid;
-  op_dec_t [2*WIDTH-1:0] ext_dec;
   logic    [  WIDTH-1:0] win_valid_d;
   op_dec_t [  WIDTH-1:0] win_dec_d;
 
   always_comb begin
     for (int m = 0; m < 2 * WIDTH; m++) begin
       ext_valid[m] = count_t'(m) < count_q + count_t'(accept_n);
-      ext_dec[m]   = stg_dec_q[wrap(int'(head_q) + m)];
+      ext_dec[m]   = stg_dec_q[wrap(int'(head_q)+m)];
       if (count_t'(m) >= count_q) begin
         for (int j = 0; j < WIDTH; j++) begin
           if (int'(count_q) + j == m) ext_dec[m] = in_dec[j];
@@ -238,51 +231,9 @@ module sf_thread_sel_stage
 
   always_ff @(posedge clk) begin
     if (kill_valid || !active) begin
-      for (int k = 0; k < WIDTH; k++) win_dec_q[k] <= stg_dec_q[wrap(int'(head_q) + k)];
+      for (int k = 0; k < WIDTH; k++) win_dec_q[k] <= stg_dec_q[wrap(int'(head_q)+k)];
     end else begin
       win_dec_q <= win_dec_d;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Branch without a checkpoint
-  // ---------------------------------------------------------------------------
-  logic fb_resolved;
-  logic fb_killed;
-  seq_t br_dist;
-
-  always_comb begin
-    fb_resolved = 1'b0;
-    for (int b = 0; b < NUM_BR_PORTS; b++) begin
-      if (res_valid[b] && res_tid[b] == tid_t'(TID) && res_seq[b] == fb_seq_q) fb_resolved = 1'b1;
-    end
-  end
-
-  assign fb_killed = kill_valid && seq_at_or_after(fb_seq_q, kill_seq);
-
-  // ops with sequence numbers up to 32 past the branch may still be renamed
-  assign br_dist   = fb_seq_q + seq_t'(BR_CAP + 1) - head_seq_q;
-
-  always_comb begin
-    if (!fb_open_q) br_room = num_t'(WIDTH);
-    else if (br_dist[SEQ_W-1]) br_room = '0;
-    else if (br_dist > seq_t'(WIDTH)) br_room = num_t'(WIDTH);
-    else br_room = num_t'(br_dist);
-  end
-
-  assign fb_open = fb_open_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fb_open_q <= 1'b0;
-      fb_seq_q  <= '0;
-    end else if (init) begin
-      fb_open_q <= 1'b0;
-    end else if (fb_set) begin
-      fb_open_q <= 1'b1;
-      fb_seq_q  <= fb_set_seq;
-    end else if (fb_resolved || fb_killed) begin
-      fb_open_q <= 1'b0;
     end
   end
 

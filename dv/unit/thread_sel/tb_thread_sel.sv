@@ -10,7 +10,6 @@ module tb_thread_sel;
   localparam int W        = WIDTH;
   localparam int SEQ_MASK = (1 << SEQ_W) - 1;
   localparam int NSRC     = 3;
-  localparam int BR_CAP   = 32;
   localparam int INS_MAX  = 4;
   localparam int GROUP_CK = 2;
 
@@ -229,8 +228,7 @@ module tb_thread_sel;
   Op    staged    [NT][$];
   int   next_seq  [NT];
   int   inflight  [NT];
-  bit   fb_open   [NT];
-  int   fb_seq    [NT];
+  int   fb_open   [NT][$];
   int   taken     [NT][NUM_RES];
   int   wait_cnt  [NT];
   int   max_wait  [NT];
@@ -300,8 +298,6 @@ module tb_thread_sel;
   uop_t in_u_cur  [NT][W];
 
   // state during the previous cycle, for the checks of its picks
-  bit   s_fb_open [NT];
-  int   s_fb_seq  [NT];
   int   s_inflight [NT];
   bit   s_hold    [NT];
   bit   s_kill    [NT];
@@ -328,6 +324,7 @@ module tb_thread_sel;
   int   lost_lanes;
   int   lost_threads;
   int   n_fallback;
+  int   n_fallback_more;
   int   n_fallback_stat;
   int   n_kills;
   int   ins_by    [NUM_QUEUES][NT];
@@ -529,13 +526,11 @@ module tb_thread_sel;
     int   ckpts;
     int   lanes;
     int   thread_n [NT];
-    bit   fb_seen  [NT];
     int   last_tid;
     int   switches;
     for (int q = 0; q < NUM_QUEUES; q++) ins[q] = 0;
     for (int t = 0; t < NT; t++) begin
       thread_n[t] = 0;
-      fb_seen[t]  = 1'b0;
     end
     ckpts    = 0;
     lanes    = 0;
@@ -584,15 +579,9 @@ module tb_thread_sel;
       end else if (uop_is_cond_branch(o.uop)) begin
         o.fallback = 1'b1;
         n_fallback++;
-        if (s_fb_open[t] || fb_seen[t]) begin
-          tb_error($sformatf("second unresolved branch without a checkpoint on thread %0d", t));
-        end
-        fb_seen[t] = 1'b1;
-        fb_open[t] = 1'b1;
-        fb_seq[t]  = o.seq;
-      end
-      if (s_fb_open[t] && ((o.seq - s_fb_seq[t]) & SEQ_MASK) > BR_CAP) begin
-        tb_error($sformatf("thread %0d renamed past the 32-op cap of its branch", t));
+        // several branches of a thread may be open without a checkpoint
+        if (fb_open[t].size() != 0) n_fallback_more++;
+        fb_open[t].push_back(o.seq);
       end
       if (!o.zero) begin
         if (!queue_ok(o.uop.cls, 1'b0, o.queue)) tb_error($sformatf("class %0d steered to queue %0d", o.uop.cls, o.queue));
@@ -719,8 +708,6 @@ module tb_thread_sel;
   task automatic snapshot();
     for (int t = 0; t < NT; t++) begin
       Op o;
-      s_fb_open[t]  = fb_open[t];
-      s_fb_seq[t]   = fb_seq[t];
       s_inflight[t] = inflight[t];
       s_hold[t]     = hold_v[t];
       s_kill[t]     = kill_v[t];
@@ -750,16 +737,12 @@ module tb_thread_sel;
                   (o.uop.cls == OC_FPU || o.uop.cls == OC_FDIV) ? Q_FP : Q_INT_A;
         o.ckpt  = 1'b0;
         op_takes(o);
-        s_ready[t] = !(uop_is_serial(o.uop) && inflight[t] != 0) &&
-                     !(fb_open[t] && ((o.seq - fb_seq[t]) & SEQ_MASK) > BR_CAP) &&
-                     !(uop_is_cond_branch(o.uop) && fb_open[t] && ck_free() == 0) &&
-                     within_limits(t, o);
+        s_ready[t] = !(uop_is_serial(o.uop) && inflight[t] != 0) && within_limits(t, o);
         // an ALU op can use either integer queue
         if (!s_ready[t] && o.uop.cls == OC_ALU && !o.zero) begin
           o.takes[RES_Q0+Q_INT_A] = 0;
           o.takes[RES_Q0+Q_INT_B] = 1;
-          s_ready[t] = !(fb_open[t] && ((o.seq - fb_seq[t]) & SEQ_MASK) > BR_CAP) &&
-                       within_limits(t, o);
+          s_ready[t] = within_limits(t, o);
         end
       end
     end
@@ -998,7 +981,9 @@ module tb_thread_sel;
       next_seq[t] = k;
       fe_q[t].delete();
 
-      if (fb_open[t] && at_or_after(fb_seq[t], k)) fb_open[t] = 1'b0;
+      while (fb_open[t].size() != 0 && at_or_after(fb_open[t][fb_open[t].size()-1], k)) begin
+        void'(fb_open[t].pop_back());
+      end
       if (block_on[t] && at_or_after(seq_add(block_seq[t], 1), k)) block_on[t] = 1'b0;
 
       // reorder buffer: undo mappings youngest first, free queue entries
@@ -1068,10 +1053,14 @@ module tb_thread_sel;
   // Step 7: issue, completion, resolution, retire and walks
   // ===========================================================================
   task automatic back_end();
-    // resolutions seen by the units this cycle close branch caps
+    // resolutions seen by the units this cycle close open branches
     for (int b = 0; b < NUM_BR_PORTS; b++) begin
-      if (cur_res_v[b] && fb_open[cur_res_t[b]] && fb_seq[cur_res_t[b]] == cur_res_s[b]) begin
-        fb_open[cur_res_t[b]] = 1'b0;
+      if (cur_res_v[b]) begin
+        int t;
+        t = cur_res_t[b];
+        for (int i = fb_open[t].size() - 1; i >= 0; i--) begin
+          if (fb_open[t][i] == cur_res_s[b]) fb_open[t].delete(i);
+        end
       end
     end
 
@@ -1488,13 +1477,13 @@ module tb_thread_sel;
   // internal state of the units around a failure, for diagnosis only
   task automatic debug_print();
     for (int t = 0; t < NT; t++) begin
-      $display("[%0d] t%0d st=%0d staged=%0d hold=%0d kill=%0d elig=%0d why1=%0d r0=%0d r1=%0d infl=%0d fb=%0d br=%0d",
+      $display("[%0d] t%0d st=%0d staged=%0d hold=%0d kill=%0d elig=%0d why=%0d r0=%0d r1=%0d infl=%0d fit=%0d open=%0d",
                cyc, t, c_state[t], staged[t].size(), hold_v[t], kill_v[t], u_thread_sel.eligible[t],
-               u_thread_sel.why1[t], u_thread_sel.rank0[t], u_thread_sel.rank1[t], inflight[t],
-               u_thread_sel.fb_open[t], u_thread_sel.br_room[t]);
+               u_thread_sel.fit_reason[t], u_thread_sel.rank0[t], u_thread_sel.rank1[t], inflight[t],
+               u_thread_sel.fit_count[t], fb_open[t].size());
       for (int r = 0; r < NUM_RES; r++) begin
-        $display("        r%0d allow %0d own %0d taken %0d limit %0d dut_occ %0d", r, allow_i.allow[t][r],
-                 u_thread_sel.own[t][r], taken[t][r], c_limit[t][r], stat_i.occ[t][r]);
+        $display("        r%0d allow %0d taken %0d limit %0d dut_occ %0d", r, allow_i.allow[t][r],
+                 taken[t][r], c_limit[t][r], stat_i.occ[t][r]);
       end
     end
     for (int t = 0; t < NT; t++) begin
@@ -1579,7 +1568,7 @@ module tb_thread_sel;
     for (int t = 0; t < NT; t++) begin
       next_seq[t] = 0;
       inflight[t] = 0;
-      fb_open[t]  = 1'b0;
+      fb_open[t].delete();
       wait_cnt[t] = 0;
       max_wait[t] = 0;
       head_ent[t] = 0;
@@ -2008,6 +1997,7 @@ module tb_thread_sel;
         run_cycles    = 4000;
       end
 
+      // thread 0 has no checkpoints and renames past its open branches
       "branch_cap": begin
         c_limit[0][RES_CKPT] = 0;
         for (int t = 0; t < NT; t++) begin
@@ -2015,6 +2005,7 @@ module tb_thread_sel;
           lat_lo[t] = 10;
           lat_hi[t] = 40;
         end
+        check_starve  = 1'b1;
         mispredict_pm = 20;
         run_cycles    = 4000;
       end
@@ -2065,6 +2056,9 @@ module tb_thread_sel;
       if (renamed_stat[t] != renamed_n[t]) begin
         tb_error($sformatf("thread %0d renamed count %0d, expected %0d", t, renamed_stat[t], renamed_n[t]));
       end
+    end
+    if (test_name == "branch_cap" && n_fallback_more == 0) begin
+      tb_error("no branch renamed while another of its thread was open without a checkpoint");
     end
     if (fallback_pulses != n_fallback) begin
       tb_error($sformatf("%0d fallback pulses for %0d fallback branches", fallback_pulses, n_fallback));
@@ -2128,8 +2122,8 @@ module tb_thread_sel;
     repeat (10) @(posedge clk);
     final_checks();
 
-    $display("test %s seed %0d: %0d cycles, %0d ops picked, %0d kills, %0d fallbacks, longest wait %0d",
-             test_name, seed, cyc, n_picked, n_kills, n_fallback, max_wait_all());
+    $display("test %s seed %0d: %0d cycles, %0d ops picked, %0d kills, %0d fallbacks (%0d behind another), longest wait %0d",
+             test_name, seed, cyc, n_picked, n_kills, n_fallback, n_fallback_more, max_wait_all());
     if ($test$plusargs("group_stats")) begin
       for (int n = 0; n <= W; n++) $display("groups of %0d: %0d", n, group_hist[n]);
       $display("short groups at the lane limit %0d, with two threads %0d", lost_lanes, lost_threads);

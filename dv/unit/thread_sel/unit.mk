@@ -6,7 +6,8 @@ UNIT_TESTS += test-thread_sel
 
 THREAD_SEL_SRC := rtl/if/*.sv \
                   rtl/units/sf_thread_sel_pkg.sv rtl/units/sf_thread_sel_run.sv \
-                  rtl/units/sf_thread_sel_stage.sv rtl/units/sf_thread_sel_prio.sv \
+                  rtl/units/sf_thread_sel_stage.sv rtl/units/sf_thread_sel_fit.sv \
+                  rtl/units/sf_thread_sel_prio.sv \
                   rtl/units/sf_thread_sel.sv rtl/units/sf_partition.sv \
                   rtl/units/sf_dispatch_ds.sv rtl/units/sf_dispatch.sv \
                   rtl/chk/sf_thread_sel_chk.sv rtl/chk/sf_dispatch_chk.sv \
