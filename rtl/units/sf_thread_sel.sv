@@ -316,12 +316,9 @@ module sf_thread_sel
   stall_e [NUM_THREADS-1:0][WIDTH-1:0] shared_why;
 
   function automatic logic holds(logic [GAP_SPAN-1:0] room, int need);
-    logic h;
-    h = (need == 0);
-    for (int v = 1; v <= GAP_SPAN; v++) begin
-      if (need == v) h = room[v-1];
-    end
-    return h;
+    logic [GAP_SPAN:0] above;
+    above = {room, 1'b1};
+    return (need <= GAP_SPAN) && above[need];
   endfunction
 
   function automatic stall_e res_reason(int r);

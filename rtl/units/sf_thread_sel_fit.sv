@@ -108,12 +108,7 @@ module sf_thread_sel_fit
   logic   [ALTS-1:0]              new_seg;
 
   function automatic therm_t window_of(logic [4*WIDTH-1:0] span, int shift);
-    therm_t w;
-    w = '0;
-    for (int s = 0; s <= 3 * WIDTH; s++) begin
-      if (shift == s) w = span[s+:WIDTH];
-    end
-    return w;
+    return therm_t'(span >> shift);
   endfunction
 
   always_comb begin
