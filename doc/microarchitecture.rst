@@ -410,38 +410,49 @@ the whole unit, so the whole unit adds about one buffer level to step 4.
 -------------------
 
 Each thread offers its window, the ``WIDTH`` oldest ops of its staging
-buffer. In the first pass every window is checked as if its thread were
-first in the group. A thread is eligible when the first op of its window
-passes and the thread may pick (section 4.2). The eligible
-thread first in the thread order of section 4.4 takes rank 0 and fills slots
-from slot 0. The next eligible thread takes rank 1 and follows it in a second
-pass, against the room that the rank 0 thread leaves, so a group holds at most
-two threads. A thread takes the longest prefix of its window whose ops all
-pass.
+buffer. A thread's fit is the longest prefix of its window whose ops all
+pass their checks as if the thread were alone in the group, and it is formed
+one cycle ahead of the pick (section 4.2). A thread is eligible when the
+first op of its fit also passes the shared room of the pick cycle. The
+eligible thread first in the thread order of section 4.4 takes rank 0 and
+fills slots from slot 0 with its fit. The next eligible thread takes rank 1
+and follows it, so a group holds at most two threads.
 
-Every check of an op compares a count of the ops ahead of it in the window
-with a room. The counts (ops, registers, credits, checkpoints, queue entries
-and lanes ahead of each op) depend on the window alone and are formed in
-parallel. Each room reaches the checks as a thermometer, whose bit ``v`` is
-set while the room exceeds ``v``, so a check is one bit picked by its count.
-The room comes from a register (section 4.2), and the smaller of two rooms
-is an AND of their thermometers. The room of the second pass is formed behind every
-thread that can take rank 0 and for every length of its pick, with the pool
-thermometers shifted down by the use of that length. The end of the pick
-and the rank then select one, so no count is added after the first pass.
+The rank 1 thread takes its fit as far as the slots, lanes, checkpoints,
+queue inserts, pools and ROB segments that the rank 0 fit leaves. The use of
+every prefix of every fit is registered with the fit, so these limits are
+formed for every pair of threads from registers at the start of the cycle,
+and the rank selects one. A serializing op goes alone, so a thread whose
+first op serializes takes no rank 1 and has no thread behind it. The pick
+cycle therefore holds the shared-room check, the rank select and the slot
+assignment, and no count of the window is formed in it.
+
+Every check of an op in a fit compares a count of the ops ahead of it in
+the window with a room. The counts (ops, registers, credits, checkpoints,
+queue entries and lanes ahead of each op) depend on the window alone and
+are formed in parallel. Each room reaches the checks as a thermometer,
+whose bit ``v`` is set while the room exceeds ``v``, so a check is one bit
+picked by its count, and the smaller of two rooms is an AND of their
+thermometers. These forms give the same fits as a serial count of the
+window against the same room.
 
 An ALU op goes to the preferred integer queue while the ops ahead of it that
-can go there stay below that queue's room. The other queue then holds its
-bound ops and the ALU ops that spilled over, and the number that spilled
-over is formed for every room of the preferred queue and picked by it. The
-staging buffer forms its next head, count and sequence number for every
+can go there stay below that queue's room, and to the other queue after.
+The preferred queue is the less occupied one unless the thread has no room
+in it. The queue of every op is fixed in its fit, so a rank 1 thread whose
+ALU ops meet a queue that the rank 0 thread filled stops there.
+
+A group holds at most one branch of each thread without a checkpoint, so
+that the fallback counter of the thread sees each one. A thread renames
+past any number of open branches without a checkpoint. A misprediction of
+one of them restores by the walk of section 2.12, and the walk of an older
+branch covers the younger ones.
+
+The staging buffer forms its next head, count and sequence number for every
 length of the pick, and the end of the pick selects one. The valid bits and
 decode of each window are registered, and the next window is formed in the
-same way from the staged ops and the ops arriving in the cycle, so a pick
-starts from flops.
-
-These forms give the same picks as a serial count of the window against the
-same room.
+same way from the staged ops and the ops arriving in the cycle, so the fits
+start from flops.
 
 The picks of each thread are registered with its window, its first sequence
 number and the ranks. The group is assembled from these registers in RN1,
@@ -450,74 +461,85 @@ follows it, and the queue and port of each slot are formed there. The port
 alternation state advances with the valid slots of the group in RN1, and
 the fences are those of the pick cycle.
 
-4.2 Registered Room
--------------------
+4.2 Fits and Room
+-----------------
+
+Each thread has its own fit stage (``sf_thread_sel_fit``). In every cycle it
+forms two fits for the next pick, each with its own run of the window
+checks (``sf_thread_sel_run``). The first is for the window the thread holds
+if it takes nothing in this cycle. The second is for the window behind its
+whole fit, against room less the use of that fit. The end of the pick
+selects the one that applies. A thread that takes part of its fit as rank 1
+keeps the rest of it, moved to the head of the window with its counts taken
+from the end of the pick, because every count ahead of those ops only
+shrinks. In the next cycle such a thread takes rank 0 only when no eligible
+thread holds a whole fit, so rank 0 starts from a whole window when one is
+there.
 
 The allowances of ``sf_allow_if`` (section 2.3) cover the groups up to the
-one picked three cycles before they arrive, and they arrive too late to pick
-from in the same cycle. From the allowances of cycle ``c`` thread select
-forms the room that they leave after the takes of the groups picked in
-cycles ``c-2`` and ``c-1``, and registers it as thermometers. The group of
-cycle ``c+1`` picks from that register, shifted down by the takes of the
-group picked in cycle ``c``. The takes of each thread in a group are
-registered per thread when it is picked, so the shift starts from
-registers.
+one picked three cycles before they arrive. The fit stage forms the room
+that they leave after the two groups picked since, as thermometers, in the
+cycle they arrive. A thread's own takes of the cycle come off its headroom,
+its reach and the pools exactly. The take of the other thread of the
+cycle's group is not yet known, so the fit may pass the reach and the pools
+by that take. The same thermometers are registered, and at the pick they
+are shifted down by the takes of the group picked in between, which gives
+the reach and pools exactly. The pick checks every fit against them and
+cuts it where it passes. The takes of each group are registered per thread
+and as group sums at the pick, so every shift starts from registers.
 
-A thread's own takes come off its headroom, and the takes of every thread
-come off its reach and off the pools. The room of a thread is the AND of its
-headroom and reach thermometers and the pool thermometer. The headroom and
-reach thermometers are ``2*WIDTH`` bits long, and the pools ``3*WIDTH``,
-because the second pass shifts them again by the use of the first thread. A
-new ROB segment needs one from the segment pool and from the thread's reach,
-both in segments, and the room of each thread's tail segment is carried
-with the takes in entries.
+A new ROB segment needs one from the segment pool and from the thread's
+reach, both in segments, and the room of each thread's tail segment is
+carried with the takes in entries. A rank 1 thread needs a second free
+segment when the rank 0 thread also opens one.
 
-Kill, hold and thread state also arrive late. They gate a thread's picks
-only after the ranks are set, and the ranks use the same gates one cycle
-old. A thread may pick when it is active and neither held nor killed now,
-was active in the cycle before, was neither held nor killed in the two
-cycles before, and no state, limit or reserve changed in the two cycles
-before. The table below lists what the pipelined allowance, the registered
-room and the late gates cost against an allowance formed from the counts of
-the cycle before the pick.
+Kill, hold and thread state arrive late. They gate a thread's pick only
+after the ranks are set, and they gate the fits one cycle earlier. A fit is
+kept for the next pick when its thread is active and neither held nor
+killed now, was neither held nor killed in the cycle before, and no state,
+limit or reserve changed in this cycle or the cycle before. The table below
+lists what the pipelined allowance, the fits and the late gates cost
+against an allowance formed from the counts of the cycle before the pick.
 
 ==========================================  ====================================
 Event                                       Cost
 ==========================================  ====================================
 Resource given back by retire or a kill     seen by thread select two cycles
                                             later
-Take of another thread in the three         comes off a thread's reach exactly,
-groups before the pick                      where a guard band of two groups'
-                                            largest take did
 Kill or hold of a thread                    the thread picks nothing in the two
-                                            following cycles, and it may hold
-                                            room in the second pass of its
-                                            group in the cycle it arrives
+                                            following cycles
 Change of state, limit or reserve           no thread picks in the two
                                             following cycles
+Other thread's take in the group before     a fit that passed the shared room
+the pick                                    is cut at the pick, and the thread
+                                            holds the rest of it
+Rank 1 thread's queue steering              fixed in its fit, where a second
+                                            pass could move ALU ops to the
+                                            other integer queue
+Part of a fit taken                         the next fit holds only the rest,
+                                            and that thread yields rank 0 for
+                                            one cycle
 ==========================================  ====================================
 
-The first row costs slots in steady state where a resource that is given
-back limits the rate. The second costs room only while other threads take
-more than a guard band would have held back. The table below gives the ops
-picked by ``make test-thread_sel`` (main build, seed 1) with the allowance
-of the pick cycle (revision a5dfe67) and with the pipelined allowance.
+The table below gives the ops renamed per cycle before and after the fits,
+from ``make test-top-main``, ``make test-top-edge`` and
+``make test-thread_sel`` at revisions 92fbb6a and 6f3b222. At 92fbb6a
+``mt_rate_edge`` stopped at cycle 965 on the allowance assertion of the
+thread select checker and gave no figure.
 
-=====================  ================  ================
-Test                   Pick cycle        Pipelined
-=====================  ================  ================
-``rename_rate``        5.43 per cycle    5.43 per cycle
-``random_shared``      27,835            26,510
-``r6_kill_giveback``   18,204            16,497
-``r7_credit_return``   12,875            13,472
-``stall_reasons``      6,834             7,020
-=====================  ================  ================
+==========================  ==========  ==========
+Test                        92fbb6a     6f3b222
+==========================  ==========  ==========
+``int_rate``, main          4.415       4.310
+``mt_rate``, main           4.897       4.796
+``int_rate``, edge          3.051       3.273
+``mt_rate_edge``            none        3.204
+``rename_rate``, main unit  5.43        5.34
+``rename_rate``, edge unit  not kept    3.90
+==========================  ==========  ==========
 
-The rate tests of the whole engine lose more. ``make test-top-main``
-measured 4.91 ops renamed per cycle in ``mt_rate`` against 4.96 at revision
-a5dfe67, and ``make test-top-edge`` measured 3.30 in ``mt_rate_edge``
-against 3.42. Both miss their targets either way, and which row of the
-table above costs the difference has not been isolated.
+The fits cost about 2% of the rename rate on the main build. Most of it
+comes from the rest fits and from the fixed steering of rank 1 threads.
 
 4.3 Stall Reasons
 -----------------
@@ -527,32 +549,34 @@ the thread received fewer slots than it had ops staged. A thread that is not
 active reports thread state when it has ops staged. A thread held or killed
 reports recovery, and one with nothing staged reports no ops staged. A thread
 that took every staged op reports none. Otherwise the reason is that of the
-first op not taken, in the pass that decided the thread's picks (the first
-pass for a thread without a rank), and a thread that was eligible but got no
-rank reports slots. A thread that may not pick in the two cycles after its
-kill or hold reports recovery, and in the two cycles after a change of
-configuration every thread reports slots. The reason is formed in RN1 from registers and
-is valid in the same cycle as the group. The checks of an op are ordered as
-in the table below, and the first that fails gives the reason.
+first op not taken. It is the reason of the op that ended the fit, the
+resource of the shared room that cut it at the pick, or slots where the
+rank 0 thread left too little room, and a thread that was eligible but got
+no rank reports slots. A thread whose fit was not kept reports slots, and
+recovery in the two cycles after its kill or hold. The reason is formed in
+RN1 from registers and is valid in the same cycle as the group. The checks
+of an op are ordered as in the table below, and the first that fails gives
+the reason.
 
 =====  ==================  ====================================================
 Order  Reason              The op fails when
 =====  ==================  ====================================================
 1      serialization       it is serializing and not alone with nothing in
                            flight, or it follows a serializing op
-2      branch cap          it passes the cap of 32 ops after an open branch
-                           without a checkpoint, or needs a second such branch
-3      slots               the group has no slot, lane or checkpoint left
-4      ROB                 the thread's ROB room is used up
-5      integer registers   it writes an integer register beyond the room
-6      FP registers        it writes an FP register beyond the room
-7      issue queue         one of its queue entries is beyond the room
-8      load credits        it needs a load credit beyond the room
-9      store credits       it needs a store credit beyond the room
+2      slots               the group has no slot, lane or checkpoint left, or
+                           it is a second branch of the thread without a
+                           checkpoint in the group
+3      ROB                 the thread's ROB room is used up
+4      integer registers   it writes an integer register beyond the room
+5      FP registers        it writes an FP register beyond the room
+6      issue queue         one of its queue entries is beyond the room
+7      load credits        it needs a load credit beyond the room
+8      store credits       it needs a store credit beyond the room
 =====  ==================  ====================================================
 
-The unit test ``stall_reasons`` of ``make test-thread_sel`` closes resources
-of each thread by zero limits while one thread runs free, and compares every
+The branch cap reason (10) is no longer reported. The unit test
+``stall_reasons`` of ``make test-thread_sel`` closes resources of each
+thread by zero limits while one thread runs free, and compares every
 thread's reason with this order.
 
 4.4 Thread Order and Starvation
@@ -562,23 +586,17 @@ The thread order for a group is formed in the cycle before from registered
 counts. A starving thread goes ahead of every other, the longest wait first.
 Then threads go by in-flight count times weight, then round robin. A thread
 counts a cycle of waiting when it is active, has ops staged, is not held, its
-oldest op is not held by serialization or its branch cap, and it gets no
-slot. It is starving when its wait reaches the bound in force less the thread
-count, so that it gets a slot within the bound even behind every other
-starving thread.
-
-The branch cap includes the rule that a thread renames no second branch
-without a checkpoint while one is open. A thread whose oldest op is such a
-branch waits until the open branch resolves, however long its operands take
-(a load miss, for example), and the bound does not cover that wait.
+oldest op is not held by serialization, and it gets no slot. It is starving
+when its wait reaches the bound in force less the thread count, so that it
+gets a slot within the bound even behind every other starving thread.
 
 The thread select checker asserts the bound in every test that binds it. It
-counts a thread as ready when, in addition, its oldest op fits the room that
-thread select derived from its own allowance and the free pools, because a
-pool held empty outside the engine (load and store credits not yet granted)
-is no wait of thread select. A cycle in which the thread may not pick counts
-as waiting. A bound below the thread count is checked as the thread count,
-because every thread may fill a group in turn.
+counts a thread as ready when, in addition, its oldest op fits the room of
+its fit and the shared room of the pick, because a pool held empty outside
+the engine (load and store credits not yet granted) is no wait of thread
+select. A cycle in which the thread may not pick counts as waiting. A bound
+below the thread count is checked as the thread count, because every thread
+may fill a group in turn.
 
 4.5 Timing
 ----------
