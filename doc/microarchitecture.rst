@@ -477,14 +477,15 @@ thread holds a whole fit, so rank 0 starts from a whole window when one is
 there.
 
 The allowances of ``sf_allow_if`` (section 2.3) cover the groups up to the
-one picked three cycles before they arrive. The fit stage forms the room
-that they leave after the two groups picked since, as thermometers, in the
-cycle they arrive. A thread's own takes of the cycle come off its headroom,
-its reach and the pools exactly. The take of the other thread of the
-cycle's group is not yet known, so the fit may pass the reach and the pools
-by that take. The same thermometers are registered, and at the pick they
-are shifted down by the takes of the group picked in between, which gives
-the reach and pools exactly. The pick checks every fit against them and
+one picked three cycles before they arrive. The room that they leave after
+the two groups picked since is registered as thermometers. In the next
+cycle the fit stage shifts them down by the takes of the group picked
+meanwhile and by the thread's own takes of the cycle being picked, so the
+fit of a pick starts from allowances one cycle older than the pick before
+it. The take of the other thread of the cycle's group is not yet known, so
+the fit may pass the reach and the pools by that take. At the pick the
+registered reach and pools are shifted down by the takes of the group
+picked in between, which gives them exactly. The pick checks every fit against them and
 cuts it where it passes. The takes of each group are registered per thread
 and as group sums at the pick, so every shift starts from registers.
 
@@ -496,19 +497,21 @@ segment when the rank 0 thread also opens one.
 Kill, hold and thread state arrive late. They gate a thread's pick only
 after the ranks are set, and they gate the fits one cycle earlier. A fit is
 kept for the next pick when its thread is active and neither held nor
-killed now, was neither held nor killed in the cycle before, and no state,
-limit or reserve changed in this cycle or the cycle before. The table below
+killed now, was neither held nor killed in the two cycles before, and no
+state, limit, reserve or fence changed in this cycle or the two cycles
+before. A fence counts because ``sf_dispatch`` halves the INT_B limits
+while an INT_B port is fenced. The table below
 lists what the pipelined allowance, the fits and the late gates cost
 against an allowance formed from the counts of the cycle before the pick.
 
 ==========================================  ====================================
 Event                                       Cost
 ==========================================  ====================================
-Resource given back by retire or a kill     seen by thread select two cycles
-                                            later
-Kill or hold of a thread                    the thread picks nothing in the two
-                                            following cycles
-Change of state, limit or reserve           no thread picks in the two
+Resource given back by retire or a kill     seen by thread select three
+                                            cycles later
+Kill or hold of a thread                    the thread picks nothing in the
+                                            three following cycles
+Change of state, limit, reserve or fence    no thread picks in the three
                                             following cycles
 Other thread's take in the group before     a fit that passed the shared room
 the pick                                    is cut at the pick, and the thread
@@ -538,8 +541,12 @@ Test                        92fbb6a     6f3b222
 ``rename_rate``, edge unit  not kept    3.90
 ==========================  ==========  ==========
 
-The fits cost about 2% of the rename rate on the main build. Most of it
-comes from the rest fits and from the fixed steering of rank 1 threads.
+The fits cost about 2% of the rename rate on the main build. In the unit
+test about 0.04 of the loss comes from the allowance one cycle older and
+about 0.02 from the fixed steering of rank 1 threads, and the rest from
+the rest fits. A fit formed from the allowances of its own cycle measured
+5.37 in the unit test but puts the allowance inputs ahead of the window
+checks in one cycle, and was not kept.
 
 4.3 Stall Reasons
 -----------------

@@ -216,7 +216,8 @@ module sf_thread_sel
   // same gates one cycle old. A fit starts from room registered one cycle
   // before it is formed, which is stale in the three cycles after a kill or
   // hold of its thread or a change of configuration, so no fit is kept for
-  // a pick in them.
+  // a pick in them. A fence counts as a change, because dispatch halves the
+  // INT_B limits while an INT_B port is fenced.
   logic          [NUM_THREADS-1:0]              go;
   logic          [NUM_THREADS-1:0]              open_next;
   logic          [NUM_THREADS-1:0]              open;
@@ -227,11 +228,12 @@ module sf_thread_sel
   logic                                         stale_qq;
   thread_state_e [NUM_THREADS-1:0]              state_q;
   cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] limit_q;
+  logic          [  NUM_PORTS-1:0]              fence_q;
   cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] reserve_q;
 
   always_comb begin
     stale_d = (ctl.state != state_q) || (ctl.limit != limit_q) || (ctl.reserve != reserve_q) ||
-              (ctl.init != '0);
+              (ctl.fence != fence_q) || (ctl.init != '0);
     for (int t = 0; t < NUM_THREADS; t++) begin
       go[t]        = active[t] && !recov.hold[t] && !kill.valid[t];
       open_next[t] = go[t] && !recov_q[t] && !recov_qq[t] && !stale_d && !stale_q && !stale_qq;
@@ -494,7 +496,6 @@ module sf_thread_sel
   logic    [NUM_THREADS-1:0]            first_q;
   logic    [NUM_THREADS-1:0]            second_q;
   num_t                                 shift_q;
-  logic    [  NUM_PORTS-1:0]            fence_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
