@@ -659,3 +659,9 @@ number of a staging buffer (3,452 ps). Registering the sum of the group's
 takes at the pick, as the sum of the rank 0 thread's use and the rank 1
 thread's use, removes the sum from the start of the cycle. It has not been
 measured yet.
+
+Revision 7cb5474 forms the fits one cycle ahead (sections 4.1 and 4.2), so
+the pick cycle holds only the shared-room check, the rank select and the
+slot assignment. Its ``make synth-thread_sel`` with two cores was stopped
+by its limit of 3,600 s while abc mapped the top module, on a machine whose
+load average stayed near 35 on eight cores, so it gives no figure yet.
