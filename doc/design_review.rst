@@ -86,9 +86,15 @@ The table below lists the findings of the first review.
      - A backward walk of 300 ops keeps its thread from renaming for up to
        150 cycles.
      - Medium
-     - At most 32 ops are renamed past an unresolved branch without a
-       checkpoint, and backward walks go first.
-     - ``test-thread_sel`` scenario ``branch_cap``, top-level ``branch_walk``, ``moves_walk`` and ``calls_walk``, and with several threads walking at once ``mt_walk`` and ``mt_walk_traps`` (rename wait of every thread measured)
+     - Backward walks go first. The cap of 32 ops past an unresolved branch
+       without a checkpoint was removed, because the thread behind it waited
+       on the branch's operands past the 32-cycle bound, so a walk can again
+       reach back as far as the thread's ROB limit. The walk holds only the
+       mispredicted thread. Open: no test bounds the walk time.
+     - ``test-thread_sel`` scenario ``branch_cap`` (branches renamed past an
+       open branch without a checkpoint), top-level ``branch_walk``,
+       ``moves_walk``, ``calls_walk``, ``mt_walk``, ``mt_walk_traps`` and
+       ``mt_branch_cap*`` (rename wait of every thread measured)
    * - R10
      - An older checkpointed branch resolves during a younger backward walk,
        and the following forward walk releases walked entries again.

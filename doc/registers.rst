@@ -404,8 +404,8 @@ Index       Counts
 
 The stall reasons are numbered as follows: 1 no ops staged, 2 ROB, 3
 integer registers, 4 FP registers, 5 issue queue, 6 load credits, 7 store
-credits, 8 serialization, 9 recovery, 10 branch cap, 11 slots, 12 thread
-state. Other indices are unmapped.
+credits, 8 serialization, 9 recovery, 11 slots, 12 thread state. Index 10
+is reserved and reads zero. Other indices are unmapped.
 
 A thread counts at most one stall reason per cycle, the first reason for
 which it received fewer rename slots than it had ops staged. The rules
@@ -415,10 +415,12 @@ below are applied in order:
 * a thread that is held for recovery or killed counts reason 9;
 * a thread with nothing staged counts reason 1;
 * a thread that took every op it had staged counts nothing;
-* otherwise the reason is that of the first staged op not taken, in the
-  selection pass that decided the thread's picks (the first pass for a
-  thread without a rank), and a thread that could take slots but was given
-  no rank counts reason 11.
+* otherwise the reason is that of the first staged op not taken: the check
+  that ended the thread's fit, the resource of the shared room that cut it
+  at the pick, or reason 11 where the thread of rank 0 left too little room;
+  a thread that could take slots but was given no rank, or whose fit was not
+  kept, counts reason 11, and reason 9 in the two cycles after its kill or
+  hold.
 
 The checks of one op are made in the order below, and the first that fails
 gives the reason.
@@ -428,15 +430,13 @@ Order  Reason  Name                 The op fails when
 =====  ======  ===================  ==============================================
 1      8       serialization        it is serializing and not alone with nothing
                                     in flight, or it follows a serializing op
-2      10      branch cap           it passes the cap of 32 ops after an open
-                                    branch without a checkpoint, or needs a
-                                    second such branch
-3      11      slots                the group has no slot, lane or checkpoint
-                                    left
-4      2       ROB                  the thread's ROB room is used up
-5      3       integer registers    it writes an integer register beyond the room
-6      4       FP registers         it writes an FP register beyond the room
-7      5       issue queue          one of its queue entries is beyond the room
-8      6       load credits         it needs a load credit beyond the room
-9      7       store credits        it needs a store credit beyond the room
+2      11      slots                the group has no slot, lane or checkpoint
+                                    left, or it is a second branch of the
+                                    thread without a checkpoint in the group
+3      2       ROB                  the thread's ROB room is used up
+4      3       integer registers    it writes an integer register beyond the room
+5      4       FP registers         it writes an FP register beyond the room
+6      5       issue queue          one of its queue entries is beyond the room
+7      6       load credits         it needs a load credit beyond the room
+8      7       store credits        it needs a store credit beyond the room
 =====  ======  ===================  ==============================================

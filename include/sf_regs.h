@@ -105,7 +105,7 @@
 #define SF_STALL_STQ          7u
 #define SF_STALL_SERIAL       8u
 #define SF_STALL_RECOV        9u
-#define SF_STALL_BRCAP        10u
+#define SF_STALL_BRCAP        10u  /* reserved, reads zero */
 #define SF_STALL_SLOTS        11u
 #define SF_STALL_STATE        12u
 

@@ -585,8 +585,6 @@ module sf_cov_points
     stall_read[8]);
   stall_recovery: cover property (@(posedge clk) disable iff (!rst_n)
     stall_read[9]);
-  stall_branch_cap: cover property (@(posedge clk) disable iff (!rst_n)
-    stall_read[10]);
   stall_slots: cover property (@(posedge clk) disable iff (!rst_n)
     stall_read[11]);
   stall_thread_state: cover property (@(posedge clk) disable iff (!rst_n)
