@@ -18,6 +18,7 @@ rtl/if/sf_stat_if.sv
 rtl/if/sf_thr_if.sv
 rtl/if/sf_ts_if.sv
 rtl/units/sf_thread_sel_pkg.sv
+rtl/units/sf_busy_wake_pkg.sv
 rtl/units/sf_busy_bank.sv
 rtl/units/sf_busy_read.sv
 rtl/units/sf_busy_table.sv
@@ -36,11 +37,12 @@ rtl/units/sf_dispatch_ds.sv
 rtl/units/sf_partition.sv
 rtl/units/sf_freelist_read.sv
 rtl/units/sf_freelist_count.sv
-rtl/units/sf_freelist_slots.sv
+rtl/units/sf_freelist_bank.sv
 rtl/units/sf_freelist_file.sv
 rtl/units/sf_freelist.sv
 rtl/units/sf_iq_age.sv
 rtl/units/sf_iq_pick.sv
+rtl/units/sf_iq_issue.sv
 rtl/units/sf_iq_free.sv
 rtl/units/sf_iq_lane.sv
 rtl/units/sf_iq_src.sv
@@ -54,6 +56,7 @@ rtl/units/sf_rob_bank.sv
 rtl/units/sf_rob_entries.sv
 rtl/units/sf_rob_segs.sv
 rtl/units/sf_rob_retire.sv
+rtl/units/sf_rob_cmt_table.sv
 rtl/units/sf_rob_cmt.sv
 rtl/units/sf_rob_recov.sv
 rtl/units/sf_rob_walk.sv
@@ -63,4 +66,5 @@ rtl/units/sf_thread_sel.sv
 rtl/units/sf_thread_sel_prio.sv
 rtl/units/sf_thread_sel_run.sv
 rtl/units/sf_thread_sel_stage.sv
+rtl/units/sf_thread_sel_fit.sv
 rtl/top/sf_engine.sv
