@@ -13,6 +13,11 @@ PROG_NAMES  := $(sort $(basename $(notdir $(filter-out %/crt0.S,\
                  $(wildcard $(PROG_SRC)/*.c $(PROG_SRC)/*.S)))))
 PROG_TRACES := $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(PROG_NAMES)))
 TRACE_TOOL  := $(PROG_DIR)/sf_commit_trace
+MIX_TOOL    := $(PROG_DIR)/sf_class_mix
+
+# Rate kernel sets, thread 0 first
+RATE_SET_A  := kern_checksum kern_sort kern_string kern_chase
+RATE_SET_B  := mix_copy mix_matrix mix_parse mix_tree
 
 RV_CFLAGS   := -march=rv64gc -mabi=lp64d -nostdlib -static -O2 -ffreestanding \
                -fno-math-errno -fno-tree-loop-distribute-patterns \
@@ -22,7 +27,7 @@ RV_CFLAGS   := -march=rv64gc -mabi=lp64d -nostdlib -static -O2 -ffreestanding \
 # comes before every instruction that executes.
 QEMU_FLAGS  := -one-insn-per-tb -d cpu,fpu,nochain
 
-.PHONY: programs programs-tools
+.PHONY: programs programs-tools class-mix
 .SECONDARY:
 
 programs: programs-tools $(PROG_TRACES)
@@ -59,3 +64,18 @@ $(PROG_DIR)/%.qlog: $(PROG_DIR)/%.elf
 $(PROG_DIR)/%.trace: $(PROG_DIR)/%.qlog $(PROG_DIR)/%.elf $(TRACE_TOOL)
 	$(TRACE_TOOL) $(PROG_DIR)/$*.elf $< $@.tmp
 	mv $@.tmp $@
+
+# -----------------------------------------------------------------------------
+# Class mix of the rate kernel sets
+# -----------------------------------------------------------------------------
+$(MIX_TOOL): dv/scripts/sf_class_mix.c dv/model/sf_rv.c dv/model/sf_rv.h | programs-tools
+	@mkdir -p $(@D)
+	$(HOST_CC) -std=gnu11 -O2 -Wall -Idv/model dv/scripts/sf_class_mix.c dv/model/sf_rv.c -lm -o $@
+
+# The edge build runs the first two programs of a set
+class-mix: $(MIX_TOOL) $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(RATE_SET_A) $(RATE_SET_B)))
+	@$(MIX_TOOL) main $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(RATE_SET_A)))
+	@$(MIX_TOOL) edge $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(wordlist 1,2,$(RATE_SET_A))))
+	@$(MIX_TOOL) main $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(RATE_SET_B)))
+	@$(MIX_TOOL) edge $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(wordlist 1,2,$(RATE_SET_B))))
+	@$(MIX_TOOL) edge $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(wordlist 3,4,$(RATE_SET_B))))
