@@ -67,6 +67,7 @@ typedef struct {
   long          stat_moves_elim;
   long          stat_moves_ckpt;
   long          stat_zero_idioms;
+  long          stat_fallbacks;
 } thread_t;
 
 static struct {
@@ -316,8 +317,10 @@ static void restart_thread(thread_t *t)
 // Called after every reset of the engine: the program starts again
 void sfm_reset(void)
 {
-  for (int tid = 0; tid < m.threads; tid++)
+  for (int tid = 0; tid < m.threads; tid++) {
     restart_thread(&m.thread[tid]);
+    m.thread[tid].stat_fallbacks = 0;
+  }
   memset(m.prf, 0, sizeof m.prf);
   memset(m.owner, 0xff, sizeof m.owner);
   memset(m.credit, 0, sizeof m.credit);
@@ -921,10 +924,25 @@ void sfm_branch_ckpt(int tid, int seq, int ckpt_valid)
 
   if (!seq_in_flight(t, (uint32_t)seq & m.seq_mask) || !op->valid) return;
   if (ckpt_valid) op->ckpt_seen = 1;
+
+  // Every packet of a branch shows the checkpoint it took at rename
+  if (op->branch_uid && !op->ckpt_counted) {
+    op->ckpt_counted = 1;
+    if (!ckpt_valid) t->stat_fallbacks++;
+  }
   if (op->branch_uid) {
     branch_state_t *b = &m.branch_state[op->branch_uid % SFM_BRANCH_STATES];
     if (b->uid == op->branch_uid) b->state = ckpt_valid ? BR_CKPT : BR_NONE;
   }
+}
+
+// Branches whose packets showed no checkpoint, since the last reset. The
+// count equals the engine's fallback counter while no op of the thread is
+// killed, since every renamed branch then issues.
+int sfm_fallbacks(int tid)
+{
+  if (tid < 0 || tid >= m.threads) return 0;
+  return (int)m.thread[tid].stat_fallbacks;
 }
 
 // =============================================================================

@@ -72,6 +72,7 @@ typedef struct {
   int       before_mispredict;  // older than a branch that mispredicted on its checkpoint
   int       resolved;           // a branch resolution named the op
   int       ckpt_seen;          // a packet of the branch carried a checkpoint
+  int       ckpt_counted;       // the branch's first packet was counted
   long      resolved_at;        // cycle of the branch resolution
   long long branch_uid;         // branch number for the wait monitor, 0 for none
   long      issued_at[2];       // cycle of the latest packet of each part

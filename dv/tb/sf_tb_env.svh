@@ -28,6 +28,8 @@ class sf_tb_env;
   localparam int          ST_CREDIT_RES      = 5;
   localparam int          COUNT_RENAMED      = 0;
   localparam int          COUNT_RETIRED      = 1;
+  localparam int          COUNT_REPLAYED     = 2;
+  localparam int          COUNT_FALLBACK     = 3;
   localparam int          COUNT_STALL        = 16;
   localparam int          STALL_REASONS      = 12;
   localparam logic [31:0] ID_VALUE           = 32'h5346534D;
@@ -514,6 +516,13 @@ class sf_tb_env;
       apb.push(1'b0, base + 4 * COUNT_RETIRED, '0, 1'b1, 32'(state.retired[t]));
       if (state.kills[t] == 0)
         apb.push(1'b0, base + 4 * COUNT_RENAMED, '0, 1'b1, 32'(state.accepted[t]));
+
+      // Every renamed op of a thread without kills issued, so each replayed
+      // issue and each branch packet without a checkpoint was seen
+      if (cfg.count_exact && state.kills[t] == 0) begin
+        apb.push(1'b0, base + 4 * COUNT_REPLAYED, '0, 1'b1, 32'(units.replays_of[t]));
+        apb.push(1'b0, base + 4 * COUNT_FALLBACK, '0, 1'b1, 32'(sfm_fallbacks(t)));
+      end
       for (int r = 0; r < NUM_RES; r++)
         if (r != ROB_RES) apb.push(1'b0, OCC_BASE + THREAD_STRIDE * t + 4 * r, '0, 1'b1, '0);
     end

@@ -40,6 +40,7 @@ class sf_tb_exec;
 
   longint          issues;
   longint          replays;
+  longint          replays_of [NUM_THREADS];
   longint          drops_shadow;
   longint          drops_kill;
   longint          stale_shadow;
@@ -79,6 +80,7 @@ class sf_tb_exec;
     fdiv_busy      = null;
     issues         = 0;
     replays        = 0;
+    foreach (replays_of[t]) replays_of[t] = 0;
     drops_shadow   = 0;
     drops_kill     = 0;
     stale_shadow   = 0;
@@ -287,7 +289,10 @@ class sf_tb_exec;
                       k.dst.valid, k.dst.tag.fp, int'(k.dst.tag.preg));
     if (op.id < 0) return;
     op.exc = sfm_rec_exc(op.id);
-    if (sfm_rec_replay(op.id)) replays++;
+    if (sfm_rec_replay(op.id)) begin
+      replays++;
+      replays_of[op.tid]++;
+    end
 
     if (shadow_killed(op)) begin
       drops_shadow++;

@@ -19,6 +19,7 @@ class sf_tb_reconfig;
   localparam logic [11:0] WEIGHT_ADDR       = 12'h038;
   localparam logic [11:0] STARVE_ADDR       = 12'h03C;
   localparam logic [11:0] WEIGHT_LIVE_ADDR  = 12'h040;
+  localparam logic [11:0] THREAD_REQ_ADDR   = 12'h048;
   localparam logic [11:0] LIMIT_BASE        = 12'h200;
   localparam logic [11:0] RESERVE_BASE      = 12'h240;
   localparam logic [11:0] LIMIT_LIVE_BASE   = 12'h400;
@@ -37,6 +38,12 @@ class sf_tb_reconfig;
   localparam int ST_OFFLINE = 0;
   localparam int ST_ACTIVE  = 1;
   localparam int ST_PARKED  = 3;
+
+  localparam logic [31:0] STATUS_BUSY  = 32'h1;
+  localparam logic [31:0] STATUS_MODE  = 32'h2;
+  localparam int          REQ_PARK_ACK    = 8;
+  localparam int          REQ_OFFLINE     = 16;
+  localparam int          REQ_OFFLINE_ACK = 24;
 
   localparam int RES_ROB  = 0;
   localparam int RES_IREG = 1;
@@ -162,6 +169,13 @@ class sf_tb_reconfig;
   int              walk_kills;
   int              walk_kills_min;
   int              round_count;
+  sf_tb_apb_xfer   state_poll;
+  sf_tb_apb_xfer   req_poll;
+  int              state_samples;
+  int              req_samples;
+  longint          park_set_at;
+  int              status_reads;
+  int              busy_seen;
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_apb apb);
     this.vif   = vif;
@@ -1305,6 +1319,255 @@ class sf_tb_reconfig;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Offline thread brought back with park_req high
+  // ---------------------------------------------------------------------------
+  // The thread must go from OFFLINE to PARKED with no cycle in ACTIVE, so
+  // in_ready stays low until park_req falls. park_req rises a varied number
+  // of cycles before offline_req falls, or in the same cycle.
+  function int park_lead();
+    int leads [4] = '{40, 1, 0, 120};
+    return leads[round % 4];
+  endfunction
+
+  function logic [31:0] req_word(int t, bit park, bit park_ack, bit offline, bit offline_ack);
+    return (32'(park) << t) | (32'(park_ack) << (REQ_PARK_ACK + t)) |
+           (32'(offline) << (REQ_OFFLINE + t)) | (32'(offline_ack) << (REQ_OFFLINE_ACK + t));
+  endfunction
+
+  // The model takes the thread back at once, and the front end holds its
+  // ops until the unpark
+  function void thread_back_parked(int t);
+    restarted[t] = tb_cycle;
+    state.restart(t);
+    sfm_ctl_online(t);
+    state.running[t]    = 1'b1;
+    state.hold[t]       = 1'b1;
+    first_ready[t]      = 1'b0;
+    accept_off_at[t]    = -1;
+    state.may_accept[t] = 1'b0;
+  endfunction
+
+  // THREAD_STATE may show the thread OFFLINE or PARKED only
+  function void watch_state(int t, bit again);
+    if (vif.in_ready[t])
+      tb_error($sformatf("in_ready[%0d] high while thread %0d leaves OFFLINE with park_req high",
+                         t, t));
+    if (state_poll == null) begin
+      if (again) state_poll = apb.read(THREAD_STATE_ADDR);
+      return;
+    end
+    if (!state_poll.done) return;
+    state_samples++;
+    if (!(int'(state_poll.rdata[4*t +: 4]) inside {ST_OFFLINE, ST_PARKED}))
+      tb_error($sformatf("THREAD_STATE shows thread %0d in state %0d while it leaves OFFLINE with park_req high",
+                         t, state_poll.rdata[4*t +: 4]));
+    state_poll = null;
+  endfunction
+
+  function void run_offline_hold_park();
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (round >= rounds(8)) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        target = 1 + round % (NUM_THREADS - 1);
+        apb.push(1'b1, CTRL_ADDR, 32'(round % 2));
+        request_offline(target);
+        phase = 1;
+      end
+      1: begin
+        if (!vif.offline_ack[target]) return;
+        end_change(current);
+        if (sfm_ctl_stop_pending(target))
+          tb_error($sformatf("thread %0d went offline without its flush kill", target));
+        thread_gone(target);
+        check_released(target);
+        expect_read(THREAD_REQ_ADDR, req_word(target, 1'b0, 1'b0, 1'b1, 1'b1));
+        wait_until  = tb_cycle + 200;
+        req_poll    = null;
+        park_set_at = -1;
+        phase       = 2;
+      end
+      2: begin
+        if (vif.in_ready[target]) tb_error($sformatf("in_ready[%0d] high while offline", target));
+        if (park_set_at < 0 && tb_cycle >= wait_until - park_lead()) begin
+          set_park(target, 1'b1);
+          park_set_at = tb_cycle;
+        end
+
+        // Both requests live before the return, once both are registered
+        if (park_set_at >= 0 && req_poll == null && apb.idle() &&
+            tb_cycle >= park_set_at + 3 && tb_cycle + 4 < wait_until)
+          req_poll = apb.read(THREAD_REQ_ADDR);
+        if (tb_cycle < wait_until) return;
+        set_park(target, 1'b1);
+        thread_back_parked(target);
+        set_offline(target, 1'b0);
+        current    = begin_change(CH_ONLINE, NUM_THREADS'(1) << target);
+        state_poll = null;
+        phase      = 3;
+      end
+      3: begin
+        watch_state(target, 1'b1);
+        if (!vif.park_ack[target]) return;
+        end_change(current);
+        if (req_poll != null) begin
+          req_samples++;
+          if (!req_poll.done || req_poll.rdata !== req_word(target, 1'b1, 1'b0, 1'b1, 1'b1))
+            tb_error($sformatf("THREAD_REQ 0x%08h with park and offline requested for thread %0d, expected 0x%08h",
+                               req_poll.rdata, target, req_word(target, 1'b1, 1'b0, 1'b1, 1'b1)));
+        end
+        wait_until = tb_cycle + 300;
+        phase      = 4;
+      end
+      4: begin
+        // Settled in PARKED with nothing held
+        watch_state(target, 1'b0);
+        if (state_poll != null || !apb.idle()) return;
+        expect_read(THREAD_STATE_ADDR, thread_state_word(mode) & ~(32'hf << (4 * target)) |
+                    (32'(ST_PARKED) << (4 * target)));
+        expect_read(THREAD_REQ_ADDR, req_word(target, 1'b1, 1'b1, 1'b0, 1'b0));
+        check_released(target);
+        phase = 5;
+      end
+      5: begin
+        if (vif.in_ready[target]) tb_error($sformatf("in_ready[%0d] high while parked", target));
+        if (tb_cycle < wait_until) return;
+        request_unpark(target);
+        current = begin_change(CH_UNPARK, NUM_THREADS'(1) << target);
+        phase   = 6;
+      end
+      6: begin
+        if (vif.park_ack[target]) return;
+        end_change(current);
+        round++;
+        wait_until = tb_cycle + 600;
+        phase      = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Status and fence state under traffic
+  // ---------------------------------------------------------------------------
+  // STATUS read in the setup phase right after an accepted MODE or FENCE
+  // write shows the change, and the FENCE_STATE of a fenced port is set
+  // exactly when its busy flag is clear. Busy flags of open ports must be
+  // seen set at least once under traffic.
+  function logic [31:0] fence_port();
+    return EDGE_BUILD ? 32'h002 : 32'h004;
+  endfunction
+
+  // The fence bit and the busy flag of one port may be one cycle apart while
+  // a fence takes hold, so they are compared only once it has
+  function void check_fence_state(sf_tb_apb_xfer x, logic [31:0] fenced, bit settled);
+    logic [15:0] done_bits = x.rdata[15:0];
+    logic [15:0] busy_bits = x.rdata[31:16];
+    status_reads++;
+    if ((done_bits & ~fenced[15:0]) != '0)
+      tb_error($sformatf("FENCE_STATE 0x%08h shows a fence on a port not fenced (FENCE 0x%03h)",
+                         x.rdata, fenced));
+    if (settled && (done_bits & busy_bits) != '0)
+      tb_error($sformatf("FENCE_STATE 0x%08h shows a fenced port with its busy flag set", x.rdata));
+    if ((busy_bits & ~fenced[15:0]) != '0) busy_seen++;
+  endfunction
+
+  function void run_status();
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (round >= 2) begin
+          phase = 4;
+          return;
+        end
+
+        // Mode down then up, with STATUS read in the next setup phase
+        expect_read(STATUS_ADDR, '0);
+        write_mode((round == 0) ? NUM_THREADS / 2 : NUM_THREADS);
+        expect_read(STATUS_ADDR, STATUS_BUSY | STATUS_MODE);
+        phase = 1;
+      end
+      1: begin
+        if (!last.done || !wait_settled()) return;
+        mode_settled();
+        expect_read(STATUS_ADDR, '0);
+        round++;
+        wait_until = tb_cycle + 600;
+        phase      = 0;
+      end
+      4: begin
+        if (tb_cycle < wait_until) return;
+        expect_read(STATUS_ADDR, '0);
+        last    = apb.write(FENCE_ADDR, fence_port());
+        expect_read(STATUS_ADDR, STATUS_BUSY | 32'h4);
+        current = begin_change(CH_FENCE, '0);
+        phase   = 5;
+      end
+      5: begin
+        // FENCE_STATE while the fence takes hold
+        if (state_poll == null) state_poll = apb.read(FENCE_STATE_ADDR);
+        else if (state_poll.done) begin
+          check_fence_state(state_poll, fence_port(), 1'b0);
+          state_poll = null;
+        end
+        if (!last.done || !wait_settled()) return;
+        end_change(current, settled_at);
+        apb.push_xfer(masked_read(FENCE_STATE_ADDR, fence_port(), 32'h0000ffff | (fence_port() << 16)));
+        wait_until = tb_cycle + 800;
+        state_poll = null;
+        phase      = 6;
+      end
+      6: begin
+        // Fenced and idle, then open again
+        if (state_poll == null) state_poll = apb.read(FENCE_STATE_ADDR);
+        else if (state_poll.done) begin
+          check_fence_state(state_poll, fence_port(), 1'b1);
+          if ((state_poll.rdata & fence_port()) == '0)
+            tb_error($sformatf("FENCE_STATE 0x%08h: the fenced port no longer shows its fence",
+                               state_poll.rdata));
+          state_poll = null;
+        end
+        if (tb_cycle < wait_until || state_poll != null) return;
+        last    = apb.write(FENCE_ADDR, '0);
+        current = begin_change(CH_UNFENCE, '0);
+        phase   = 7;
+      end
+      7: begin
+        if (!last.done || !wait_settled()) return;
+        end_change(current, settled_at);
+        apb.push_xfer(masked_read(FENCE_STATE_ADDR, '0, 32'h0000ffff));
+        wait_until = tb_cycle + 800;
+        phase      = 8;
+      end
+      8: begin
+        if (state_poll == null) state_poll = apb.read(FENCE_STATE_ADDR);
+        else if (state_poll.done) begin
+          check_fence_state(state_poll, '0, 1'b1);
+          state_poll = null;
+        end
+        if (tb_cycle < wait_until || state_poll != null || !apb.idle()) return;
+        finished = 1'b1;
+        phase    = 9;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function sf_tb_apb_xfer masked_read(logic [11:0] addr, logic [31:0] value, logic [31:0] mask);
+    sf_tb_apb_xfer x = new();
+    x.write       = 1'b0;
+    x.addr        = addr;
+    x.check       = 1'b1;
+    x.expect_data = value;
+    x.check_mask  = mask;
+    return x;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Hooks
   // ---------------------------------------------------------------------------
   function void step();
@@ -1341,6 +1604,8 @@ class sf_tb_reconfig;
       "busy":           run_busy();
       "pool":           run_pool();
       "offline_park":   run_offline_to_park();
+      "offline_hold_park": run_offline_hold_park();
+      "status":         run_status();
       default: begin
         tb_error($sformatf("unknown reconfiguration scenario '%s'", scenario));
         finished = 1'b1;
@@ -1429,6 +1694,16 @@ class sf_tb_reconfig;
       $display("MEASURE %s %s active_int_occupancy_max %0d of %0d", cfg.test_name, build,
                occ_max_sum, pool(RES_IREG));
     if (scenario == "fence" && ports_fenced == 0) tb_error("no port was fenced");
+    if (scenario == "offline_hold_park") begin
+      $display("MEASURE %s %s thread_state_samples_on_return %0d thread_req_samples %0d",
+               cfg.test_name, build, state_samples, req_samples);
+      if (state_samples == 0) tb_error("THREAD_STATE was never read while a thread returned");
+    end
+    if (scenario == "status") begin
+      $display("MEASURE %s %s fence_state_reads %0d open_port_busy_reads %0d", cfg.test_name,
+               build, status_reads, busy_seen);
+      if (busy_seen == 0) tb_error("no FENCE_STATE read showed the busy flag of an open port");
+    end
     if (!finished) tb_error($sformatf("reconfiguration scenario '%s' did not finish", scenario));
   endfunction
 

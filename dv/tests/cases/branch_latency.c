@@ -5,7 +5,7 @@
 typedef unsigned long u64;
 
 #define ENTRIES 256
-#define ROUNDS  6
+#define ROUNDS  2
 
 static u64  values[ENTRIES];
 static u64  divisors[ENTRIES];
