@@ -16,7 +16,8 @@
 // The branch cap cannot be judged when the cycle is seen, because a branch
 // shows whether it holds a checkpoint only when it issues. A cycle at a
 // possible cap is therefore kept back until its branches have issued, and
-// is left out only when the cap really held.
+// is left out only when the cap really held. With +judge_cap a wait at the
+// cap counts like any other.
 class sf_tb_wait_cycle;
 
   longint cycle;
@@ -168,7 +169,7 @@ class sf_tb_starve;
         skip(t, SKIP_CREDIT);
         continue;
       end
-      if (flags & WAIT_CAP_FULL) begin
+      if ((flags & WAIT_CAP_FULL) && !cfg.judge_cap) begin
         skip(t, SKIP_CAP);
         continue;
       end
@@ -248,7 +249,7 @@ class sf_tb_starve;
       if (cfg.wait_trace == tid)
         $display("[tb] cycle %0d: thread %0d wait of cycle %0d judged %s", tb_cycle, tid,
                  entry.cycle, cap > 0 ? "at its branch cap" : "a wait");
-      if (cap > 0) begin
+      if (cap > 0 && !cfg.judge_cap) begin
         skipped[tid][SKIP_CAP]++;
         count(tid, 1'b0, entry.cycle);
       end else begin
