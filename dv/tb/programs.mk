@@ -79,3 +79,26 @@ class-mix: $(MIX_TOOL) $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(RATE_SET_A)
 	@$(MIX_TOOL) main $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(RATE_SET_B)))
 	@$(MIX_TOOL) edge $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(wordlist 1,2,$(RATE_SET_B))))
 	@$(MIX_TOOL) edge $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(wordlist 3,4,$(RATE_SET_B))))
+
+# The same over the ops each thread renamed up to the end of its rate
+# window, with the counts read from the logs of the rate tests
+MIX_RUNS := "main mt_rate $(RATE_SET_A)" \
+            "edge mt_rate_edge $(wordlist 1,2,$(RATE_SET_A))" \
+            "main mt_rate_mix $(RATE_SET_B)" \
+            "edge mt_rate_mix_edge $(wordlist 1,2,$(RATE_SET_B))" \
+            "edge mt_rate_mix_edge_b $(wordlist 3,4,$(RATE_SET_B))"
+
+.PHONY: class-mix-window
+class-mix-window: $(MIX_TOOL)
+	@for run in $(MIX_RUNS); do \
+	  set -- $$run; build=$$1; test=$$2; shift 2; \
+	  log=$(BUILD_DIR)/dv/top_$$build/logs/$$test.log; \
+	  [ -f $$log ] || { echo "class-mix-window: no log $$log" >&2; exit 1; }; \
+	  args=""; thread=0; \
+	  for prog in "$$@"; do \
+	    ops=$$(sed -n "s/^MEASURE $$test $$build thread$${thread}_accepted \([0-9]*\) .*/\1/p" $$log); \
+	    [ -n "$$ops" ] || { echo "class-mix-window: no count of thread $$thread in $$log" >&2; exit 1; }; \
+	    args="$$args $(PROG_DIR)/$$prog.trace:$$ops"; thread=$$((thread + 1)); \
+	  done; \
+	  echo "$$test"; $(MIX_TOOL) $$build $$args || exit 1; \
+	done
