@@ -522,6 +522,8 @@ class sf_tb_env;
       if (cfg.count_exact && state.kills[t] == 0) begin
         apb.push(1'b0, base + 4 * COUNT_REPLAYED, '0, 1'b1, 32'(units.replays_of[t]));
         apb.push(1'b0, base + 4 * COUNT_FALLBACK, '0, 1'b1, 32'(sfm_fallbacks(t)));
+        $display("MEASURE %s %s thread%0d_expected_replayed %0d fallbacks %0d", cfg.test_name,
+                 EDGE_BUILD ? "edge" : "main", t, units.replays_of[t], sfm_fallbacks(t));
       end
       for (int r = 0; r < NUM_RES; r++)
         if (r != ROB_RES) apb.push(1'b0, OCC_BASE + THREAD_STRIDE * t + 4 * r, '0, 1'b1, '0);
