@@ -46,6 +46,7 @@ class sf_tb_cfg;
   bit     verbose        = 1'b0;
   bit     steer          = 1'b0;            // time exception kills against mispredict kills
   int     steer_max      = 400;             // longest hold of a steered refill
+  bit     steer_all      = 1'b0;            // after the first mix, aim kills at every thread only
   int     expect_mix     = 0;               // coincident kills the test must see
   int     expect_all     = 0;
   bit     steer_miss     = 1'b0;            // loads flushed in the next cycle miss
@@ -114,6 +115,7 @@ class sf_tb_cfg;
     verbose        = $test$plusargs("verbose");
     steer          = $test$plusargs("steer");
     void'($value$plusargs("steer_max=%d", steer_max));
+    steer_all      = $test$plusargs("steer_all");
     void'($value$plusargs("expect_mix=%d", expect_mix));
     void'($value$plusargs("expect_all=%d", expect_all));
     steer_miss     = $test$plusargs("steer_miss");

@@ -622,6 +622,9 @@ class sf_tb_env;
              units.mix_cycles);
     $display("MEASURE %s %s all_thread_kill_cycles %0d", cfg.test_name, build,
              units.all_kill_cycles);
+    if (cfg.steer_all)
+      $display("MEASURE %s %s all_thread_kill_aims %0d", cfg.test_name, build,
+               units.all_kill_aims);
     $display("MEASURE %s %s miss_flush_cycles %0d", cfg.test_name, build,
              units.miss_flush_cycles);
     for (int t = 0; t < NUM_THREADS; t++) moves += sfm_moves_across_mispredict(t);

@@ -66,6 +66,7 @@ class sf_tb_exec;
   longint          forced_mispredicts;
   longint          mix_cycles;
   longint          all_kill_cycles;
+  longint          all_kill_aims;
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_lsq lsq);
     this.vif = vif;
@@ -97,6 +98,7 @@ class sf_tb_exec;
     forced_mispredicts = 0;
     mix_cycles         = 0;
     all_kill_cycles    = 0;
+    all_kill_aims      = 0;
     miss_flush_cycles  = 0;
     held_pair_cycles   = 0;
     foreach (mispredict_kill_at[t]) mispredict_kill_at[t] = -1;
@@ -372,6 +374,10 @@ class sf_tb_exec;
     end
     if (steer_delay > BRANCH_TO_KILL || held_count == 0) return;
     release_at = tb_cycle + BRANCH_TO_KILL - steer_delay;
+    if (cfg.steer_all && mix_cycles > 0) begin
+      aim_all(held, release_at);
+      return;
+    end
 
     // One branch per thread without a held load
     foreach (new_branches[i]) begin
@@ -395,6 +401,43 @@ class sf_tb_exec;
     foreach (held[t])
       if (held[t] != null && steered_count_at(release_at) < NUM_LD_PORTS)
         release_refill(held[t], release_at);
+    cfg.state.steer_kill_at = tb_cycle + BRANCH_TO_KILL;
+  endfunction
+
+  // Every thread at once. Held loads take the free refill lanes, and each
+  // thread left over needs a branch on its port now, a held thread's own
+  // younger branch included. Loads stay held until such a set comes up, or
+  // until their hold runs out.
+  function void aim_all(sf_tb_op held [NUM_THREADS], longint release_at);
+    sf_tb_op pick [NUM_THREADS];
+    bit      released [NUM_THREADS];
+    int      lanes   = NUM_LD_PORTS - steered_count_at(release_at);
+    int      covered = 0;
+
+    foreach (held[t]) begin
+      pick[t]     = null;
+      released[t] = held[t] != null && lanes > 0;
+      if (released[t]) begin
+        lanes--;
+        covered++;
+      end
+    end
+    foreach (new_branches[i]) begin
+      sf_tb_op b = new_branches[i];
+      if (!released[b.tid] && pick[b.tid] == null && b.id >= 0) begin
+        pick[b.tid] = b;
+        covered++;
+      end
+    end
+    if (covered < cfg.state.mode) return;
+
+    all_kill_aims++;
+    foreach (pick[t])
+      if (pick[t] != null && !sfm_rec_mispredict(pick[t].id) &&
+          sfm_force_mispredict(pick[t].id))
+        forced_mispredicts++;
+    foreach (held[t])
+      if (released[t]) release_refill(held[t], release_at);
     cfg.state.steer_kill_at = tb_cycle + BRANCH_TO_KILL;
   endfunction
 
