@@ -34,6 +34,8 @@ class sf_tb_cfg;
   int     rate_min       = -1;              // renamed ops per thousand cycles, -1 for no check
   int     window_min     = 0;               // shortest rate window in cycles
   bit     read_stalls    = 1'b0;            // read the stall-reason counters at the window end
+  bit     count_exact    = 1'b0;            // replay and fallback counters checked by value
+  bit     judge_cap      = 1'b0;            // waits at the branch cap count against the bound
   bit     window_stop    = 1'b0;            // end the test once the window is window_min long
   string  stall_expect   = "";              // per thread: 0 no check, 1 idle, 2-7 held reason
   int     stall_span     = 4000;            // cycles between the two stall-counter reads
@@ -44,6 +46,7 @@ class sf_tb_cfg;
   bit     verbose        = 1'b0;
   bit     steer          = 1'b0;            // time exception kills against mispredict kills
   int     steer_max      = 400;             // longest hold of a steered refill
+  bit     steer_all      = 1'b0;            // after the first mix, aim kills at every thread only
   int     expect_mix     = 0;               // coincident kills the test must see
   int     expect_all     = 0;
   bit     steer_miss     = 1'b0;            // loads flushed in the next cycle miss
@@ -99,6 +102,8 @@ class sf_tb_cfg;
     void'($value$plusargs("rate_min=%d", rate_min));
     void'($value$plusargs("window_min=%d", window_min));
     read_stalls    = $test$plusargs("read_stalls");
+    count_exact    = $test$plusargs("count_exact");
+    judge_cap      = $test$plusargs("judge_cap");
     window_stop    = $test$plusargs("window_stop");
     void'($value$plusargs("stall_expect=%s", stall_expect));
     void'($value$plusargs("stall_span=%d", stall_span));
@@ -110,6 +115,7 @@ class sf_tb_cfg;
     verbose        = $test$plusargs("verbose");
     steer          = $test$plusargs("steer");
     void'($value$plusargs("steer_max=%d", steer_max));
+    steer_all      = $test$plusargs("steer_all");
     void'($value$plusargs("expect_mix=%d", expect_mix));
     void'($value$plusargs("expect_all=%d", expect_all));
     steer_miss     = $test$plusargs("steer_miss");
