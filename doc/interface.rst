@@ -576,6 +576,9 @@ exactly while ``offline_req[t]`` is high and the thread is offline, so a
 thread that the SMT mode alone keeps offline does not raise it. When ``offline_req[t]``
 falls and the SMT mode allows the thread, it comes online with every
 register zero, its numbering restarts at zero, and ``offline_ack[t]`` falls.
+If ``park_req[t]`` is high at that point, the thread goes to PARKED without
+an ACTIVE cycle, ``in_ready[t]`` stays low, and it resumes from sequence
+number zero when ``park_req[t]`` falls.
 A stop or restart of one thread never stalls, kills or changes another
 thread.
 
