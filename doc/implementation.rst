@@ -40,6 +40,7 @@ Setting                     Value        Reason
 ``ADDER_MAP_FILE``          empty        adders are mapped by ``abc``
 ``CORNER``                  ``WC``       slow corner for mapping and timing
 ``NUM_CORES``               2            shared machine
+``SYNTH_CANONICALIZE_TCL``  merge step   identical module bodies mapped once
 ==========================  ===========  ===================================
 
 The flow reads the clock period for ``abc`` from the ``clk_period`` variable
@@ -55,6 +56,16 @@ and of each ``abc`` call on a kept module can be read from it, also for a run
 that was stopped. Yosys itself runs without time stamps, because the flow
 reads module names back from its log when it sizes the hierarchy and a
 stamped name is not found.
+
+The ``read_slang`` front end gives every instance its own module, named after
+its instance path, so identical banks were each mapped once per instance. The
+canonicalize step therefore runs ``syn/sf_dedup.tcl``, which writes the design
+out, merges the modules whose bodies agree once names, source attributes and
+the numbering of internal cells are set aside (``syn/sf_dedup.py``), and reads
+the result back. ``sf_rob`` falls from 93 modules to 15 and ``sf_busy`` from
+78 to 44. A bank whose number is part of its body does not merge, which is
+why the ready-table banks of ``sf_busy`` take their number as a constant
+input.
 
 3 Constraints
 =============
@@ -105,9 +116,21 @@ Target                             Result
 ``make synth-<unit>``              One unit alone (``make synth-iq`` for
                                    ``sf_iq``), synthesis and timing
 ``make synth-unit UNIT=<module>``  Same, by module name
-``make synth``                     The whole engine, main build
+``make synth``                     The whole engine, main build, bottom
+                                   up (section 7)
+``make synth-edge``                The same for the edge build
+``make eng-time``                  Engine timing of the finished parts
+                                   (``ENG_PARTIAL=1`` for a partial link)
 ``make syn-time UNIT=<module>``    Timing only, on the existing netlist
-``make pnr UNIT=<module>``         Layout flow for one unit
+``make pnr UNIT=<module>``         Layout flow for one unit (section 10)
+``make pnr-check UNIT=<module>``   Pass rule of a finished layout
+``make gl-reset UNIT=<module>``    Reset from unknown values in Icarus on a
+                                   unit netlist (section 11)
+``make formal-full``               Unbounded free-list proofs (section 12)
+``make class-mix``                 Class mix and ALU-port ceiling of the
+                                   rate kernel sets over whole programs
+``make class-mix-window``          The same over the ops renamed in each
+                                   rate window, from the rate test logs
 =================================  ==========================================
 
 A wall-clock limit in seconds is set with ``SYN_TIME_LIMIT`` (for example
@@ -161,6 +184,16 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_freelist``    8fc3395  215,174  6,459   1,148.0     277.4      1,086.4     476.7
 ``sf_ckpt``        a5dfe67  156,641  19,545  1,334.1     681.6      1,634.6     none
 ``sf_busy``        5505296  495,769  9,166   512.1       -253.7     -182.4      -991.6
+``sf_busy``        ed6efae  259,383  5,590   1,005.0     884.4      366.6       146.2
+``sf_busy``        daf0b81  264,318  5,608   896.7       873.2      271.7       146.4
+``sf_iq``          7bfafa4  404,616  21,316  704.0       191.4      415.6       256.4
+``sf_dispatch``    86239e3  52,500   3,539   319.8       -388.8     1,135.0     22.7
+``sf_dispatch``    15570cc  49,817   3,539   1,033.4     205.7      1,182.6     70.5
+``sf_rat``         d753011  163,727  5,388   991.1       405.9      828.8       329.7
+``sf_cfg``         d753011  39,382   4,175   1,216.6     142.8      1,495.9     none
+``sf_ckpt``        81e9c1d  156,641  19,545  1,334.1     681.6      1,634.6     none
+``sf_rob``         0015339  884,051  28,951  -3,357.1    -3,007.5   -173.3      -1,006.9
+``sf_thread_sel``  d95966f  231,930  11,636  509.7       60.7       572.9       673.6
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 The table below names the target and the RTL revision of each figure above,
@@ -188,7 +221,25 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_freelist``    ``make synth-freelist``               8fc3395  2,221 s    201 s
 ``sf_ckpt``        ``make synth-ckpt``                   a5dfe67  470 s      113 s
 ``sf_busy``        ``make synth-busy``                   5505296  2,881 s    229 s
+``sf_busy``        ``make synth-busy``                   ed6efae  1,387 s    154 s
+``sf_busy``        ``make synth-busy``                   daf0b81  1,420 s    123 s
+``sf_iq``          ``make synth-iq``                     7bfafa4  1,561 s    285 s
+``sf_dispatch``    ``make synth-dispatch``               86239e3  1,050 s    184 s
+``sf_dispatch``    ``make synth-dispatch``               15570cc  1,309 s    372 s
+``sf_rat``         ``make synth-rat``                    d753011  562 s      80 s
+``sf_cfg``         ``make synth-cfg``                    d753011  266 s      10 s
+``sf_ckpt``        ``make synth-ckpt``                   81e9c1d  1,187 s    269 s
+``sf_rob``         ``make synth-rob``                    0015339  5,207 s    559 s
+``sf_thread_sel``  ``make synth-thread_sel``             d95966f  1,737 s    321 s
 =================  ====================================  =======  =========  ======
+
+The run of ``sf_thread_sel`` at d95966f used four cores (``SYN_CORES=4``)
+on a machine that was running the CI suites at the same time. The runs from
+ed6efae on were made on a machine at a load average of 33 to
+45 on eight cores, so their run times are longer than the same runs would
+take alone. The ``sf_ckpt`` run at 81e9c1d times the RTL of a5dfe67 again.
+The run of ``sf_rob`` at 0015339 holds a retire change that was later
+withdrawn, and the other ``sf_rob`` revisions on main are not timed.
 
 At revision adc27bd the worst path of ``sf_thread_sel`` starts at the
 allowance input (``allow_allow``), runs through the first and second slot
@@ -321,11 +372,100 @@ buffers and resizing gates on failing paths, so part of the buffer delay in a
 figure above will not survive into the placed design. The logic depth of a
 path is not changed by that step.
 
+Revision ed6efae takes the cancels and hit clears into the ready tables of
+``sf_busy`` from registered copies, and the queue applies the cycle's own
+cancel and clear to the entry it writes, so no cancel crosses the unit in its
+own cycle. Each table also compares only the wakeup lanes that can name its
+file, and the integer table serves no third source. The unit then meets
+400 MHz in every group with 259,383 cells, about half of the earlier figure.
+At revision daf0b81, where a bank takes its number as a constant input, the
+worst path is the feedthrough from a source tag (``busy_ds_src_tag``) through
+an integer lookup to ``busy_ds_src_ready``, 17 cells deep, at +146.4 ps. The
+table below gives its cells per submodule.
+
+==================================  =========  =======
+Submodule                           Instances  Cells
+==================================  =========  =======
+Integer banks (``sf_busy_bank``)    9          83,090
+FP banks (``sf_busy_bank``)         7          34,979
+Integer lookups (``sf_busy_read``)  12         62,784
+FP lookups (``sf_busy_read``)       18         77,058
+Body, dividers, ports, slots        6          6,407
+==================================  =========  =======
+
+Revision 7bfafa4 of ``sf_iq`` lets each queued source compare only the lanes
+of the files it may name, keeps a producer entry only where the source may be
+integer, splits the sources into banks of eight entries and gives each port's
+issue select a module of its own. The table below gives its cells per
+submodule.
+
+==================================  =======
+Submodule                           Cells
+==================================  =======
+Sources (18 banks)                  201,697
+Queue bodies                        106,172
+Age matrices                        33,965
+Pickers                             20,652
+Issue selects                       19,491
+Lanes                               9,073
+Free-entry search                   8,799
+Top                                 4,767
+==================================  =======
+
+Revision 86239e3 of ``sf_dispatch`` leaves the cycle's kill out of the
+allowance counts, and the credits of killed slots come back a cycle later
+from a registered compare. Its worst in-to-reg path then moved to the RN1 op
+decode through the pool sums into the registered free count of a partition
+(-388.8 ps). Revision 15570cc counts the takes of each slot without the
+thread and subtracts them after the smaller register pool is chosen, and
+every path group meets 400 MHz.
+
+``sf_rob`` at revision 0015339 is the first run of the unit to finish. Its
+worst path is 91 cells deep, from the segment head (``u_segs/head_seg``)
+through the RT1 pick, the bank clears and the walker into the store count of
+the entry state (``u_entries/st_occ``). The worst in-to-reg path runs from
+``thr_release_req`` to the load count, and the in-to-out path from
+``rob_ds_valid`` to ``rob_ds_rob_id``. The table below gives its cells per
+submodule.
+
+================================  =========  =======
+Submodule                         Instances  Cells
+================================  =========  =======
+``sf_rob_bank``                   40         352,880
+RT2 reads                         6          193,002
+Walker reads                      6          114,948
+Flag reads                        24         76,776
+``sf_rob_cmt_table``              4          36,920
+Head reads                        4          32,804
+``sf_rob_segs``                   1          19,349
+``sf_rob_recov``                  1          18,726
+``sf_rob_tags``                   1          13,628
+``sf_rob_walk``                   1          11,867
+``sf_rob_retire``                 1          7,172
+``sf_rob_entries``                1          4,654
+``sf_rob``                        1          1,325
+================================  =========  =======
+
+Revision d95966f of ``sf_thread_sel`` forms each thread's fit a cycle ahead
+of the pick, from registered room (``sf_thread_sel_fit``, one instance per
+thread), and checks it at the pick against the room left by the group in
+RN1. The pick cycle then holds the thread choice, the rank select and the
+slot mux, and the unit meets 400 MHz in every group. Its worst path runs from
+an op of the input (``in_uop``) into the fit register of thread 0
+(``g_fit[0].u_fit.alt_taken``), 37 cells deep with 8 buffers, at +60.7 ps.
+The worst reg-to-reg path runs from the take sum register (``sum_q``) into
+the same fit register, 44 cells deep, at +509.7 ps. The unit holds 231,930
+cells, more than the 173,249 of 98368f8, because the fits of each thread are
+formed twice, once for an idle cycle and once behind the thread's whole fit,
+and the rank 1 limits are formed for every pair of threads.
+
 6 Wakeup-Select Loop
 ====================
 
-The wakeup-select loop of ``sf_iq`` closes at 400 MHz with 1,255.8 ps of
-slack (``make synth-iq``, revision 040c6f6). Its worst path starts at a ready
+The wakeup-select loop of ``sf_iq`` closes at 400 MHz with 957.1 ps of
+slack at revision 7bfafa4 (``make synth-iq``), from a ready flop of INT_A to
+a ready flop of INT_A, after the split into source banks and issue modules.
+At revision 040c6f6 it closed with 1,255.8 ps of slack. Its worst path starts at a ready
 flop of the first integer queue, goes through the picker of its first port
 and the grant, and ends at a ready flop of the second queue through the
 producer-entry record. It is 25 cells deep with an arrival of 1,224.8 ps, and
@@ -355,53 +495,77 @@ four queues, so the figure of the whole unit is the one that counts.
 7 Whole Engine
 ==============
 
-No whole-engine figure has been measured. One run of the flow's synthesis
-step on the main build (``SYNTH_HIERARCHICAL = 1``, two cores) was stopped by
-the operating system for lack of memory after 1 h 16 min, at 8.1 GB, while
-still in the generic synthesis passes and before any mapping. The machine was
-shared with other synthesis and simulation jobs at the time. That run also
-predates the ``clk_period`` name in the SDC, so its ``abc`` pass would have had
-no delay target.
+``make synth`` builds the engine bottom up. Each unit is a part of its own,
+synthesized by the flow's synthesis step as a job of its own, and the top
+level's own logic is one more part. ``read_slang`` refuses a black box with
+interface ports, so every part elaborates the whole engine, and the
+canonicalize hook (``syn/sf_part.tcl``) gives each unit module its plain name,
+keeps the part's own unit and makes the others black boxes. Each unit netlist
+is timed alone with the unit constraints. OpenSTA then links the top netlist
+and every unit netlist as ``sf_engine`` and times it with the engine
+constraints, so that every path between units is timed, and the report names
+the move-elimination count path (``sf_rat`` to ``sf_freelist`` to ``sf_rat``
+to ``sf_freelist`` in RN2) with its slack. A part stopped by its limit fails
+the target and gives no figure, and the report tells a stopped part from one
+that never ran. ``make synth-edge`` does the same for the edge build.
 
-A second run, on the same settings with the delay target in place and the
-machine less loaded, passed the generic synthesis at about 8.0 GB and reached
-the ``abc`` mapping after about two hours. ``abc`` maps the kept modules one
-after another, and in the next hour it finished only the first few modules of
-``sf_busy``, so the run was stopped after 2 h 42 min without a netlist. The
-unit runs show why: the mapping of ``sf_iq`` alone takes about 38 minutes,
-one ready table of ``sf_busy`` took about 40 minutes, and the entry store of
-``sf_rob`` did not finish in 42 minutes (section 8).
+Neither build has a whole-engine figure yet. The runs were made at revision
+cedff19 (the unit RTL of 92fbb6a) on a machine at a load average of 35 to
+44, three parts at a time, each with a limit of 3,600 s. The table below
+gives each part of the main build. Slack is in picoseconds, each unit alone.
 
-The cell count of the engine is therefore estimated from the unit runs. The
-table below gives the latest figure of each of the ten units (section 5) and
-whether the layout flow can take the unit whole, which it does up to 40,000
-cells.
+=================  ========  =======  ======  ==========  =========  ==========  =========  =========
+Part               State     Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis
+=================  ========  =======  ======  ==========  =========  ==========  =========  =========
+top                finished                                                                 420 s
+``sf_replay``      finished  3,726    248     1,257.6     585.8      1,084.7     427.9      505 s
+``sf_cfg``         finished  40,832   4,175   1,206.7     552.2      1,448.3     none       1,941 s
+``sf_ckpt``        finished  160,467  19,545  1,367.8     720.4      1,634.6     none       2,438 s
+``sf_dispatch``    stopped                                                                  3,600 s
+``sf_rat``         stopped                                                                  3,600 s
+``sf_freelist``    stopped                                                                  3,600 s
+=================  ========  =======  ======  ==========  =========  ==========  =========  =========
 
-=================  =======  =========  ===============
-Unit               Commit   Cells      Layout
-=================  =======  =========  ===============
-``sf_thread_sel``  98368f8  173,249    reduced sizes
-``sf_rat``         a5dfe67  165,797    reduced sizes
-``sf_freelist``    8fc3395  215,174    reduced sizes
-``sf_ckpt``        a5dfe67  156,641    reduced sizes
-``sf_rob``         none     see below  reduced sizes
-``sf_dispatch``    81ab441  52,528     reduced sizes
-``sf_iq``          040c6f6  446,922    reduced sizes
-``sf_busy``        5505296  495,769    reduced sizes
-``sf_replay``      ff10b72  3,857      whole
-``sf_cfg``         19c81d1  38,933     whole
-=================  =======  =========  ===============
+The parts of ``sf_dispatch``, ``sf_rat`` and ``sf_freelist`` reached their
+limit in ``abc`` on the unit body, which they entered after 1,103 s, 1,434 s
+and 1,572 s. The parts of ``sf_thread_sel``, ``sf_iq`` and ``sf_busy`` were
+stopped by hand without a result once the engine figure could no longer
+follow, and ``sf_rob`` was not started. A partial engine timing
+(``make eng-time ENG_PARTIAL=1``) linked the top, ``sf_replay``, ``sf_cfg``
+and ``sf_ckpt``, 205,095 cells in all, with a worst setup slack of
++552.2 ps. The worst path from ``sf_cfg`` to ``sf_replay`` has +1,899.3 ps of
+slack and the worst path back +2,344.8 ps. This is not an engine figure.
 
-The nine measured units hold 1,748,870 cells. ``sf_rob`` has no figure
-(section 8) and is past 40,000 cells by a wide margin. The branch-tag store
-of ``sf_rob`` alone (``sf_rob_tags``) maps to 30,345 cells, and the input
-that ``abc`` receives for the entry store of ``sf_rob`` held 498,741 gates
-before its split. The engine is therefore well above 1.75 million cells,
-more than 40 times the size that the layout flow takes whole. ``sf_cfg`` is
-within 3% of that limit.
+The edge build is synthesized here for the first time, and every edge part
+that finished meets 400 MHz. The table below gives each part.
 
-The paths between units, which no unit run can see, have not been timed. The
-unit SDC leaves each side of such a path 70% of the cycle.
+=================  ========  =======  ======  ==========  =========  ==========  =========  =========
+Part               State     Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis
+=================  ========  =======  ======  ==========  =========  ==========  =========  =========
+top                finished                                                                 257 s
+``sf_replay``      finished  2,213    208     1,359.8     704.4      1,111.8     453.7      300 s
+``sf_cfg``         finished  18,162   2,077   1,681.5     1,027.7    1,496.5     none       780 s
+``sf_ckpt``        finished  70,125   8,948   1,457.0     841.9      1,631.8     none       1,013 s
+``sf_dispatch``    finished  19,057   1,673   833.5       181.7      1,320.0     64.3       1,222 s
+``sf_rat``         finished  47,294   3,230   1,650.7     998.1      1,136.4     521.9      2,059 s
+``sf_thread_sel``  finished  42,344   3,405   774.3       826.4      831.8       694.3      1,998 s
+``sf_freelist``    stopped                                                                  3,600 s
+=================  ========  =======  ======  ==========  =========  ==========  =========  =========
+
+The parts of ``sf_iq`` and ``sf_busy`` were stopped by hand, and ``sf_rob``
+was not started. A partial timing of the first five units gave 156,891
+cells and a worst setup slack of +833.5 ps, and the worst path leaving each
+unit has at least +1,272.8 ps.
+
+Most of the time of a part goes to one ``abc`` call on the unit's own body,
+about 22 minutes for ``sf_cfg`` and more than 40 for ``sf_dispatch`` at this
+load, and only a split of the unit bodies will shorten it. Every part also
+elaborates the whole engine again, in 4 to 7 minutes and 1.2 GB.
+
+The paths between units are therefore timed only between the parts named
+above. The move-elimination count path has no figure. Its ``sf_rat`` legs,
+timed on the unit netlist of d753011, are 153 ps from the ``rc_tag`` flop to
+its port and 401 ps from ``rc_extra`` to ``alloc_valid``.
 
 8 Runs Without a Result
 =======================
@@ -420,7 +584,17 @@ Unit               Target                      Commit   Stopped   Last pass     
 ``sf_rob``         ``make synth-rob``          b72ce65  4,200 s   ``abc`` on a segment bank    4,165 s
 ``sf_busy``        ``make synth-busy``         a5dfe67  4,000 s   ``abc`` on ``g_file[1]``     3,543 s
 ``sf_busy``        ``make synth-busy``         5505296  4,000 s   ``abc`` on a read module     3,973 s
+``sf_rob``         ``make synth-rob``          72fb366  3,600 s   ``abc`` on ``sf_rob_retire`` n/a
+``sf_freelist``    ``make synth-freelist``     e7ac9c1  2,307 s   ``abc`` on the count banks   n/a
+``sf_thread_sel``  ``make synth-thread_sel``   7cb5474  3,600 s   ``abc`` on the unit body     n/a
 =================  ==========================  =======  ========  ===========================  ========
+
+The three runs above the foot of the table were made at a load average of 33
+to 45. The run of ``sf_rob`` at 72fb366 merged identical bodies and mapped
+the 40 banks in one call of 119 s. The banked free list of e7ac9c1 was
+stopped by hand when its count banks, at 175 s to 230 s of ``abc`` each,
+showed that it would pass its limit. The run of ``sf_thread_sel`` at 7cb5474
+is the first of the revision that forms each thread's fit a cycle ahead.
 
 The run of ``sf_freelist`` had a limit of 3,600 s and was stopped by hand after
 1,570 s to give a re-timing of ``sf_iq`` the machine. Reading the sources took
@@ -512,21 +686,168 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 
 The items below have no figure from the flow described above.
 
-* ``sf_rob`` has no unit figure (section 8). The run of its split revision
-  (b72ce65) stopped at its limit in ``abc``. A run of revision 56963c1 with a
-  limit of 9,000 s had mapped every bank and was in the entry-store body when
-  this data sheet was written.
-* The RTL on main is later than the timed revision in ``sf_dispatch``
-  (the fence rule after 81ab441), ``sf_rat`` (4023fad,
-  the registered move source) and ``sf_rob_tags`` (56963c1). These
-  revisions have not been timed.
-* ``make synth`` on the whole engine has no result (section 7), and the
-  paths between units have not been timed. The move-elimination count path,
-  which crosses ``sf_rat`` and ``sf_freelist`` twice, was estimated only as
-  the sum of its unit legs, 3,446 ps on the a5dfe67 netlists and 2,645 ps
-  with the 8fc3395 free list, before wires.
-* The edge build has not been synthesized, because every target reads the
-  main build.
-* ``make pnr`` was not run on any unit.
-* Hold slack is reported with ideal clocks before placement, so it is not a
-  sign-off figure.
+* The whole engine of either build (section 7), and so the paths between
+  units and the move-elimination count path.
+* ``sf_freelist`` with banked lists, the ``sf_rob`` revisions on main after
+  0015339, and the revisions of every unit on main later than the one timed.
+* ``sf_iq``, ``sf_busy``, ``sf_freelist`` and ``sf_rob`` of the edge build.
+* A layout of any unit but ``sf_replay`` (section 10).
+* A top-level test on a netlist (section 11).
+* Hold slack of the synthesis runs is reported with ideal clocks before
+  placement, so it is not a sign-off figure.
+
+10 Layout
+=========
+
+The layout flow takes the engine unit by unit, because only ``sf_replay``
+and ``sf_cfg`` are near the size that the stock flow routes in reasonable
+time, and a unit's ports carry its I/O budget. The larger units are to be
+laid out from the reduced layout build (``rtl/pkg/sf_build_small_pkg.sv``
+with ``rtl/sf_small.f``), the same unit RTL at smaller sizes. One flow
+configuration (``syn/orfs/config.mk``) and one constraint file
+(``syn/orfs/constraint.sdc``) serve every unit, with the settings of section
+2, both corners (``CORNERS = WC BC``), no macros, ``MACRO_PLACE_HALO = 2 2``
+and ``GDS_ALLOW_EMPTY = fake.*``. The 400 MHz clock and separate minimum and
+maximum delays apply to every port, and no timing exception is declared.
+
+``sf_replay`` has 1,946 ports, more than the die edge of a 40% core holds,
+so its core utilization is set to 20% (``PNR_UTIL_sf_replay``). A run has a
+wall-clock limit (``PNR_TIME_LIMIT``). ``make pnr-check`` (``scripts/pnr_check.py``)
+reads the flow's reports and fails when a figure or report section is
+missing or unparsed, when a net is not routed, when the router reports a DRC
+violation, or when the setup or hold slack is negative at either corner.
+The worst slack of each corner is read from that corner's own paths
+(``syn/orfs/corners.tcl``).
+
+The table below gives each layout run.
+
+=============  =======  ===========  ==================================================
+Unit           Commit   Result       Note
+=============  =======  ===========  ==================================================
+``sf_replay``  92fbb6a  stopped      pin placement, 1,946 pins for 1,500 positions at
+                                     40% utilization
+``sf_replay``  ea764d7  stopped      3,600 s limit in detailed routing, iteration 1,
+                                     622 violations
+``sf_replay``  a25b8d3  pass         figures below, 6,773 s, peak memory 2.19 GB
+=============  =======  ===========  ==================================================
+
+The table below gives the figures of the passing run
+(``make pnr UNIT=sf_replay PNR_TIME_LIMIT=7500``, then ``make pnr-check``).
+
+=================================  ======================
+Figure                             Value
+=================================  ======================
+Cells, without fill and tap cells  3,983
+Area                               476 um2
+Utilization                        21%
+Setup and hold slack, WC           +154.8 ps, +50.8 ps
+Setup and hold slack, BC           +624.0 ps, +49.4 ps
+Nets not routed                    0 of 4,229
+Router DRC violations              0
+Run time                           6,773 s
+Peak memory                        2.19 GB
+=================================  ======================
+
+11 Gate Level
+=============
+
+``make gl-reset UNIT=<module>`` simulates a unit netlist from the synthesis
+runs in Icarus Verilog with the ASAP7 cell models of the platform. Every
+flop starts unknown, the reset is held for a few cycles with every data
+input at 0, and the check fails when a control output (valid, ready,
+acknowledge, request, state, the APB response and the interrupt lines,
+picked by name) is still unknown after the reset. A run without a reset
+leaves 64 outputs unknown, so the check can fail. The table below gives the
+netlists checked.
+
+=========  ===============  =======================
+Build      Netlist          Control outputs checked
+=========  ===============  =======================
+main       ``sf_replay``    6
+main       ``sf_cfg``       9
+edge       ``sf_replay``    6
+edge       ``sf_cfg``       9
+edge       ``sf_dispatch``  8
+edge       ``sf_ckpt``      2
+=========  ===============  =======================
+
+No netlist has run a top-level test. The testbench runs in Verilator, which
+does not take the ASAP7 sequential cell models, and no whole-engine netlist
+exists yet.
+
+12 Formal Proofs
+================
+
+``make formal`` runs SymbiYosys on the units at the sizes of the formal
+build package (``rtl/pkg/sf_build_formal_pkg.sv``: two threads, two lanes,
+four registers a file, eight queue entries). Each property is written as an
+immediate assertion for the proof and again as a concurrent assertion in a
+bound checker (``rtl/chk/sf_*_prop_chk.sv``), which runs in every unit and
+top-level test. The input contract is assumed in the proof and asserted in
+simulation. Each task has a wall-clock limit of 300 s, and a task that
+reaches it fails the target as undecided. The table below gives each task
+of ``make formal``, measured at a load average of about 40.
+
+==================  ==================  ======================  =====
+Task                Unit                Kind                    Time
+==================  ==================  ======================  =====
+freelist heads      ``sf_freelist``     bounded, depth 8        27 s
+freelist counts     ``sf_freelist``     unbounded, heads        48 s
+                                        assumed
+freelist free       ``sf_freelist``     bounded, depth 8        22 s
+freelist occ        ``sf_freelist``     unbounded               56 s
+freelist cover      ``sf_freelist``     cover, depth 10         12 s
+iq_pick prove       ``sf_iq_age``,      unbounded               39 s
+                    ``sf_iq_pick``
+iq_pick cover       same                cover                   14 s
+cfg bmc             ``sf_cfg``          bounded, depth 14       52 s
+cfg cover           ``sf_cfg``          cover                   22 s
+replay_m29 prove    ``sf_replay``       unbounded               61 s
+==================  ==================  ======================  =====
+
+The m29 task proves by induction from reset that the mutated ``sf_replay``
+of mutant row m29 behaves exactly as the unchanged unit at the main sizes.
+``eqy`` cannot show it, because its partitions start from arbitrary register
+values and the mutant differs only in a reset value. ``make formal-full``
+runs the unbounded proofs outside CI with a limit of 1,200 s. The heads
+proof passes alone in 1,139 s, and the proofs of the free totals and of the
+counts without the heads assumption were undecided at the limit on the
+banked free list.
+
+13 Coverage
+===========
+
+Line and branch coverage is measured by Verilator on the RTL in rtl/units,
+rtl/top and rtl/pkg, over the unit and top-level suites of both builds,
+merged with ``verilator_coverage``. The testbench, checkers and interfaces
+are left out (``dv/cov/sf_cov.vlt``), and only passing tests are counted.
+``make ci`` builds its simulators with coverage, so the one test run gives
+the report. Every exclusion is listed with its reason in
+``dv/cov/exclusions.list``, and every shortfall that does not fail the
+report is listed with its cause in ``dv/cov/known_shortfalls.list``.
+
+The table below gives the figures of the coverage report of ``make ci`` at
+revision eb13150, over both builds.
+
+=================  ================  ==================  ========
+Unit               Lines             Branches            Excluded
+=================  ================  ==================  ========
+``sf_busy``        103/108, 95.4%    89/90, 98.9%        0+0
+``sf_cfg``         203/222, 91.4%    112/114, 98.2%      0+0
+``sf_ckpt``        63/66, 95.5%      34/34, 100%         0+0
+``sf_dispatch``    269/269, 100%     67/70, 95.7%        2+6
+``sf_engine``      5/5, 100%         none                0+0
+``sf_freelist``    77/77, 100%       28/28, 100%         0+0
+``sf_iq``          316/327, 96.6%    91/94, 96.8%        29+24
+``sf_rat``         239/239, 100%     57/58, 98.3%        0+0
+``sf_replay``      47/47, 100%       32/34, 94.1%        0+0
+``sf_rob``         610/610, 100%     195/196, 99.5%      0+0
+``sf_thread_sel``  498/502, 99.2%    146/154, 94.8%      0+0
+Overall            2,430/2,472,      851/872, 97.6%      31+30
+                   98.3%
+=================  ================  ==================  ========
+
+The excluded lines and branches are constant functions that run only at
+elaboration and one guard against a class code that dispatch never writes.
+56 of the 63 cover points were hit. The seven others are listed with their
+causes in the Safi-SMT Known Issues.

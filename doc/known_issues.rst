@@ -7,7 +7,9 @@ Safi-SMT Known Issues
 
 A failing test stays in the suite. The top-level runner reports a test of
 ``dv/tb/known_failures.list`` as KNOWN, so it does not fail CI, and it fails
-CI for any other failure. The table below groups the listed tests by cause.
+CI for any other failure. The thread select unit test lists its own known
+failures in ``dv/unit/thread_sel/unit.mk`` the same way. The table below
+groups the listed tests by cause.
 
 .. list-table::
    :header-rows: 1
@@ -16,40 +18,65 @@ CI for any other failure. The table below groups the listed tests by cause.
    * - Tests
      - Build
      - Cause
-   * - ``mt_rate``, ``mt_rate_edge``
+   * - ``mt_rate``, ``mt_rate_edge``, ``mt_rate_mix``, ``mt_rate_mix_edge``,
+       ``mt_rate_mix_edge_b``
      - main, edge
-     - The rename rate misses its target (section 2).
-   * - ``reconf_share_fence``
+     - The rename rate misses its target on both kernel sets (section 2).
+   * - ``rename_rate`` of ``make test-thread_sel``
      - main
-     - A fence of ALU port 2 leaves three ALU ports to threads that are bound
-       by them. With the four rate kernels, which together ask for more than
-       the engine can rename, the unnamed threads keep 75.1% (section 2).
-   * - ``reconf_share_park``, ``reconf_share_park_weight``,
-       ``reconf_share_offline_weight``, ``reconf_share_park_steps``
+     - Thread select forms each thread's fit a cycle ahead of the pick, and
+       the unit renames 5.34 ops a cycle against 5.4 (5.43 before the
+       change). The change, which lets the unit meet 400 MHz, and its cost
+       are described in section 2.
+   * - ``reconf_share_fence``, ``reconf_share_park``,
+       ``reconf_share_park_weight``, ``reconf_share_park_steps``,
+       ``reconf_share_offline_steps``
      - main
-     - With the four rate kernels, a thread that unparks or comes back online
-       competes again for rename slots and ALU ports, and the unnamed threads
-       keep 72.0% after an unpark. Lowering the returning thread's weight
-       moves the loss to the write that sets the weight back (74.9% to
-       78.1%), in one step or two. ``reconf_share_offline`` and
-       ``reconf_share_offline_steps`` pass, at 80.2% and 84.6% in their
-       lowest windows.
-   * - ``mt_reserve``, ``mt_reserve_edge``
-     - main, edge
-     - The test expects thread 0 to come within a group of its
-       integer-register limit while the other threads hold their reserves.
-       On these kernels its issue-queue limits bind first, so it peaks at 111
-       of 127 (main) and 89 of 117 (edge). The same limits on the rate
-       kernels reach the full limit in ``mt_reserve_fill`` and
-       ``mt_reserve_edge_fill``, which pass.
+     - With the four rate kernels, which together ask for more than the
+       engine renames, a fence of an ALU port or a returning thread leaves
+       the unnamed threads under 80% (section 2).
+   * - ``reconf_rand_fence``, ``reconf_rand_fence_fp``, ``reconf_rand_park``,
+       ``reconf_rand_control``, ``reconf_rand_off_drain``,
+       ``reconf_rand_off_flush``
+     - main, edge (``reconf_rand_control`` main only, the two online tests
+       edge only)
+     - Under random traffic the unnamed threads keep under 80% after a fence,
+       a park or unpark and (edge) an online (section 2). On the main build
+       the run with no change at all (``reconf_rand_control``) itself falls
+       to 77.5% in one window, so the target lies inside the spread of the
+       measure there.
+   * - ``reconf_offline_to_park``, ``reconf_status``
+     - edge
+     - An idle thread now finishes its stop in about 3 cycles instead of
+       10. In ``reconf_offline_to_park`` it then goes fully OFFLINE before
+       the offline request drops, which the register description allows,
+       and comes back into PARKED with its numbering restarted at zero. The
+       scenario assumes that the thread parks without going offline and does
+       not restart the reference model, which rejects the thread's first op
+       after the unpark. No op is picked while the thread is not ACTIVE
+       (assertion ``a_no_held_pick``). ``reconf_status`` sees ``in_ready[1]``
+       rise while the testbench holds the thread as not ACTIVE under the same
+       timing, and is not analysed further.
+   * - ``reconf_off_walk``
+     - edge
+     - The test requires 15 mispredict kills of the other thread to meet the
+       offline stops and saw 14. Its stimulus does not force the
+       coincidence, and the count moved with the latest RTL changes.
    * - ``mt_retire_walk``, ``mt_retire_walk_edge``
      - main, edge
      - While another thread walks after a mispredict without a checkpoint,
        retire leaves two lanes to the walker in one cycle of four, and a lane
-       that releases no register still counts against the walker. The
-       retiring thread, whose completed ops need no release, then gets 4 of 6
-       lanes (2 of 4 on edge) in that cycle. Before the retire change every
-       cycle of a walk was capped, and 96 of 112 measured cycles were short.
+       that releases no register still counts against the walker. A fix that
+       gave such lanes back was built and then withdrawn, because it moved
+       ``mt_kill_mix``, ``mt_reserve_fill`` and ``reconf_offline_to_park``
+       past their checks.
+   * - ``mt_reserve``, ``mt_reserve_edge``
+     - main, edge
+     - The test expects thread 0 to come within a group of its
+       integer-register limit while the other threads hold their reserves.
+       On these kernels its issue-queue limits bind first (111 of 127 on
+       main and 89 of 117 on edge at the last failing run).
+       ``mt_reserve_fill`` and ``mt_reserve_edge_fill`` reach the full limit.
 
 2 Missed Targets
 ================
@@ -69,97 +96,93 @@ Engine Implementation Data Sheet with their revisions.
      - Make target and note
    * - Micro-ops renamed per cycle, four threads, main build
      - at least 5.4
-     - 4.91
-     - ``make test-top-main``, test ``mt_rate``, a 21,000-cycle window
+     - 4.81 (rate kernels), 4.78 (second set)
+     - ``make test-top-main``, tests ``mt_rate`` and ``mt_rate_mix``, a
+       21,000-cycle window; the ALU ports allow 5.17 and 5.43
    * - Micro-ops renamed per cycle, two threads, edge build
      - at least 3.6
-     - 3.30
-     - ``make test-top-edge``, test ``mt_rate_edge``, a 21,000-cycle window
+     - 3.21 (rate kernels), 3.11 and 2.99 (second set)
+     - ``make test-top-edge``, tests ``mt_rate_edge``, ``mt_rate_mix_edge``
+       and ``mt_rate_mix_edge_b``; the ALU ports allow 3.61, 3.98 and 3.96
    * - Throughput kept by threads a change does not name, rate kernels
      - at least 80%
-     - 75.1% (fence), 72.0% (unpark)
+     - 77.2% (fence), 78.9% (unpark), 78.0% (online in two steps)
      - ``make test-top-main``, tests ``reconf_share_fence`` and
-       ``reconf_share_park``; on the steady loop every kind of change keeps
-       87% or more on both builds (``reconf_steady_*``)
-   * - ``sf_thread_sel`` worst setup slack
-     - 0 ps or more
-     - -961 ps
-     - ``make synth-thread_sel`` at revision 98368f8, the RTL on main,
-       reg-to-reg from the summed takes of every thread through the pick;
-       the best revision, 2b6f543, reached -716 ps
-   * - ``sf_dispatch`` worst setup slack
-     - 0 ps or more
-     - -467 ps
-     - ``make synth-dispatch`` at revision 81ab441, in-to-reg from the kill
-       input through the kill compare into the headroom register; -3,201 ps
-       at a5dfe67
-   * - ``sf_busy`` worst setup slack
-     - 0 ps or more
-     - -992 ps
-     - ``make synth-busy`` at revision 5505296, the RTL on main, the
-       feedthrough from the cancel mask to the shadow output of dispatch,
-       20 cells on unbuffered nets of 149 and 133 loads; the run at a5dfe67
-       stopped at its limit without a figure
+       ``reconf_share_park``, ``reconf_share_offline_steps``, first window
+       under 80%; on the steady loop every kind of change keeps 80% or more
+       on both builds (``reconf_steady_*``)
+   * - Throughput kept by threads a change does not name, random traffic
+     - at least 80%
+     - main 77.3% (fence), 74.0% (park); edge 70.3% (fence), 76.8%
+       (unpark), 79.2% (online)
+     - ``make test-top-main``, ``make test-top-edge``, tests
+       ``reconf_rand_*``, first window under 80%; apply, interrupt and mode
+       pass on both builds
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
+     - -3,357 ps
+     - ``make synth-rob`` at 0015339, from the RT1 pick through the bank
+       clears into the load and store counts
+   * - Unit synthesis within 60 minutes
+     - 3,600 s
+     - ``sf_rob`` 5,207 s; ``sf_freelist`` stopped by hand short of the
+       limit it would have passed
+     - ``make synth-<unit>`` on a machine at a load average of 33 to 45
+   * - Whole engine, ``make synth``
+     - a timed netlist in three hours
      - none
-     - ``make synth-rob``: two runs stopped at their limits in the mapping
-       (section 3)
+     - ``make synth``: the parts of ``sf_dispatch``, ``sf_rat`` and
+       ``sf_freelist`` stopped at their 3,600 s limits on the loaded
+       machine; ``make synth-edge`` finished six of its ten parts
    * - Move-elimination count path across ``sf_rat`` and ``sf_freelist``
      - 2,500 ps
-     - 2,645 ps (sum of unit legs)
-     - OpenSTA on the unit netlists of a5dfe67 and 8fc3395, no wires; the
-       later registered move source of ``sf_rat`` is not timed
-   * - Whole engine, ``make synth``
-     - a timed netlist
-     - none
-     - two runs, no netlist (section 3)
+     - not measured
+     - needs the whole-engine netlist; the ``sf_rat`` legs are 153 ps and
+       401 ps
+   * - Coverage cover points
+     - every point hit
+     - 56 of 63 hit
+     - ``make coverage`` and ``make ci``, listed in
+       ``dv/cov/known_shortfalls.list`` (section 3)
 
-The rename rate was worked in two attempts. Spare picks between the two
-ports of a queue raised it from 4.67 to 4.96 (main) and from 3.29 to 3.37
-(edge), and steering an ALU op to the integer queue with fewer entries per
-port raised the edge figure to 3.42. The ALU ports run at 0.92 to 0.98
-packets a cycle. In the rate kernels 77.7% of the renamed ops need one of
-the four ALU ports of the main build (83% of the three of the edge build),
-so no scheduling can pass about 5.15 (main) or 3.63 (edge) on this code. The
-port count and classes are fixed by the specification, and the kernels are
-ordinary compiled code, so the miss stands. The allowance registered for
-timing in the dispatch unit and in thread select later lowered the figures
-to 4.91 and 3.30. Which part of that change costs the rate is not yet known.
+The rename rate is bounded by the four ALU ports of the main build (three on
+the edge build). In the rate kernels 77.4% of the renamed ops need one of
+them, which allows at most 5.17 ops a cycle (edge 83.1% and 3.61). The
+second kernel set, written to span ordinary integer code, needs an ALU port
+for 73.7% of its ops (ceiling 5.43), and the engine reaches 91% of that
+ceiling on main before the latest changes (4.94, now 4.78). On the edge build its ALU ports run at 0.76 to 0.85
+packets a cycle, below the ceiling, and issue-queue room is the first stall
+reason of every thread. The limit rule makes every queue partition hard in
+modes 2 and 4, so a thread waits for queue room that another thread leaves
+unused. The class mix of both sets is given in the README and by
+``make class-mix-window``.
+
+Thread select now forms each thread's fit a cycle ahead from registered room
+and checks it against the room left at the pick, so the pick cycle holds the
+thread choice, the rank select and the slot mux. With it the unit meets
+400 MHz alone (+60.7 ps, ``make synth-thread_sel`` on the RTL of d95966f,
+1,737 s), where earlier attempts reached -1,246 ps, -1,195 ps, -716 ps and
+-961 ps, but it holds 231,930 cells against 173,249 before. The change costs
+about 2% of the rename rate on the main build: ``mt_rate`` fell from 4.90 to
+4.81 and ``int_rate`` from 4.42 to 4.31, and the unit test ``rename_rate``
+from 5.43 to 5.34. The edge build rose from 3.05 to 3.27 on ``int_rate``.
 
 The share of unnamed threads is measured in equal 1,024-cycle windows before
-and during a change. With no change at all the windows of the steady loop
-agree within 96% to 104%, which is the noise floor of the measure. A fence
-names a port, so every thread is unnamed. It was worked in two attempts.
-Steering ALU ops by unfenced ports alone changed nothing, because a thread
-whose room in INT_A ran out still spilled into INT_B, whose one open port
-then saturated while the INT_A ports waited. Halving every thread's INT_B
-limit while a port of INT_B is fenced, together with that steering, raised
-the steady-loop figure from 76% to 87% or more (``reconf_steady_fence``
-passes) and the rate-kernel figure from 56% to 75.1%. On the rate kernels
-the three open ALU ports issue about 77% of the packets that four issued,
-and three fully busy ports would give at most 81%, so the miss stands.
+and during a change. A fence names a port, so every thread is unnamed. On the
+rate kernels the three open ALU ports of a fenced engine issue about 77% of
+the packets that four issued, and three fully busy ports would give at most
+81%. An unpark or an online brings back a thread that competes for the same
+rename slots and ALU ports, so three threads that go back to sharing with a
+fourth keep about three quarters of their rate. Under random traffic the
+windows of a run with no change already spread from 80.4% to 119.3% on the
+main build, so a longer window is needed to judge the target there.
 
-An unpark or an online brings back a thread that competes for the same
-rename slots and ALU ports. With four threads asking for more than the
-engine renames, three threads that go back to sharing with a fourth keep
-about three quarters of their rate, and the 72.0% of ``reconf_share_park``
-is that share. Lowering the returning thread's weight through ``WEIGHT``
-protects the unnamed threads at the return (85.6% and 86.2%) but moves the
-loss to the write that restores the weight, and a two-step restore keeps
-76.8% at one of its steps. No design change was made for this case.
-
-``sf_thread_sel`` was worked in three attempts. Room as thermometers with
-precomputed outcomes reached -1,246 ps (120,073 cells), and the second-pass
-room formed behind every possible first thread reached -1,195 ps (140,303
-cells). Registering the room derived from the allowance, with the takes of
-the groups picked since subtracted exactly, moved every input path off the
-pick and reached -716 ps (153,630 cells). Registering each thread's window
-(98368f8) gave -961 ps, because the sum of every thread's takes now starts
-the cycle. The dispatch allowance, which missed by 3,201 ps, was split into
-two registered stages with headroom and reach sent apart, and reached
--467 ps. The RTL on main holds the thread select of 98368f8 and a later,
-untimed fence rule in the dispatch unit.
+``sf_rob`` at 0015339 merged its identical module bodies before mapping (93
+modules to 15) and finished in 5,207 s on the loaded machine. It holds
+884,051 cells, and the worst path runs from the segment head through the RT1
+pick, the bank clears and the walker into the load and store counts. The
+next step is to register the retire and walker clears before the counts,
+which then lag a cycle on the safe side.
 
 3 Not Built or Not Measured
 ===========================
@@ -167,43 +190,46 @@ untimed fence rule in the dispatch unit.
 The items below are part of the specification but are not built, not
 verified at the top level, or not measured:
 
-* the whole engine has no netlist. The first ``make synth`` run was stopped
-  by the kernel for lack of memory after 76 minutes, before mapping. The
-  second reached the technology mapping after about two hours at 8.0 GB,
-  mapped only the first few of the engine's modules in the next hour, and was
-  stopped without a netlist. Paths between units are not timed, except the
-  move-elimination count path, whose legs were added by hand (section 2);
-* ``sf_rob`` has no timing figure. Its run at a5dfe67 stopped at 4,000 s in
-  the mapping of the entry store, one module of 1.2 million AND nodes. The
-  entry store was then split into 40 segment banks with separate read
-  modules (b72ce65), and that run stopped at 4,200 s with 24 of the 40 banks
-  mapped, after 620 s spent on a branch-tag array inferred as a memory. The
-  tag table is now written with constant indices (56963c1), which is not
-  timed;
-* the RTL on main differs from the timed revision in ``sf_dispatch`` (the
-  fence rule), ``sf_rat`` (a registered move source) and ``sf_rob_tags``;
-  these changes are not timed;
-* the edge build has not been synthesized;
-* every unit but ``sf_replay`` and ``sf_cfg`` is over 40,000 cells, so
-  layout must take them at reduced sizes;
-* coverage, formal proofs, ``make pnr`` and the gate-level check from unknown
-  values;
-* the occupancy registers and event counters are not checked across mode,
-  park or offline changes, only across kills, walks and an apply; the
-  renamed counter, the replay and fallback counters and the occupancy
-  registers are checked against bounds, not exact values; the busy flags of
-  ``FENCE_STATE``, ``THREAD_REQ`` while requests are active and the set
-  cycle of ``STATUS.MODE_CHANGE`` are checked only for their reserved bits;
+* the whole engine has no netlist and no timing (section 2). The partial
+  engine timing of the parts that finished (top, ``sf_replay``, ``sf_cfg``,
+  ``sf_ckpt`` on main, and those with ``sf_dispatch`` and ``sf_rat`` on
+  edge) meets 400 MHz, but it is not an engine figure;
+* ``sf_freelist`` has no figure on its banked RTL, and ``sf_iq``,
+  ``sf_busy`` and ``sf_rob`` of the edge build were not synthesized;
+* ``make pnr`` passes on ``sf_replay`` only. ``sf_cfg`` and the units of the
+  reduced layout build were not laid out;
+* no netlist has run a top-level test. The reset check from unknown values
+  (``make gl-reset``) passes on the netlists of ``sf_replay`` and ``sf_cfg``
+  (main and edge) and of ``sf_dispatch`` and ``sf_ckpt`` (edge);
+* formal proofs cover the free list, the age-matrix pick and the thread
+  handshakes of ``sf_cfg``. Retire order is checked in simulation only, and
+  recovery isolation and reissue once per cancel have no proof. The
+  age-matrix pick is proved at 8 entries and 3 lanes, and the handshakes
+  are bounded at 14 cycles without the drain bound, mode changes or fences.
+  The reference-count proof of the free list assumes that every head
+  offered is free, which is proved to depth 8 in CI and without a bound by
+  ``make formal-freelist-heads_pdr``. The unbounded proofs of the free
+  totals and of the counts without that assumption (``make formal-full``)
+  were undecided after 1,200 s;
+* seven cover points are not hit: free lists empty while a thread is
+  parked, a load response in the cycle of its own kill (the corner case of a
+  load-miss cancel meeting its producer's flush), the two divider-busy
+  replay causes, the stall reasons of FP registers and of the thread state,
+  and a kill meeting a cancel in the replay unit.
+  The limits of the active threads fit each pool and a parked thread counts
+  as active, so no test runs the free list empty;
+* the renamed counter and the replay and fallback counters are checked by
+  value only for threads with no kills (``regs_count_exact``). Occupancy is
+  checked by value for offline and parked threads and at the end of a test,
+  but not across a mode change;
+* raised and lowered reserves are not shown by their effect, and
+  ``reconf_pool`` does not run the free list empty, for the reason above;
+* the release of a thread's committed registers is shown by the model's
+  count of released registers that other threads take again. The order of
+  reuse is not specified, so a return of all 63 at once is not shown;
 * at the top level the stall-reason counters are checked by rules that hold
-  under any order (an idle thread, a thread held at one of its limits, a
-  credit-starved thread, no recovery without a kill); the order itself is
-  checked cycle by cycle only in the thread select unit test;
-* the release of a thread's 63 committed registers is checked through the
-  occupancy registers and the model's count of registers taken afterwards,
-  which shows that none is lost but not that all 63 came back at once;
-* raised and lowered reserves are checked only through the values in force,
-  and ``reconf_pool`` reports the peak occupancy but does not check that the
-  free list ran empty.
+  under any order. The order itself is checked cycle by cycle only in the
+  thread select unit test.
 
 4 Weaknesses
 ============
@@ -211,43 +237,40 @@ verified at the top level, or not measured:
 The weaknesses below were found by reasoning, by probes or by the tests and
 are not yet removed:
 
-* the top-level starvation monitor reads a wait as the run of cycles with
-  ``in_ready`` low, which bounds the real wait from above. It counts a queue
-  entry as held until 8 cycles after its issue, counts moves and zero idioms
-  as ordinary ops, may charge slots not yet granted back to any thread, and
-  leaves out 16 cycles after a kill and 64 after a mispredict without a
-  checkpoint. In the tests that hold back load-store grants it judges few
-  cycles, because the threads there are held by credits;
-* a thread whose branches hold no checkpoint renames one unresolved branch
-  at a time, so its wait behind that branch follows the branch's operand
-  latency and is outside the 32-cycle bound (34 cycles once on the edge
-  build in ``regs_count_kill``). The interface specification states only the
-  32-op cap;
-* the starvation assertion of the thread select checker counts a thread as
-  waiting only while its oldest op fits its allowance and the free pools,
-  so a wait caused by the allowance itself is not judged by it;
-* the walker's offline turn is checked only by the ROB checker's assertion
-  and by mutant m42 through that assertion. With the turn removed, every
-  testbench check of five walker-heavy stimuli still passes, because wrong
-  paths are short and the walker keeps finding idle cycles, so the offline
-  change stays far inside its bound. The ROB unit test does not keep the
-  walker busy while an offline release waits;
-* a thread that leaves OFFLINE while its ``park_req`` is high passes through
-  ACTIVE for at least a cycle before it parks, so ``in_ready`` can rise. This
-  was seen once in ``reconf_offline_to_park`` on an intermediate revision of
-  thread select and passes on main;
-* the move-elimination count path crosses ``sf_rat`` and ``sf_freelist``
-  twice in RN2 and is timed only as a sum of unit legs;
+* a thread renames past any number of open branches without a checkpoint,
+  at most one per group. A misprediction of the oldest of them walks back as
+  far as the thread's ROB limit, which reopens the case of design review
+  finding R9 for the walking thread. No test bounds the walk time;
+* the top-level starvation monitor still leaves out cycles it takes as held
+  at a branch cap, which thread select no longer has, so its judgement is
+  more lenient than the bound. It also counts a queue entry as held until 8
+  cycles after its issue and leaves out 16 cycles after a kill and 64 after
+  a mispredict without a checkpoint;
+* the ready tables and the queue sources wake each source only from the
+  lanes of the files its op classes allow (an FP op reads an integer register
+  only as its first source, and so on). The checkers assert these rules, but
+  the Interface Specification does not yet state them;
+* the wakeup lanes leave ``sf_busy`` without that cycle's kill, cancel and
+  clear, and every receiver applies them itself. A load of a throttled
+  thread wakes its consumers one cycle later than before (S+6);
+* the dispatch same-group source match compares tags only. It relies on a
+  newly allocated register being mapped only in its own thread's table,
+  which the assertion ``a_own_sources`` checks in every test;
+* ``sf_regmap_chk`` takes each register's mapped state from the free-list
+  checker's model, because the counts no longer show a register mapped once;
+* the synthesis flow merges identical module bodies before mapping, but
+  banks whose number is part of their body (the port stages of ``sf_busy``,
+  the banks of ``sf_rob``) still map once per instance, and every part of
+  the bottom-up engine run elaborates the whole engine again;
 * the fence rule halves every thread's INT_B limit while an INT_B port is
-  fenced and INT_A keeps two open ports. A thread whose occupancy is above
-  the halved limit allocates no more INT_B entries until it falls below;
+  fenced and INT_A keeps two open ports. A thread above the halved limit
+  allocates no more INT_B entries until it falls below;
 * a ``MODE`` write that raises the mode is refused until the limits of the
   threads it makes active fit the pools, so software must lower and apply
   limits first;
 * a writeback, load response or refill carries no sequence number. Under the
-  protocol a killed op sends no completion and a killed entry is reused only
-  several cycles after its kill, so a late completion cannot reach a reused
-  entry, but a unit that breaks the protocol would not be caught;
+  protocol a late completion cannot reach a reused entry, but a unit that
+  breaks the protocol would not be caught;
 * ``DRAIN_BOUND`` can be written up to 65,535 cycles, and the 1,500-cycle
   bound holds only at or below its reset value of 1,024;
 * after a divider reject the divide class waits one shortest divide before
@@ -256,10 +279,15 @@ are not yet removed:
 * the models in the testbenches of ``sf_cfg``, ``sf_busy`` and
   ``sf_replay`` were written by the designers of those units, so they are not
   independent of the RTL;
-* ``sf_regmap_chk`` relies on the recovery hold covering every cycle in which
-  an alias table is incomplete;
-* a unit build folder that already exists keeps the C++ optimization level
-  it was built with, because Verilator skips identical inputs; this changes
-  speed only;
+* ``mt_kill_mix`` and ``mt_reserve_fill`` depend on exact timing, and a
+  change to retire alone moved them past their checks;
+* the age matrix marks an entry older than itself if a lane's order bit for
+  itself is set, and that entry is then never granted. The proof assumes
+  that the lanes form a strict order, and the checker asserts it;
+* the reset check from unknown values holds every data input at 0 and picks
+  the control outputs by name;
+* the coverage cover points merge both builds, so a point counts if either
+  build hits it, and stall reasons and refused changes are seen only when a
+  test reads the counters or ``ERROR``;
 * the shared lint waivers for interface signals that no unit reads hide such
   signals in the whole-engine lint.
