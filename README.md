@@ -46,22 +46,26 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | All ten units connected at the top level with flat ports, interfaces with modports inside | `make lint`, `make elab` |
 | One thread end to end against QEMU commit traces: integer, FP, load/store, call, branch, divide, move and zero-idiom programs | `make test-top-main`, `make test-top-edge` |
 | Mispredictions with and without checkpoints, exceptions and refetches, load misses and bank conflicts, divider rejects, backpressure, reset in mid-traffic and an access in the first cycle after reset | `make test-top-main`, `make test-top-edge` |
-| Every thread of the build at once (four on the main build, two on the edge build), each running its own program and checked against its own commit trace, with SMT mode and limits set through APB before traffic: per-thread backpressure, misses, bank conflicts, mispredictions with and without checkpoints, exceptions and refetches, kills of several threads in one cycle, a load miss meeting its own flush, moves across a checkpoint restore, one thread at its limit while the others rename from their reserves, weights 1 and 15, reset in mid-traffic | `make test-top-main`, `make test-top-edge` (tests `mt_*`) |
+| Every thread of the build at once, each running its own program and checked against its own commit trace, with SMT mode and limits set through APB before traffic: per-thread backpressure, misses, bank conflicts, mispredictions with and without checkpoints, exceptions and refetches, kills of several threads in one cycle, a load miss meeting its own flush, moves across a checkpoint restore, one thread at its limit while the others rename from their reserves, weights 1 and 15, reset in mid-traffic | same (tests `mt_*`) |
+| Branches without a checkpoint: a thread renames past several open branches without a checkpoint, and a misprediction walks back from the oldest; checkpoints run out on every thread with branches waiting on divides and slow load misses | same (tests `mt_branch_cap*`), `make test-thread_sel` (scenario `branch_cap`) |
 | Top-level monitors: reissue once per cancel and shadow kill after every miss at the ports, worst rename wait of each thread; bound checkers for per-thread retire order, thread isolation of kills, walks, alias tables and checkpoints, mapped registers with nonzero counts, APB4 handshake | every top-level test |
-| Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes with a second change refused while one is in progress and a reset in the middle of a change, a mode change that empties the register pool, park and unpark with the resume point and its branch tag, interrupts, offline and online in drain and flush policy and with the drain bound expiring, offline with an integer or FP divide in flight, offline under continuous mispredictions of the other threads, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle, and the throughput of the unnamed threads on a steady loop | `make test-top-main`, `make test-top-edge` (tests `reconf_*` not listed in dv/tb/known_failures.list) |
-| A `MODE` write refused with `LIMIT_POOL` when the limits in force pass a pool, threads brought online only once every thread is within its limits, a guaranteed walker turn for offline releases, `park_ack` high exactly while a thread is parked | same, and `make test-cfg`, `make test-rob` |
+| Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes, park and unpark, interrupts, offline and online in drain and flush policy and with the drain bound expiring, offline with a divide in flight, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle, the throughput of the unnamed threads on a steady loop and under random traffic | same (tests `reconf_*` not listed in dv/tb/known_failures.list) |
+| A thread brought back from OFFLINE while its park is requested goes to PARKED without an ACTIVE cycle; `STATUS` in the set-up phase after a `MODE` or `FENCE` write, `FENCE_STATE` during a fence, `THREAD_REQ` with live requests | same (tests `reconf_offline_hold_park`, `reconf_status`), `make test-cfg` |
 | Atomics (LR/SC and AMOs) in a program of the project's own, taking a load credit only | same (tests `atomics_*`) |
-| Stall-reason counters at the top against idle, limit-held and credit-starved threads; every thread's reason against the documented order in the unit test | same (tests `mt_stall_*`), `make test-thread_sel` |
-| Whole register map at the top on both builds from the register header: reset values, reads, writes, strobes, reserved bits, read-only and write-one-to-clear fields, unmapped addresses, error and interrupt causes, live copies at apply, counters during traffic, a transfer in the first cycle after reset and one in reset | `make test-top-main`, `make test-top-edge` (tests `regs_*`) |
-| Rename tables, move elimination with reference counts, free lists | `make test-rat`, `make test-freelist` |
-| Thread select, partitions and allowances in two registered stages, dispatch steering by open ports, halved INT_B limits while an INT_B port is fenced | `make test-thread_sel`, `make test-top-main` (tests `reconf_steady_fence`, `reconf_fence`) |
+| Stall-reason counters at the top against idle, limit-held and credit-starved threads; every thread's reason against the documented order in the unit test; replay and fallback counters by value for threads with no kills | same (tests `mt_stall_*`, `regs_count_exact`), `make test-thread_sel` |
+| Whole register map at the top on both builds from the register header | same (tests `regs_*`) |
+| Rename tables, move elimination with reference counts, banked free lists with one write and one read per bank | `make test-rat`, `make test-freelist` |
+| Thread select with fits formed a cycle ahead of the pick, partitions and allowances in two registered stages, dispatch steering by open ports | `make test-thread_sel`, `make test-top-main` |
 | Checkpoint store; configuration registers, thread state machines and handshakes at unit level | `make test-ckpt`, `make test-cfg` |
 | Issue queues with age matrices, producer-entry wakeup and spare picks between sibling ports | `make test-iq` |
-| Busy table, scheduled and speculative wakeups, selective replay, atomics on the first load port | `make test-sched`, `make model` |
-| Reorder buffer, retire at full width outside the walker's offline turn, recovery merge, walker | `make test-rob` |
+| Busy table with cancels and hit clears taken a cycle late and applied by the queue to the entry it writes, scheduled and speculative wakeups, selective replay | `make test-sched`, `make model` |
+| Reorder buffer, retire at full width outside the walker's offline turn, recovery merge, walker, and a unit test that shows the walker's offline turn is needed | `make test-rob` |
+| Formal proofs at small sizes: free list heads, reference counts, free totals and occupancy against a shadow of every register's state; the age-matrix pick of a port pair; the flush, release, park and offline handshakes with their response bounds; mutant m29 proved equivalent | `make formal` (in CI), `make formal-full` (outside CI) |
+| Line and branch coverage of the RTL over the unit and top-level suites of both builds, merged, per unit against 90%, and the test plan's cover points at the ports, APB and reference model | `make coverage`, `make ci` |
+| Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run | `make mutants-ci`, `make mutants-check` |
 | Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
-| Unit synthesis through the stock OpenROAD flow's synthesis step, timed with OpenSTA | `make synth-<unit>` (outside CI) |
-| Mutants: 44 one-line faults of the units whose own tests pass, each applied to a copy and found by its code text, with a row that does not apply failing the run | `make mutants-ci`, `make mutants-check` |
+| Unit synthesis through the stock OpenROAD flow's synthesis step with identical module bodies merged before mapping, timed with OpenSTA; bottom-up engine synthesis and timing of the linked unit netlists | `make synth-<unit>`, `make synth`, `make synth-edge` (outside CI) |
+| Layout of `sf_replay` at both corners, with a check that fails on a missing figure; reset from unknown values in Icarus on unit netlists | `make pnr`, `make pnr-check`, `make gl-reset` (outside CI) |
 
 ## Use
 
@@ -71,22 +75,27 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint`, `make test` and `make elab` on both builds under one
-make sized from the processor count, with the longest jobs first, then
-`make mutants-ci`. `make test` builds the test programs and their commit
-traces (`make programs`), the unit testbenches and the top-level suites. A
-top-level test listed in dv/tb/known_failures.list is reported as KNOWN and
-does not fail the run. `TOP_FILTER=<regex>` runs a subset of the top-level
-tests and `TOP_JOBS` sets how many run at once. `.ci/run` installs ccache,
-which the simulator builds use when it is present. `make model` (the Murphi
-models, with rumur), `make synth`, `make synth-<unit>` and `make pnr` run
-outside CI.
+It runs `make lint`, `make elab`, `make formal` and `make test` on both
+builds under one make sized from the processor count. The simulators are
+built with coverage in `build/cov`, so the same test run gives the coverage
+report, and `make mutants-ci` follows. `make test` builds the test programs
+and their commit traces (`make programs`), the unit testbenches and the
+top-level suites. A top-level test listed in dv/tb/known_failures.list is
+reported as KNOWN and does not fail the run, and a coverage shortfall listed
+in dv/cov/known_shortfalls.list is reported the same way. `TOP_FILTER=<regex>`
+runs a subset of the top-level tests and `TOP_JOBS` sets how many run at
+once. `make coverage` builds and runs the suites with coverage on its own.
+`.ci/run` installs ccache, which the simulator builds use when it is present.
+`make model` (the Murphi models, with rumur), `make formal-full`,
+`make synth`, `make synth-edge`, `make synth-<unit>`, `make pnr` and
+`make gl-reset` run outside CI.
 
-On an 8-core machine that was also running two synthesis jobs, `bash .ci/run`
-reached the end of lint, test and elab 13 minutes 28 seconds after it
-started, package installation included, which misses the ten-minute aim.
-The previous run, on an idle machine and with fewer tests, took 8 minutes
-12 seconds.
+On an 8-core machine that was also running a four-core synthesis for the
+first part of the run, `bash .ci/run` reached the end of lint, elaboration,
+the proofs and the instrumented tests of both builds 27 minutes 5 seconds
+after it started, package installation included. The coverage report then
+takes seconds and the mutants about ten minutes, so the whole run takes
+about 37 minutes and misses the 30-minute aim.
 
 The test programs are built with gcc-riscv64-unknown-elf. Their commit logs
 come from QEMU's riscv64 user-mode emulator (Debian package qemu-user) with
@@ -102,24 +111,40 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 
 | Figure | Target | Main | Edge | Make target |
 |--------|--------|------|------|-------------|
-| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions | at least 5.4 (edge 3.6) | 4.91 (missed) | 3.30 (missed) | `make test-top-main`, `make test-top-edge` (tests `mt_rate`, `mt_rate_edge`) |
-| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.52% (11.6% of loads missed) | 0.85% (11.8% of loads missed) | same, test `mt_miss10` |
-| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 12 | 11 | same, MEASURE `rename_wait_max` of the `mt_*` tests |
-| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 165, 461, 85, 27, 11 | 133, 60, 34, 23, 7 | same, MEASURE `change_*` of the `reconf_*` tests |
-| Throughput kept by unnamed threads during a change, steady loop, lowest window: interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 95.2, 98.0, 91.0, 92.2, 93.1, 87.2 | 97.9, 96.6, 96.0, 94.3, 101.7, 92.8 | same, tests `reconf_steady_*` (noise floor 96% to 104% with no change) |
-| Throughput kept by unnamed threads, four rate kernels that together exceed the rename rate, lowest window: fence, unpark, online | at least 80% | 75.1 (missed), 72.0 (missed), 80.2 | not run | `make test-top-main`, tests `reconf_share_*` |
-| Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.42 | 3.51 | same, test `int_rate` |
-| Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +1,256 ps | not run | `make synth-iq` |
-| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_iq`, `sf_rat`, `sf_freelist`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +221, +265, +277, +682, +424, +194 ps | not run | `make synth-<unit>` |
-| Worst setup slack of `sf_thread_sel` alone | 0 ps or more | -961 ps (missed; best revision -716 ps) | not run | `make synth-thread_sel` |
-| Worst setup slack of `sf_dispatch` alone | 0 ps or more | -467 ps (missed) | not run | `make synth-dispatch` |
-| Worst setup slack of `sf_busy` alone | 0 ps or more | -992 ps (missed) | not run | `make synth-busy` |
+| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions: rate kernels | at least 5.4 (edge 3.6) | 4.81 (missed) | 3.21 (missed) | `make test-top-main`, `make test-top-edge` (tests `mt_rate`, `mt_rate_edge`) |
+| Same, second kernel set (copy and compare, matrix and histogram, table-driven tokenizer, tree and list walks) | at least 5.4 (edge 3.6) | 4.78 (missed) | 3.11 and 2.99 (missed) | same (tests `mt_rate_mix`, `mt_rate_mix_edge`, `mt_rate_mix_edge_b`) |
+| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.50% (11.2% of loads missed) | 0.74% (9.7% of loads missed) | same, test `mt_miss10` |
+| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 15 | 13 | same, MEASURE `rename_wait_max` of the `mt_*` tests |
+| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 427, 462, 49, 27, 11 | 229, 69, 39, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
+| Throughput kept by unnamed threads during a change, steady loop, lowest window: interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 80% or more in every window (every `reconf_steady_*` test passes) | same | same, tests `reconf_steady_*` |
+| Same, four rate kernels that together exceed the rename rate | at least 80% | first window under 80%: 77.2% (fence), 78.9% (unpark), 78.0% (online in two steps) (missed) | not run | `make test-top-main`, tests `reconf_share_*` |
+| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | apply, interrupt, offline and online and mode pass; first window under 80%: park 74.0%, fence 77.3% (missed); the no-change run itself falls to 77.5% | apply, interrupt and mode pass; first window under 80%: online 79.2%, unpark 76.8%, fence 70.3% (missed) | same, tests `reconf_rand_*` (no change: 80.4% to 119.3% main, 93.0% to 105.7% edge) |
+| Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.31 | 3.27 | same, test `int_rate` |
+| Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +957 ps | not run | `make synth-iq` |
+| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_iq`, `sf_dispatch`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +146, +191, +71, +330, +682, +424, +143 ps | `sf_dispatch` +64, `sf_rat` +522, `sf_ckpt` +842, `sf_replay` +454, `sf_cfg` +1,028, `sf_thread_sel` +694 ps | `make synth-<unit>`; edge from the parts of `make synth-edge` |
+| Worst setup slack of `sf_rob` alone | 0 ps or more | -3,357 ps (missed) | not run | `make synth-rob` |
+| Worst setup slack of `sf_thread_sel` alone | 0 ps or more | +61 ps (231,930 cells) | see above | `make synth-thread_sel` |
+| Worst setup slack of `sf_freelist` alone | 0 ps or more | no figure for the banked RTL (run stopped at its limit) | no figure | `make synth-freelist` |
+| Whole engine, linked unit netlists | a timed netlist | none (three parts stopped at their limits) | none (four parts missing) | `make synth`, `make synth-edge` |
+| Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB | not run | `make pnr UNIT=sf_replay`, `make pnr-check UNIT=sf_replay` |
+| Line and branch coverage of the RTL, both builds merged | 90% each | 98.3% of lines, 97.6% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 56 of 63 cover points hit, the other 7 listed | both builds merged | `make ci`, `make coverage` |
+| Mutants killed | every row, at most two waived | 42 rows, m29 waived as proved equivalent (`make formal`); the run on the merged design is the one of `make ci` | main build | `make mutants-ci` |
 
-`sf_rob`, the whole engine and the layout have no timing figure,
-and the RTL on main holds later changes to `sf_dispatch`, `sf_rat` and
-`sf_rob_tags` than the revisions timed. The figures of the
-synthesis runs, with their revisions and run times, are in the Safi-SMT
-Engine Implementation Data Sheet.
+The class mix of the ops renamed in each rate window, in percent, and the
+rate that the ALU ports allow are given below (`make class-mix-window`).
+
+| Set | Build | Test | ALU | Branch | Mul | Div | Load | Store | Moves | Zero idioms | Need an ALU port | Ceiling |
+|-----|-------|------|-----|--------|-----|-----|------|-------|-------|-------------|------------------|---------|
+| rate kernels | main | `mt_rate` | 58.4 | 17.3 | 1.7 | 0.0 | 9.4 | 8.8 | 4.4 | 0.0 | 77.4 | 5.17 |
+| rate kernels | edge | `mt_rate_edge` | 64.0 | 18.5 | 0.6 | 0.0 | 10.2 | 6.7 | 0.0 | 0.0 | 83.1 | 3.61 |
+| second set | main | `mt_rate_mix` | 51.1 | 19.2 | 3.4 | 0.0 | 17.1 | 6.2 | 2.1 | 0.9 | 73.7 | 5.43 |
+| second set | edge | `mt_rate_mix_edge` | 55.0 | 15.3 | 5.1 | 0.0 | 17.6 | 6.5 | 0.0 | 0.5 | 75.4 | 3.98 |
+| second set | edge | `mt_rate_mix_edge_b` | 50.4 | 23.9 | 1.4 | 0.0 | 17.0 | 5.8 | 0.0 | 1.5 | 75.7 | 3.96 |
+
+These class mixes were taken before the thread select change, from the logs
+of the rate tests. The timing figures of the units and the stopped runs,
+with their revisions and run times, are in the Safi-SMT Engine
+Implementation Data Sheet.
 
 ## Known Issues
 
