@@ -139,13 +139,6 @@ Engine Implementation Data Sheet with their revisions.
      - not measured
      - needs the whole-engine netlist; the ``sf_rat`` legs are 153 ps and
        401 ps
-   * - CI time, lint, test, elab, coverage, formal and mutants
-     - 30 minutes
-     - about 37 minutes
-     - ``bash .ci/run`` on an 8-core machine that was also running a
-       synthesis for part of the time: 27 min 5 s to the end of the
-       instrumented tests, then the coverage report and about 10 minutes of
-       mutants
    * - Coverage cover points
      - every point hit
      - 56 of 63 hit

@@ -90,12 +90,11 @@ once. `make coverage` builds and runs the suites with coverage on its own.
 `make synth`, `make synth-edge`, `make synth-<unit>`, `make pnr` and
 `make gl-reset` run outside CI.
 
-On an 8-core machine that was also running a four-core synthesis for the
-first part of the run, `bash .ci/run` reached the end of lint, elaboration,
-the proofs and the instrumented tests of both builds 27 minutes 5 seconds
-after it started, package installation included. The coverage report then
-takes seconds and the mutants about ten minutes, so the whole run takes
-about 37 minutes and misses the 30-minute aim.
+On an otherwise idle 8-core machine, `bash .ci/run` on a clean clone
+reached the end of lint, elaboration, the proofs, the instrumented tests of
+both builds and the coverage report 19 minutes 54 seconds after it started,
+package installation included. The mutants follow and take about ten
+minutes, so the whole run takes about 30 minutes, at the aim.
 
 The test programs are built with gcc-riscv64-unknown-elf. Their commit logs
 come from QEMU's riscv64 user-mode emulator (Debian package qemu-user) with
