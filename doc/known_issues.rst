@@ -279,6 +279,10 @@ are not yet removed:
 * the models in the testbenches of ``sf_cfg``, ``sf_busy`` and
   ``sf_replay`` were written by the designers of those units, so they are not
   independent of the RTL;
+* mutant row m47 (an inverted hold of the segment head offset in
+  ``sf_rob_segs``) survives ``make test-rob`` and is listed in the mutant
+  table as a test gap; the ROB unit test does not yet hold a thread's head
+  across idle cycles with a check that sees the offset;
 * ``mt_kill_mix`` and ``mt_reserve_fill`` depend on exact timing, and a
   change to retire alone moved them past their checks;
 * the age matrix marks an entry older than itself if a lane's order bit for
