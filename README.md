@@ -127,7 +127,7 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Whole engine, linked unit netlists | a timed netlist | none (three parts stopped at their limits) | none (four parts missing) | `make synth`, `make synth-edge` |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB | not run | `make pnr UNIT=sf_replay`, `make pnr-check UNIT=sf_replay` |
 | Line and branch coverage of the RTL, both builds merged | 90% each | 98.3% of lines, 97.6% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 56 of 63 cover points hit, the other 7 listed | both builds merged | `make ci`, `make coverage` |
-| Mutants killed | every row, at most two waived | 42 rows, 40 killed, m29 waived as proved equivalent (`make formal`), m47 survives and is listed as a test gap (missed) | main build | `make mutants-ci` |
+| Mutants killed | every row, at most two waived | 42 rows: m29 waived as proved equivalent (`make formal`), m47 survives and is listed as a test gap (missed), 39 killed and one not yet finished when this was written | main build | `make mutants-ci` |
 
 The class mix of the ops renamed in each rate window, in percent, and the
 rate that the ALU ports allow are given below (`make class-mix-window`).
