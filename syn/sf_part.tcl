@@ -7,6 +7,12 @@
 # that each part's netlist links under the same sf_engine. The part "top"
 # keeps only the logic of sf_engine itself. A black box is given a nominal
 # size, because the flow sizes the hierarchy before it maps.
+#
+# The kept unit is not marked keep_hierarchy here. The flow's size-based
+# keep_hierarchy pass does not descend into a module that already carries the
+# mark, so its submodules would all be flattened into it and mapped by one
+# abc call. Every unit is far above the keep threshold, and a unit that is
+# flattened into sf_engine all the same fails the part's own timing step.
 set units $::env(SF_ENGINE_UNITS)
 set part  $::env(SF_PART)
 
@@ -18,9 +24,7 @@ foreach unit $units {
   }
   yosys rename $elaborated $module
   yosys chtype -map $elaborated $module
-  if {$module eq $part} {
-    yosys setattr -mod -set keep_hierarchy 1 $module
-  } else {
+  if {$module ne $part} {
     yosys blackbox $module
     yosys setattr -mod -set gate_cost_equivalent 1 "=$module"
   }
