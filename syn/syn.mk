@@ -139,7 +139,7 @@ SYN_JOBS       ?= $(shell cores=$$(( $$(nproc) / $(SYN_CORES) )); \
 # pins it passes in order and instance of the capturing flops. It is a named
 # path, which only the main build has (MOVE_ELIM)
 ENG_CHAIN_NAME := move-elimination count
-ENG_CHAIN       = $(if $(filter main,$(SYN_BUILD)),u_rat u_freelist:rename.rc_tag u_rat:rename.rc_count u_freelist:rename.alloc_ u_freelist)
+ENG_CHAIN       = $(if $(filter main,$(SYN_BUILD)),u_rat u_freelist:rename.rc_tag u_rat:rename.rc_extra u_freelist:rename.alloc_ u_freelist)
 
 ENG_PART_DIR   = $(ENG_DIR)/$(PART)
 ENG_NET_OF     = $(ENG_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
