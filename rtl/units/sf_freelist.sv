@@ -21,6 +21,7 @@ module sf_freelist
   logic  [FILES-1:0][      WIDTH-1:0]      inc_valid;
   logic  [FILES-1:0][      WIDTH-1:0]      rel_valid;
   logic  [FILES-1:0][      WIDTH-1:0]      occ_valid;
+  logic  [FILES-1:0][      WIDTH-1:0]      rc_valid;
   preg_t [WIDTH-1:0]                       inc_preg;
   preg_t [WIDTH-1:0]                       rc_preg;
   preg_t [WIDTH-1:0]                       rel_preg;
@@ -43,6 +44,8 @@ module sf_freelist
       rel_valid[FILE_FP][i]    = release_bus.rel_valid[i] && release_bus.rel_tag[i].fp;
       occ_valid[FILE_INT][i]   = release_bus.occ_valid[i] && !release_bus.occ_fp[i];
       occ_valid[FILE_FP][i]    = release_bus.occ_valid[i] && release_bus.occ_fp[i];
+      rc_valid[FILE_INT][i]    = !rename.rc_tag[i].fp;
+      rc_valid[FILE_FP][i]     = rename.rc_tag[i].fp;
       inc_preg[i]              = rename.inc_tag[i].preg;
       rc_preg[i]               = rename.rc_tag[i].preg;
       rel_preg[i]              = release_bus.rel_tag[i].preg;
@@ -61,6 +64,7 @@ module sf_freelist
       .alloc_tid  (rename.alloc_tid),
       .inc_valid  (inc_valid[FILE_INT]),
       .inc_preg   (inc_preg),
+      .rc_valid   (rc_valid[FILE_INT]),
       .rc_preg    (rc_preg),
       .rc_extra   (rc_extra[FILE_INT]),
       .rel_valid  (rel_valid[FILE_INT]),
@@ -82,6 +86,7 @@ module sf_freelist
       .alloc_tid  (rename.alloc_tid),
       .inc_valid  (inc_valid[FILE_FP]),
       .inc_preg   (inc_preg),
+      .rc_valid   (rc_valid[FILE_FP]),
       .rc_preg    (rc_preg),
       .rc_extra   (rc_extra[FILE_FP]),
       .rel_valid  (rel_valid[FILE_FP]),
@@ -95,11 +100,11 @@ module sf_freelist
   );
 
   // ---------------------------------------------------------------------------
-  // Outputs
+  // Outputs, each count read from its own file
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      rename.rc_extra[i] = rename.rc_tag[i].fp ? rc_extra[FILE_FP][i] : rc_extra[FILE_INT][i];
+      rename.rc_extra[i] = rc_extra[FILE_FP][i] | rc_extra[FILE_INT][i];
     end
   end
 

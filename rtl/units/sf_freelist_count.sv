@@ -1,42 +1,54 @@
 // =============================================================================
-// sf_freelist_count.sv : reference count update of a register bank
+// sf_freelist_count.sv : reference counts of a register bank
 // =============================================================================
 
 module sf_freelist_count
   import sf_build_pkg::*, sf_pkg::*;
 #(
-    parameter int BASE = 0,
-    parameter int REGS = 32,
-    parameter int RC_W = 3
+    parameter int REGS  = 32,
+    parameter int RC_W  = 3,
+    parameter int LANES = 2 * WIDTH
 ) (
-    input  logic  [WIDTH-1:0]           inc_valid,
-    input  preg_t [WIDTH-1:0]           inc_preg,
-    input  logic  [WIDTH-1:0]           rel_valid,
-    input  preg_t [WIDTH-1:0]           rel_preg,
-    input  logic  [ REGS-1:0][RC_W-1:0] count_q,
-    output logic  [ REGS-1:0][RC_W-1:0] count_d,
-    output logic  [ REGS-1:0]           zeroed
+    input  logic [LANES-1:0][REGS-1:0] lane_hit,
+    input  logic [LANES-1:0][RC_W-1:0] lane_delta,
+    input  logic [WIDTH-1:0][REGS-1:0] rc_hit,
+    input  logic [ REGS-1:0][RC_W-1:0] count_q,
+    output logic [ REGS-1:0][RC_W-1:0] count_d,
+    output logic [WIDTH-1:0][RC_W-1:0] rel_value,
+    output logic [WIDTH-1:0][RC_W-1:0] rc_value
 );
 
-  localparam int SUM_W = RC_W + 2;
+  typedef logic [RC_W-1:0] rc_t;
 
-  typedef logic signed [SUM_W-1:0] sum_t;
-
-  // The count holds the references beyond the first, so a free register and
-  // a register mapped once both read zero and a pop changes nothing. The
-  // release that takes the count below zero frees the register.
+  // ---------------------------------------------------------------------------
+  // Count update
+  // ---------------------------------------------------------------------------
+  // Every lane naming a register carries the same change, so the change is
+  // picked up by AND-OR. Counts wrap at 2**RC_W. Rename keeps a register at
+  // seven references or fewer, so an all-ones result can only be the release
+  // of its last reference, and the count returns to zero.
   always_comb begin
     for (int r = 0; r < REGS; r++) begin
-      logic [WIDTH-1:0] inc;
-      logic [WIDTH-1:0] rel;
-      sum_t             kept;
-      for (int i = 0; i < WIDTH; i++) begin
-        inc[i] = inc_valid[i] && inc_preg[i] == preg_t'(BASE + r);
-        rel[i] = rel_valid[i] && rel_preg[i] == preg_t'(BASE + r);
+      rc_t delta;
+      delta = '0;
+      for (int l = 0; l < LANES; l++) begin
+        delta = delta | (lane_delta[l] & {RC_W{lane_hit[l][r]}});
       end
-      kept       = sum_t'(count_q[r]) + sum_t'($countones(inc)) - sum_t'($countones(rel));
-      zeroed[r]  = kept[SUM_W-1];
-      count_d[r] = zeroed[r] ? '0 : kept[RC_W-1:0];
+      count_d[r] = (&(count_q[r] ^ delta)) ? '0 : count_q[r] + delta;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reads of the release and count lanes
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      rel_value[i] = '0;
+      rc_value[i]  = '0;
+      for (int r = 0; r < REGS; r++) begin
+        rel_value[i] = rel_value[i] | (count_q[r] & {RC_W{lane_hit[WIDTH+i][r]}});
+        rc_value[i]  = rc_value[i] | (count_q[r] & {RC_W{rc_hit[i][r]}});
+      end
     end
   end
 

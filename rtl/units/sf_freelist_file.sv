@@ -15,6 +15,7 @@ module sf_freelist_file
     input  tid_t  [WIDTH-1:0]      alloc_tid,
     input  logic  [WIDTH-1:0]      inc_valid,
     input  preg_t [WIDTH-1:0]      inc_preg,
+    input  logic  [WIDTH-1:0]      rc_valid,
     input  preg_t [WIDTH-1:0]      rc_preg,
     output logic  [WIDTH-1:0][2:0] rc_extra,
 
@@ -37,7 +38,6 @@ module sf_freelist_file
   localparam int ROW_W = $clog2(ROWS);
   localparam int BANK_W = $clog2(BANKS);
   localparam int RC_W = 3;
-  localparam int INDEX_W = $clog2(PREGS);
   localparam int COUNT_REGS = 32;
   localparam int COUNT_BANKS = (PREGS + COUNT_REGS - 1) / COUNT_REGS;
   localparam int PADDED = COUNT_BANKS * COUNT_REGS;
@@ -157,17 +157,73 @@ module sf_freelist_file
   end
 
   // ---------------------------------------------------------------------------
+  // Lane merge
+  // ---------------------------------------------------------------------------
+  // Lanes 0 to WIDTH-1 are increments and the rest are releases. Each lane
+  // carries the net change of every lane that names its register in this
+  // cycle, so all lanes on one register agree and the banks need no sum.
+  localparam int LANES = 2 * WIDTH;
+
+  typedef logic [PADDED-1:0] hits_t;
+
+  logic  [LANES-1:0] lane_valid;
+  preg_t [LANES-1:0] lane_preg;
+  rc_t   [LANES-1:0] lane_delta;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      lane_valid[i]       = inc_valid[i] && inc_preg[i] != '0;
+      lane_preg[i]        = inc_preg[i];
+      lane_valid[WIDTH+i] = rel_valid[i] && rel_preg[i] != '0;
+      lane_preg[WIDTH+i]  = rel_preg[i];
+    end
+    for (int l = 0; l < LANES; l++) begin
+      logic [WIDTH-1:0] ups;
+      logic [WIDTH-1:0] downs;
+      for (int k = 0; k < WIDTH; k++) begin
+        ups[k]   = lane_valid[k] && lane_preg[k] == lane_preg[l];
+        downs[k] = lane_valid[WIDTH+k] && lane_preg[WIDTH+k] == lane_preg[l];
+      end
+      lane_delta[l] = rc_t'($countones(ups)) - rc_t'($countones(downs));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane decode
+  // ---------------------------------------------------------------------------
+  // Each lane is decoded once for the whole file, so the count banks hold no
+  // compares. p0 is never counted or pushed.
+  hits_t [LANES-1:0] lane_hit;
+  hits_t [WIDTH-1:0] rc_hit;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_hit
+    always_comb begin
+      lane_hit[l] = '0;
+      for (int r = 1; r < PREGS; r++) begin
+        lane_hit[l][r] = lane_valid[l] && lane_preg[l] == preg_t'(r);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < WIDTH; i++) begin : g_rc_hit
+    always_comb begin
+      rc_hit[i] = '0;
+      for (int r = 1; r < PREGS; r++) begin
+        rc_hit[i][r] = rc_valid[i] && rc_preg[i] == preg_t'(r);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reference counts
   // ---------------------------------------------------------------------------
-  // Every change to one register in a cycle lands in one sum, so increments
-  // and several releases never overwrite each other. The lane compares and
-  // sums are formed in banks of registers, which keeps each bank a separate
-  // module in synthesis.
-  logic [ PREGS-1:0] count_zeroed;
-  rc_t  [ PREGS-1:0] count_d;
-  rc_t  [PADDED-1:0] count_pad;
-  rc_t  [PADDED-1:0] count_sum;
-  logic [PADDED-1:0] zeroed_pad;
+  // The banks are alike, so synthesis maps one of them for both files.
+  rc_t [     PADDED-1:0]            count_pad;
+  rc_t [     PADDED-1:0]            count_sum;
+  rc_t [COUNT_BANKS-1:0][WIDTH-1:0] bank_rel;
+  rc_t [COUNT_BANKS-1:0][WIDTH-1:0] bank_rc;
+  rc_t [      PREGS-1:0]            count_d;
+  rc_t [      WIDTH-1:0]            rel_count;
 
   always_comb begin
     count_pad            = '0;
@@ -175,50 +231,57 @@ module sf_freelist_file
   end
 
   for (genvar c = 0; c < COUNT_BANKS; c++) begin : g_count
+    logic [LANES-1:0][COUNT_REGS-1:0] bank_hit;
+    logic [WIDTH-1:0][COUNT_REGS-1:0] bank_read;
+
+    always_comb begin
+      for (int l = 0; l < LANES; l++) begin
+        bank_hit[l] = lane_hit[l][c*COUNT_REGS+:COUNT_REGS];
+      end
+      for (int i = 0; i < WIDTH; i++) begin
+        bank_read[i] = rc_hit[i][c*COUNT_REGS+:COUNT_REGS];
+      end
+    end
+
     sf_freelist_count #(
-        .BASE(c * COUNT_REGS),
-        .REGS(COUNT_REGS),
-        .RC_W(RC_W)
+        .REGS (COUNT_REGS),
+        .RC_W (RC_W),
+        .LANES(LANES)
     ) u_count (
-        .inc_valid(inc_valid),
-        .inc_preg (inc_preg),
-        .rel_valid(rel_valid),
-        .rel_preg (rel_preg),
-        .count_q  (count_pad[c*COUNT_REGS+:COUNT_REGS]),
-        .count_d  (count_sum[c*COUNT_REGS+:COUNT_REGS]),
-        .zeroed   (zeroed_pad[c*COUNT_REGS+:COUNT_REGS])
+        .lane_hit  (bank_hit),
+        .lane_delta(lane_delta),
+        .rc_hit    (bank_read),
+        .count_q   (count_pad[c*COUNT_REGS+:COUNT_REGS]),
+        .count_d   (count_sum[c*COUNT_REGS+:COUNT_REGS]),
+        .rel_value (bank_rel[c]),
+        .rc_value  (bank_rc[c])
     );
   end
 
-  // p0 is never counted
   always_comb begin
-    count_d         = count_sum[PREGS-1:0];
-    count_zeroed    = zeroed_pad[PREGS-1:0];
-    count_d[0]      = '0;
-    count_zeroed[0] = 1'b0;
-  end
-
-  for (genvar i = 0; i < WIDTH; i++) begin : g_rc
-    sf_freelist_read #(
-        .ENTRIES(PREGS),
-        .DATA_W (RC_W),
-        .INDEX_W(INDEX_W)
-    ) u_rc (
-        .data (count_q),
-        .index(rc_preg[i][INDEX_W-1:0]),
-        .value(rc_extra[i])
-    );
+    count_d    = count_sum[PREGS-1:0];
+    count_d[0] = '0;
+    rel_count  = '0;
+    rc_extra   = '0;
+    for (int c = 0; c < COUNT_BANKS; c++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        rel_count[i] = rel_count[i] | bank_rel[c][i];
+        rc_extra[i]  = rc_extra[i] | bank_rc[c][i];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Registers reaching zero
   // ---------------------------------------------------------------------------
-  // The lowest lane that releases a register carries its push.
+  // A release frees its register when the count and the merged change sum
+  // to all ones. The lowest lane that releases the register carries its
+  // push.
   logic [WIDTH-1:0] push_valid_d;
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      push_valid_d[i] = rel_valid[i] && rel_preg[i] != '0 && count_zeroed[rel_preg[i][INDEX_W-1:0]];
+      push_valid_d[i] = lane_valid[WIDTH+i] && (&(rel_count[i] + lane_delta[WIDTH+i]));
       for (int k = 0; k < i; k++) begin
         if (rel_valid[k] && rel_preg[k] == rel_preg[i]) begin
           push_valid_d[i] = 1'b0;
