@@ -123,20 +123,52 @@ while that sum stays below six, so that no register holds more than seven
 references. The later increment costs no rename slot and no recovery cycle.
 Releases from ``sf_release_if`` subtract one.
 
-The count read and the allocation form one path through both units in RN2.
-``rc_tag`` leaves ``sf_rat`` from a register, ``rc_extra`` passes only a
-compare against a room formed from flops before it reaches ``alloc_valid``,
-and in ``sf_freelist`` the allocation lanes reach only the pop count, the
-head pointer and the occupancy registers. The path is therefore a read of
-a 288-entry count array, a compare and a short count on each side of one
-boundary, with a register at its start and its end.
-
-Every change to one register in one cycle is merged into one update. A
-release that takes a count below zero frees the register, which is pushed
-in the next cycle. A released register is mapped and cannot be popped in
+Every change to one register in one cycle is merged into one update. Each
+increment and release lane is compared with the other lanes of its file and
+carries the net change of all the lanes that name the same register, so
+every lane on one register carries the same value. Each lane is decoded once
+for the file, and the count banks (``sf_freelist_count``, 32 registers each)
+take the change of a register by AND-OR over the lanes. A count is kept
+modulo eight. Rename never lets a register hold more than seven references,
+so a result of all ones can only be a count taken below zero, and the
+register is then freed and pushed in the next cycle. A release lane reads
+the count of its register and tests the sum itself, so the push does not
+wait for the update. A released register is mapped and cannot be popped in
 the same cycle, and the free-list checker asserts that the two never meet.
-The updates are formed in banks of 32 registers (``sf_freelist_count``),
-so that hierarchical synthesis maps each bank on its own.
+``rc_extra`` is read in the banks by AND-OR with a decode of ``rc_tag``, and
+the file that the tag does not name gives zero. The banks take no number of
+their own, so synthesis maps one bank for both files.
+
+The elimination check of RN2 is one combinational path through both units,
+the move-elimination count path. It starts at the registered move source in
+``sf_rat`` (``rn2_src1_preg_q``), leaves it as ``rc_tag``, reads the count
+banks of ``sf_freelist`` to ``rc_extra``, passes the room compare, the
+elimination and the allocation of ``sf_rat`` to ``alloc_valid``, and ends in
+``sf_freelist`` at the occupancy, free-count and head-pointer registers. It
+crosses a unit boundary three times, so the unit I/O budget does not bound
+it, and its legs must sum to no more than the 2,500 ps cycle. The table below
+gives each leg, timed on the unit netlists after synthesis with the unit
+constraints and without wires.
+
+====  ===============  ===============  ===============  ========
+Leg   Unit             From             To               Delay
+====  ===============  ===============  ===============  ========
+1     ``sf_rat``       move source      ``rc_tag``       153 ps
+2     ``sf_freelist``  ``rc_tag``       ``rc_extra``     629 ps
+3     ``sf_rat``       ``rc_extra``     ``alloc_valid``  401 ps
+4     ``sf_freelist``  ``alloc_valid``  occupancy        742 ps
+====  ===============  ===============  ===============  ========
+
+Leg 4 includes the setup time of the capturing flop. The sum is 1,925 ps,
+which leaves 575 ps. The ``sf_freelist`` legs were timed at revision 7c7615a
+(``make synth-freelist``) and the ``sf_rat`` legs at revision d753011
+(``make synth-rat``), whose ``sf_rat`` is the same RTL. No register can be
+placed inside the path at no cost. The count read needs the move source,
+which is known only at the end of RN1 after the bypass from the group in
+RN2, so a registered read would add a rename stage. The allocations of RN2
+must move the head pointers in the same cycle to give the next group its
+heads, and registering them first would make the occupancy and free counts
+that the allowances read lag one more cycle.
 
 The list is a ring of slots interleaved over ``WIDTH`` banks
 (``sf_freelist_bank``), with slot ``s`` in row ``s / WIDTH`` of bank
