@@ -26,7 +26,9 @@ module sf_freelist_count
   // Every lane naming a register carries the same change, so the change is
   // picked up by AND-OR. Counts wrap at 2**RC_W. Rename keeps a register at
   // seven references or fewer, so an all-ones result can only be the release
-  // of its last reference, and the count returns to zero.
+  // of its last reference, and the count returns to zero. The sum is all ones
+  // exactly when the change is the complement of the count, which is tested
+  // beside the add rather than after it.
   always_comb begin
     for (int r = 0; r < REGS; r++) begin
       rc_t delta;
