@@ -176,6 +176,7 @@ module sf_dispatch
   // DS, RN2 and RN1 groups are added here in order.
   seg_room_t [NUM_THREADS-1:0] tail_room;
   cnt_t      [NUM_THREADS-1:0] seg_new_of;
+  cnt_t      [NUM_THREADS-1:0] seg_rn2_of;
   sum_t                        seg_new;
 
   always_comb begin
@@ -186,6 +187,7 @@ module sf_dispatch
       cnt_t      segs;
       room = rob_ds.tail_room[t];
       segs = '0;
+      seg_rn2_of[t] = '0;
       for (int g = 0; g < 3; g++) begin
         n = (g == 0) ? ds_ops[t] : (g == 1) ? rn2_cnt[t][RES_ROB] : rn1_cnt[t][RES_ROB];
         if (seg_room_t'(n) > room) begin
@@ -194,6 +196,7 @@ module sf_dispatch
         end else begin
           room = room - seg_room_t'(n);
         end
+        if (g == 1) seg_rn2_of[t] = segs;
       end
       tail_room[t] = room;
       seg_new_of[t] = segs;
@@ -280,6 +283,7 @@ module sf_dispatch
   cnt_t      [    NUM_RES-1:0][NUM_THREADS-1:0] occ;
   cnt_t      [    NUM_RES-1:0][NUM_THREADS-1:0] occ_base;
   pend_t     [    NUM_RES-1:0][NUM_THREADS-1:0] pend;
+  pend_t     [    NUM_RES-1:0][NUM_THREADS-1:0] pend_rn2;
   pend_all_t [    NUM_RES-1:0]                  pend_all;
   cnt_t      [    NUM_RES-1:0]                  free;
   logic      [NUM_THREADS-1:0]                  counting;
@@ -288,12 +292,14 @@ module sf_dispatch
   // units taken in RN1 and RN2, and in DS where the unit count misses them
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      pend[RES_ROB][t]  = pend_t'(seg_new_of[t]);
-      pend[RES_CKPT][t] = pend_t'(rn1_cnt[t][RES_CKPT]);
+      pend[RES_ROB][t]      = pend_t'(seg_new_of[t]);
+      pend[RES_CKPT][t]     = pend_t'(rn1_cnt[t][RES_CKPT]);
+      pend_rn2[RES_ROB][t]  = pend_t'(seg_rn2_of[t]);
+      pend_rn2[RES_CKPT][t] = '0;
       for (int r = RES_IREG; r < NUM_RES; r++) begin
         if (r != RES_CKPT) begin
-          pend[r][t] = pend_t'(rn1_cnt[t][r]) + pend_t'(rn2_cnt[t][r]) +
-                       ((r >= RES_LDC) ? pend_t'(ds_cnt[t][r]) : '0);
+          pend_rn2[r][t] = pend_t'(rn2_cnt[t][r]) + ((r >= RES_LDC) ? pend_t'(ds_cnt[t][r]) : '0);
+          pend[r][t]     = pend_t'(rn1_cnt[t][r]) + pend_rn2[r][t];
         end
       end
     end
@@ -409,6 +415,7 @@ module sf_dispatch
   // Partitions
   // ===========================================================================
   cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] part;
+  cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] part_next;
   cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] part_reach;
 
   for (genvar r = 0; r < NUM_RES; r++) begin : g_part
@@ -425,27 +432,32 @@ module sf_dispatch
     sf_partition #(
         .GUARD(group_take(r))
     ) u_part (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .occ_base(occ_base[r]),
-        .pend    (pend[r]),
-        .free    (free[r]),
-        .limit   (limit),
-        .reserve (reserve),
-        .counting(counting),
-        .active  (active),
-        .head    (part[r]),
-        .reach   (part_reach[r])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .occ_base (occ_base[r]),
+        .pend     (pend[r]),
+        .pend_rn2 (pend_rn2[r]),
+        .free     (free[r]),
+        .limit    (limit),
+        .reserve  (reserve),
+        .counting (counting),
+        .active   (active),
+        .head     (part[r]),
+        .head_next(part_next[r]),
+        .reach    (part_reach[r])
     );
   end
 
   // ===========================================================================
   // Allowance register
   // ===========================================================================
-  // The partitions take a cycle behind the occupancy sums, so the tail room
-  // and the pools are delayed by as much to go out with the allowances. The
-  // ROB headroom goes out in entries (the tail room plus whole segments),
-  // and the ROB reach in segments.
+  // The reach takes a cycle behind the occupancy sums, so the tail room and
+  // the pools are delayed by as much to go out with it. The headroom of
+  // every resource but the ROB is formed from the takes up to RN2 only and
+  // goes straight into this register. It then covers the same groups as
+  // the reach but sees units given back a cycle sooner. The ROB headroom
+  // goes out in entries (the tail room plus whole segments), and the ROB
+  // reach in segments.
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] allow_d;
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] allow_q;
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] reach_d;
@@ -460,7 +472,7 @@ module sf_dispatch
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        allow_d[t][r] = part[r][t];
+        allow_d[t][r] = part_next[r][t];
         reach_d[t][r] = part_reach[r][t];
       end
       allow_d[t][RES_ROB] = active[t] ?

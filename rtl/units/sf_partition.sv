@@ -12,12 +12,14 @@ module sf_partition
     input  logic                   rst_n,
     input  cnt_t [NUM_THREADS-1:0] occ_base,
     input  logic [NUM_THREADS-1:0][$clog2(3*WIDTH+1)-1:0] pend,
+    input  logic [NUM_THREADS-1:0][$clog2(3*WIDTH+1)-1:0] pend_rn2,
     input  cnt_t                   free,
     input  cnt_t [NUM_THREADS-1:0] limit,
     input  cnt_t [NUM_THREADS-1:0] reserve,
     input  logic [NUM_THREADS-1:0] counting,
     input  logic [NUM_THREADS-1:0] active,
     output cnt_t [NUM_THREADS-1:0] head,
+    output cnt_t [NUM_THREADS-1:0] head_next,
     output cnt_t [NUM_THREADS-1:0] reach
 );
 
@@ -31,7 +33,9 @@ module sf_partition
   // The allowance takes two cycles. The first forms each thread's headroom
   // under its limit and its unmet reserve next to the occupancy sums. The
   // unit count comes off the limit first, and the small count of takes in
-  // the rename pipeline last, because it arrives last.
+  // the rename pipeline last, because it arrives last. The headroom less
+  // the takes up to RN2 only also goes out unregistered, for an allowance
+  // register that covers the same groups a cycle sooner.
   cnt_t [NUM_THREADS-1:0] head_d;
   cnt_t [NUM_THREADS-1:0] unmet_d;
   cnt_t [NUM_THREADS-1:0] unmet;
@@ -46,6 +50,8 @@ module sf_partition
       reserve_left = sum_t'(reserve[t]) - sum_t'(occ_base[t]);
       head_d[t]    = (active[t] && limit_left > sum_t'(pend[t])) ?
           cnt_t'(limit_left - sum_t'(pend[t])) : '0;
+      head_next[t] = (active[t] && limit_left > sum_t'(pend_rn2[t])) ?
+          cnt_t'(limit_left - sum_t'(pend_rn2[t])) : '0;
       unmet_d[t]   = (counting[t] && reserve_left > sum_t'(pend[t])) ?
           cnt_t'(reserve_left - sum_t'(pend[t])) : '0;
     end
