@@ -72,18 +72,26 @@ of the current cycle is not applied to these counts. An op that it hits in
 RN1, RN2 or DS is counted as held for that cycle and leaves the counts when
 its stage register drops it, so the kill compare stays off the headroom
 path. The allowances formed in a kill cycle are short by the takes of the
-killed ops, which is on the safe side. In a
-first cycle the occupancy and free sums are formed, and each thread's
-headroom under its limit and its unmet reserve are registered in
-``sf_partition``. The small counts of the groups in the rename pipeline
-come off the limit last, because they arrive last. The pools count the
-takes of every slot directly, without the thread, and the smaller of the
-speculative and real register pools is chosen from registered counts before
-those takes come off it. In a second cycle the partition forms each
-thread's reach into the shared part, and both parts are registered into
-``sf_allow_if``. The parts reach thread select covering the groups up to the
-one picked three cycles before, and thread select takes the later takes off
-them as the table below gives.
+killed ops, which is on the safe side.
+
+The reach takes two cycles. In the first cycle the occupancy and free sums
+are formed, and each thread's headroom under its limit and its unmet
+reserve are registered in ``sf_partition``. The small counts of the groups
+in the rename pipeline come off the limit last, because they arrive last.
+The pools count the takes of every slot directly, without the thread, and
+the smaller of the speculative and real register pools is chosen from
+registered counts before those takes come off it. In the second cycle the
+partition forms each thread's reach into the shared part and registers it
+into ``sf_allow_if``. The ROB headroom, the tail room and the segment pool
+are registered into ``sf_allow_if`` in step with the reach.
+
+The headroom and the pool of every other resource take one cycle. They are
+formed from the same counts less the takes of the groups in RN2 and DS only,
+and they are registered straight into ``sf_allow_if``. Every field thus
+reaches thread select covering the groups up to the one picked three cycles
+before, and the one-cycle fields see the units given back a cycle sooner
+than the reach does. Thread select takes the later takes off them as the
+table below gives.
 
 ===============  ==============================================  ===============
 Field            Content                                         Lagging takes
@@ -101,6 +109,22 @@ select forms it itself. The guard band of ``sf_partition`` covers the
 largest take of one group, because the take of the other thread of the
 group being picked does not come off a thread's reach. No pool is
 over-committed, and no guard band is applied to a thread's own reserve.
+
+The occupancies of the threads in an issue queue add up to its occupied
+entries exactly. A thread below its limit can only grow up to the limit,
+and a thread above its limit cannot grow. The first cycle of the partition
+therefore sums, over the threads, the larger of limit and occupancy for an
+``ACTIVE`` thread and the occupancy alone for any other thread. While that
+sum is at most the queue's entries, no takes within the headroom can
+over-commit the queue or reach into another thread's reserve, and the reach
+goes out at its largest value so that the headroom alone binds. This is the
+normal state in modes 2 and 4, where the apply check keeps the limits of
+the active threads within each queue. The test is registered in the same
+cycle as the unmet reserves, so a change of limit, fence or thread state
+reaches it no later than it reaches the reach. Only the queues take this
+path. Registers and credits can be held beyond the counts of the threads
+(an eliminated move, a slot not yet granted back), and ROB segments and
+checkpoints keep the reach as well.
 
 2.4 Rename and Free Lists
 -------------------------

@@ -6,7 +6,9 @@ module sf_partition
   import sf_build_pkg::*, sf_pkg::*;
 #(
     // largest take of the resource by one group
-    parameter int GUARD = 6
+    parameter int GUARD = 6,
+    // the occupancies of the threads add up to the units in use
+    parameter bit EXACT = 1'b0
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -137,9 +139,19 @@ module sf_partition
   // ===========================================================================
   // The allowance is the smaller of the headroom and the reach, and thread
   // select takes the minimum itself.
+  //
+  // Where the thread occupancies add up to the units in use, the whole test
+  // says that the larger of limit and occupancy of every active thread, with
+  // the occupancy of every other one, fits the resource. A thread under its
+  // limit grows only to it and one above it does not grow, so no takes
+  // within the headroom can pass the pool or another thread's reserve. The
+  // reach then goes out at its largest, and the headroom alone binds.
+  localparam int CNT_MAX = (1 << CNT_W) - 1;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!covered) reach[t] = ok_q[t] ? unmet[t] : '0;
+      else if (whole && EXACT) reach[t] = cnt_t'(CNT_MAX);
       else if (whole) reach[t] = cnt_t'(sum_t'(free_q) - others[t]);
       else if (guarded) reach[t] = cnt_t'(sum_t'(free_q) - others[t] - sum_t'(GUARD));
       else reach[t] = unmet[t];
