@@ -110,21 +110,23 @@ largest take of one group, because the take of the other thread of the
 group being picked does not come off a thread's reach. No pool is
 over-committed, and no guard band is applied to a thread's own reserve.
 
-The occupancies of the threads in an issue queue add up to its occupied
-entries exactly. A thread below its limit can only grow up to the limit,
-and a thread above its limit cannot grow. The first cycle of the partition
-therefore sums, over the threads, the larger of limit and occupancy for an
-``ACTIVE`` thread and the occupancy alone for any other thread. While that
-sum is at most the queue's entries, no takes within the headroom can
-over-commit the queue or reach into another thread's reserve, and the reach
-goes out at its largest value so that the headroom alone binds. This is the
-normal state in modes 2 and 4, where the apply check keeps the limits of
-the active threads within each queue. The test is registered in the same
-cycle as the unmet reserves, so a change of limit, fence or thread state
-reaches it no later than it reaches the reach. Only the queues take this
-path. Registers and credits can be held beyond the counts of the threads
-(an eliminated move, a slot not yet granted back), and ROB segments and
-checkpoints keep the reach as well.
+In its second cycle the partition tests whether the free units cover the
+larger of headroom and unmet reserve of every thread. The occupancies of
+the threads in an issue queue add up to its occupied entries exactly, so
+for a queue the test says that the larger of limit and occupancy of every
+``ACTIVE`` thread, with the occupancy of every other thread, fits the
+queue. A thread below its limit can only grow up to the limit, and a
+thread above its limit cannot grow. While the test holds, no takes within
+the headroom can over-commit the queue or reach into another thread's
+reserve, and the reach of a queue goes out at its largest value so that
+the headroom alone binds. This is the normal state in modes 2 and 4, where
+the apply check keeps the limits of the active threads within each queue.
+The test is formed from the registers of the first cycle like the reach
+itself, so a change of limit, fence or thread state reaches it no later
+than it reaches the reach. Only the queues take this path. Registers and
+credits can be held beyond the counts of the threads (an eliminated move,
+a slot not yet granted back), and ROB segments and checkpoints keep the
+reach as well.
 
 2.4 Rename and Free Lists
 -------------------------
@@ -498,6 +500,79 @@ whose body differs from its siblings' only in the numbering of internal
 names. Hierarchical synthesis therefore maps the identical banks, reads and
 tables once each only when the flow merges identical module bodies before
 mapping (15 distinct modules instead of 93 in the unit).
+
+2.16 Queue Room and the Rename Rate
+-----------------------------------
+
+With more than one thread online the apply check keeps the limits of the
+active threads within each pool, so with the even split of the limits every
+thread renames against its own share of each issue queue (8 entries of a
+32-entry queue in mode 4, 8 of INT_A and 12 of INT_B in mode 2 on the edge
+build). On the rate kernels the stall-reason counters give issue-queue room
+and slots as the reasons of nearly every stalled cycle, and queue room is
+the first reason of at least one thread in each test. An entry counts
+against its thread from the pick at TS until the allowances show it given
+back, which is several cycles after the issue that frees it. Two changes
+to the allowances of section 2.3 shorten that time:
+
+* the headroom and the pools of every resource but the ROB go out in one
+  cycle instead of two (revision 5861e12 for the headroom, d35f76a for the
+  pools);
+* while the limits of the threads fit an issue queue, its reach goes out at
+  its largest value and the headroom alone binds (d35f76a). Without it the
+  reach, formed in two cycles, would hold the one-cycle headroom back to
+  the older count.
+
+Neither change costs a rename slot, a recovery cycle or a wakeup cycle. The
+table below gives the ops renamed per cycle over the window of each test
+and the ceiling that the ALU ports set on its kernel mix, from
+``make test-top-main`` and ``make test-top-edge``, and for the unit test
+``rename_rate`` from ``make test-thread_sel``. The main-build figures of
+revision ffcd817 are those that the project README gives for that
+revision, and the others were measured for this table.
+
+==========================  ======  =======  ========  ========
+Test                        Build   Ceiling  ffcd817   d35f76a
+==========================  ======  =======  ========  ========
+``int_rate``                main    none     4.31      4.314
+``mt_rate``                 main    5.17     4.81      4.854
+``mt_rate_mix``             main    5.43     4.78      4.877
+``int_rate``                edge    none     3.273     3.276
+``mt_rate_edge``            edge    3.61     3.206     3.257
+``mt_rate_mix_edge``        edge    3.98     3.112     3.184
+``mt_rate_mix_edge_b``      edge    3.96     2.985     3.075
+``rename_rate``, unit test  main    none     5.34      5.36
+``rename_rate``, unit test  edge    none     3.90      3.93
+==========================  ======  =======  ========  ========
+
+On the edge build the stall cycles for queue room, summed over both
+threads, fall from 26,837 to 25,714 in ``mt_rate_edge``, from 25,108 to
+23,827 in ``mt_rate_mix_edge`` and from 24,475 to 22,593 in
+``mt_rate_mix_edge_b``. ``int_rate`` runs one thread against whole queues
+and barely moves.
+
+The rates stay below the targets of 5.4 and 3.6. In ``mt_rate`` the four
+ALU ports issue 3.77 ops per cycle (94% busy) and in ``mt_rate_edge`` the
+three issue 2.71 (90%), so both kernels run close to their ALU ceilings,
+and the ceiling of ``mt_rate`` is itself below 5.4. The queues are full of
+ops that wait for their sources, and three more cycles lie between the
+issue that frees an entry and a pick that can use it, none of them in
+``sf_dispatch``:
+
+* each queue drops an entry freed in a cycle from its counts only one cycle
+  later (section 2.7), and the unit test of the queues checks the counts in
+  that form;
+* thread select forms each fit from allowances one cycle older than its
+  pick (section 4.2);
+* a queue entry is taken at TS and written in DS, three cycles later.
+
+On the main build a thread that gets no rank in a group reports slots, and
+with four threads and two ranks slots is the first reason of three of the
+four threads in ``mt_rate``. ``sf_dispatch`` meets 400 MHz after the
+change with a worst setup slack of +71.1 ps on the same ``rn_tid`` to
+``iq_ds_src_prod_b`` feedthrough as before, +401.9 ps in to register,
++976.5 ps register to register and 50,798 cells (``make synth-dispatch`` at
+d35f76a). ``sf_iq`` is unchanged.
 
 3 Wakeup-Select Loop
 ====================
