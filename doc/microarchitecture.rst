@@ -527,16 +527,14 @@ Neither change costs a rename slot, a recovery cycle or a wakeup cycle. The
 table below gives the ops renamed per cycle over the window of each test
 and the ceiling that the ALU ports set on its kernel mix, from
 ``make test-top-main`` and ``make test-top-edge``, and for the unit test
-``rename_rate`` from ``make test-thread_sel``. The main-build figures of
-revision ffcd817 are those that the project README gives for that
-revision, and the others were measured for this table.
+``rename_rate`` from ``make test-thread_sel``.
 
 ==========================  ======  =======  ========  ========
 Test                        Build   Ceiling  ffcd817   d35f76a
 ==========================  ======  =======  ========  ========
-``int_rate``                main    none     4.31      4.314
-``mt_rate``                 main    5.17     4.81      4.854
-``mt_rate_mix``             main    5.43     4.78      4.877
+``int_rate``                main    none     4.310     4.314
+``mt_rate``                 main    5.17     4.808     4.854
+``mt_rate_mix``             main    5.43     4.778     4.877
 ``int_rate``                edge    none     3.273     3.276
 ``mt_rate_edge``            edge    3.61     3.206     3.257
 ``mt_rate_mix_edge``        edge    3.98     3.112     3.184
@@ -545,8 +543,9 @@ Test                        Build   Ceiling  ffcd817   d35f76a
 ``rename_rate``, unit test  edge    none     3.90      3.93
 ==========================  ======  =======  ========  ========
 
-On the edge build the stall cycles for queue room, summed over both
-threads, fall from 26,837 to 25,714 in ``mt_rate_edge``, from 25,108 to
+The stall cycles for queue room, summed over the threads, fall from 33,966
+to 30,874 in ``mt_rate`` and from 44,363 to 40,889 in ``mt_rate_mix``, and
+on the edge build from 26,837 to 25,714 in ``mt_rate_edge``, from 25,108 to
 23,827 in ``mt_rate_mix_edge`` and from 24,475 to 22,593 in
 ``mt_rate_mix_edge_b``. ``int_rate`` runs one thread against whole queues
 and barely moves.
