@@ -72,26 +72,18 @@ of the current cycle is not applied to these counts. An op that it hits in
 RN1, RN2 or DS is counted as held for that cycle and leaves the counts when
 its stage register drops it, so the kill compare stays off the headroom
 path. The allowances formed in a kill cycle are short by the takes of the
-killed ops, which is on the safe side.
-
-The reach takes two cycles. In the first cycle the occupancy and free sums
-are formed, and each thread's headroom under its limit and its unmet
-reserve are registered in ``sf_partition``. The small counts of the groups
-in the rename pipeline come off the limit last, because they arrive last.
-The pools count the takes of every slot directly, without the thread, and
-the smaller of the speculative and real register pools is chosen from
-registered counts before those takes come off it. In the second cycle the
-partition forms each thread's reach into the shared part and registers it
-into ``sf_allow_if``. The ROB headroom, the tail room and the segment pool
-are registered into ``sf_allow_if`` in step with the reach.
-
-The headroom and the pool of every other resource take one cycle. They are
-formed from the same counts less the takes of the groups in RN2 and DS only,
-and they are registered straight into ``sf_allow_if``. Every field thus
-reaches thread select covering the groups up to the one picked three cycles
-before, and the one-cycle fields see the units given back a cycle sooner
-than the reach does. Thread select takes the later takes off them as the
-table below gives.
+killed ops, which is on the safe side. In a
+first cycle the occupancy and free sums are formed, and each thread's
+headroom under its limit and its unmet reserve are registered in
+``sf_partition``. The small counts of the groups in the rename pipeline
+come off the limit last, because they arrive last. The pools count the
+takes of every slot directly, without the thread, and the smaller of the
+speculative and real register pools is chosen from registered counts before
+those takes come off it. In a second cycle the partition forms each
+thread's reach into the shared part, and both parts are registered into
+``sf_allow_if``. The parts reach thread select covering the groups up to the
+one picked three cycles before, and thread select takes the later takes off
+them as the table below gives.
 
 ===============  ==============================================  ===============
 Field            Content                                         Lagging takes
@@ -109,24 +101,6 @@ select forms it itself. The guard band of ``sf_partition`` covers the
 largest take of one group, because the take of the other thread of the
 group being picked does not come off a thread's reach. No pool is
 over-committed, and no guard band is applied to a thread's own reserve.
-
-In its second cycle the partition tests whether the free units cover the
-larger of headroom and unmet reserve of every thread. The occupancies of
-the threads in an issue queue add up to its occupied entries exactly, so
-for a queue the test says that the larger of limit and occupancy of every
-``ACTIVE`` thread, with the occupancy of every other thread, fits the
-queue. A thread below its limit can only grow up to the limit, and a
-thread above its limit cannot grow. While the test holds, no takes within
-the headroom can over-commit the queue or reach into another thread's
-reserve, and the reach of a queue goes out at its largest value so that
-the headroom alone binds. This is the normal state in modes 2 and 4, where
-the apply check keeps the limits of the active threads within each queue.
-The test is formed from the registers of the first cycle like the reach
-itself, so a change of limit, fence or thread state reaches it no later
-than it reaches the reach. Only the queues take this path. Registers and
-credits can be held beyond the counts of the threads (an eliminated move,
-a slot not yet granted back), and ROB segments and checkpoints keep the
-reach as well.
 
 2.4 Rename and Free Lists
 -------------------------
@@ -512,20 +486,23 @@ build). On the rate kernels the stall-reason counters give issue-queue room
 and slots as the reasons of nearly every stalled cycle, and queue room is
 the first reason of at least one thread in each test. An entry counts
 against its thread from the pick at TS until the allowances show it given
-back, which is several cycles after the issue that frees it. Two changes
-to the allowances of section 2.3 shorten that time:
+back, several cycles after the issue that frees it.
 
-* the headroom and the pools of every resource but the ROB go out in one
-  cycle instead of two (revision 5861e12 for the headroom, d35f76a for the
-  pools);
-* while the limits of the threads fit an issue queue, its reach goes out at
-  its largest value and the headroom alone binds (d35f76a). Without it the
-  reach, formed in two cycles, would hold the one-cycle headroom back to
-  the older count.
+Two changes that shorten that time were measured together and not kept. In
+the first (revision 5861e12) the headroom of every resource but the ROB was
+formed in one cycle from the takes of the groups in RN2 and DS only, and
+registered straight into ``sf_allow_if``, covering the same groups as
+before. In the second (revision d35f76a) the pools took the same one-cycle
+path, and the reach of a queue went out at its largest value whenever the
+whole test of ``sf_partition`` held. For a queue the thread occupancies add
+up to the occupied entries exactly, so that test says that the larger of
+limit and occupancy of every ``ACTIVE`` thread, with the occupancy of every
+other thread, fits the queue, and the headroom alone can then bind.
+``sf_dispatch`` met 400 MHz with both, with a worst setup slack of +71.1 ps
+and 50,798 cells (``make synth-dispatch`` at d35f76a).
 
-Neither change costs a rename slot, a recovery cycle or a wakeup cycle. The
-table below gives the ops renamed per cycle over the window of each test
-and the ceiling that the ALU ports set on its kernel mix, from
+The table below gives the ops renamed per cycle over the window of each
+test and the ceiling that the ALU ports set on its kernel mix, from
 ``make test-top-main`` and ``make test-top-edge``, and for the unit test
 ``rename_rate`` from ``make test-thread_sel``.
 
@@ -543,35 +520,28 @@ Test                        Build   Ceiling  ffcd817   d35f76a
 ``rename_rate``, unit test  edge    none     3.90      3.93
 ==========================  ======  =======  ========  ========
 
-The stall cycles for queue room, summed over the threads, fall from 33,966
-to 30,874 in ``mt_rate`` and from 44,363 to 40,889 in ``mt_rate_mix``, and
-on the edge build from 26,837 to 25,714 in ``mt_rate_edge``, from 25,108 to
-23,827 in ``mt_rate_mix_edge`` and from 24,475 to 22,593 in
-``mt_rate_mix_edge_b``. ``int_rate`` runs one thread against whole queues
-and barely moves.
+The rates rose by up to 3%, but the binding limit moved from each thread's
+own queue share towards the ALU ports that the threads share, so that the
+throughput of a thread came to depend more on the others. The table below
+gives the lowest window of an unnamed thread, in percent of its window
+before the change, in two tests that pass at ffcd817. Both fell below the
+80% that the specification requires, and the allowances therefore stay in
+two cycles.
 
-The rates stay below the targets of 5.4 and 3.6. In ``mt_rate`` the four
-ALU ports issue 3.77 ops per cycle (94% busy) and in ``mt_rate_edge`` the
-three issue 2.71 (90%), so both kernels run close to their ALU ceilings,
-and the ceiling of ``mt_rate`` is itself below 5.4. The queues are full of
-ops that wait for their sources, and three more cycles lie between the
-issue that frees an entry and a pick that can use it, none of them in
-``sf_dispatch``:
+==========================  =========  ========  ========
+Test                        Change     ffcd817   d35f76a
+==========================  =========  ========  ========
+``reconf_share_control``    interrupt  85.4      79.7
+``reconf_share_offline``    online     82.3      78.9
+==========================  =========  ========  ========
 
-* each queue drops an entry freed in a cycle from its counts only one cycle
-  later (section 2.7), and the unit test of the queues checks the counts in
-  that form;
-* thread select forms each fit from allowances one cycle older than its
-  pick (section 4.2);
-* a queue entry is taken at TS and written in DS, three cycles later.
-
-On the main build a thread that gets no rank in a group reports slots, and
-with four threads and two ranks slots is the first reason of three of the
-four threads in ``mt_rate``. ``sf_dispatch`` meets 400 MHz after the
-change with a worst setup slack of +71.1 ps on the same ``rn_tid`` to
-``iq_ds_src_prod_b`` feedthrough as before, +401.9 ps in to register,
-+976.5 ps register to register and 50,798 cells (``make synth-dispatch`` at
-d35f76a). ``sf_iq`` is unchanged.
+The rates stay below the targets of 5.4 and 3.6 either way. In
+``mt_rate`` the four ALU ports issue 3.77 ops per cycle at d35f76a (94%
+busy), and in ``mt_rate_edge`` the three issue 2.71 (90%), so both kernels
+run close to their ALU ceilings, and the ceiling of ``mt_rate`` is itself
+below 5.4. On the main build a thread that gets no rank in a group reports
+slots, and with four threads and two ranks slots is the first reason of
+three of the four threads in ``mt_rate``.
 
 3 Wakeup-Select Loop
 ====================

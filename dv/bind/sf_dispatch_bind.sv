@@ -44,8 +44,5 @@ bind sf_dispatch sf_dispatch_chk #(
     .st_total      (st_total),
     .occ           (occ),
     .part          (part),
-    .occ_base      (occ_base),
-    .pend_rn2      (pend_rn2),
-    .allow         (allow_q),
     .limit         (ctl.limit)
 );

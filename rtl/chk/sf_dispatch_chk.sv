@@ -54,9 +54,6 @@ module sf_dispatch_chk
     input logic signed [      SUM_W-1:0]                  st_total,
     input cnt_t        [    NUM_RES-1:0][NUM_THREADS-1:0] occ,
     input cnt_t        [    NUM_RES-1:0][NUM_THREADS-1:0] part,
-    input cnt_t        [    NUM_RES-1:0][NUM_THREADS-1:0] occ_base,
-    input logic        [    NUM_RES-1:0][NUM_THREADS-1:0][$clog2(3*WIDTH+1)-1:0] pend_rn2,
-    input cnt_t        [NUM_THREADS-1:0][    NUM_RES-1:0] allow,
     input cnt_t        [NUM_THREADS-1:0][    NUM_RES-1:0] limit
 );
 
@@ -251,28 +248,6 @@ module sf_dispatch_chk
       assert property (@(posedge clk) disable iff (!rst_n)
         part[r][t] == '0 ||
         (limit_q[t][r] > occ_q[r][t] && part[r][t] <= limit_q[t][r] - occ_q[r][t]));
-    end
-  end
-
-  // The headroom sent a cycle early counts the takes up to RN2 only, and
-  // must stay under the limit less the units and those takes.
-  logic [NUM_RES-1:0][NUM_THREADS-1:0][CNT_W:0] occ_rn2_q;
-
-  always_ff @(posedge clk) begin
-    for (int r = 0; r < NUM_RES; r++) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        occ_rn2_q[r][t] <= (CNT_W + 1)'(occ_base[r][t]) + (CNT_W + 1)'(pend_rn2[r][t]);
-      end
-    end
-  end
-
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_early
-    for (genvar r = 1; r < NUM_RES; r++) begin : g_res
-      a_early_within_limit :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        allow[t][r] == '0 ||
-        ((CNT_W + 1)'(limit_q[t][r]) > occ_rn2_q[r][t] &&
-         (CNT_W + 1)'(allow[t][r]) <= (CNT_W + 1)'(limit_q[t][r]) - occ_rn2_q[r][t]));
     end
   end
 

@@ -38,12 +38,6 @@ module sf_dispatch
     return WIDTH;
   endfunction
 
-  // Queue entries are the one pool that the thread occupancies add up to
-  // exactly. Registers and credits can be held past their counts.
-  function automatic bit exact_count(int r);
-    return r >= RES_Q0;
-  endfunction
-
   function automatic cnt_t clamp_cnt(sum_t v);
     if (v[SUM_W-1]) return '0;
     if (v > sum_t'(CNT_MAX)) return cnt_t'(CNT_MAX);
@@ -182,7 +176,6 @@ module sf_dispatch
   // DS, RN2 and RN1 groups are added here in order.
   seg_room_t [NUM_THREADS-1:0] tail_room;
   cnt_t      [NUM_THREADS-1:0] seg_new_of;
-  cnt_t      [NUM_THREADS-1:0] seg_rn2_of;
   sum_t                        seg_new;
 
   always_comb begin
@@ -193,7 +186,6 @@ module sf_dispatch
       cnt_t      segs;
       room = rob_ds.tail_room[t];
       segs = '0;
-      seg_rn2_of[t] = '0;
       for (int g = 0; g < 3; g++) begin
         n = (g == 0) ? ds_ops[t] : (g == 1) ? rn2_cnt[t][RES_ROB] : rn1_cnt[t][RES_ROB];
         if (seg_room_t'(n) > room) begin
@@ -202,7 +194,6 @@ module sf_dispatch
         end else begin
           room = room - seg_room_t'(n);
         end
-        if (g == 1) seg_rn2_of[t] = segs;
       end
       tail_room[t] = room;
       seg_new_of[t] = segs;
@@ -289,42 +280,34 @@ module sf_dispatch
   cnt_t      [    NUM_RES-1:0][NUM_THREADS-1:0] occ;
   cnt_t      [    NUM_RES-1:0][NUM_THREADS-1:0] occ_base;
   pend_t     [    NUM_RES-1:0][NUM_THREADS-1:0] pend;
-  pend_t     [    NUM_RES-1:0][NUM_THREADS-1:0] pend_rn2;
   pend_all_t [    NUM_RES-1:0]                  pend_all;
-  pend_all_t [    NUM_RES-1:0]                  pend_all_rn2;
   cnt_t      [    NUM_RES-1:0]                  free;
-  cnt_t      [    NUM_RES-1:0]                  pool_d;
-  cnt_t                                         seg_pool_q;
   logic      [NUM_THREADS-1:0]                  counting;
   logic      [NUM_THREADS-1:0]                  active;
 
   // units taken in RN1 and RN2, and in DS where the unit count misses them
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      pend[RES_ROB][t]      = pend_t'(seg_new_of[t]);
-      pend[RES_CKPT][t]     = pend_t'(rn1_cnt[t][RES_CKPT]);
-      pend_rn2[RES_ROB][t]  = pend_t'(seg_rn2_of[t]);
-      pend_rn2[RES_CKPT][t] = '0;
+      pend[RES_ROB][t]  = pend_t'(seg_new_of[t]);
+      pend[RES_CKPT][t] = pend_t'(rn1_cnt[t][RES_CKPT]);
       for (int r = RES_IREG; r < NUM_RES; r++) begin
         if (r != RES_CKPT) begin
-          pend_rn2[r][t] = pend_t'(rn2_cnt[t][r]) + ((r >= RES_LDC) ? pend_t'(ds_cnt[t][r]) : '0);
-          pend[r][t]     = pend_t'(rn1_cnt[t][r]) + pend_rn2[r][t];
+          pend[r][t] = pend_t'(rn1_cnt[t][r]) + pend_t'(rn2_cnt[t][r]) +
+                       ((r >= RES_LDC) ? pend_t'(ds_cnt[t][r]) : '0);
         end
       end
     end
 
     // The pool sums count the slots directly, without the thread decode.
-    pend_all[RES_ROB]     = '0;
-    pend_all_rn2[RES_ROB] = '0;
+    pend_all[RES_ROB] = '0;
     for (int r = RES_IREG; r < NUM_RES; r++) begin
       logic [3*WIDTH-1:0] taken;
       taken = '0;
       for (int i = 0; i < WIDTH; i++) begin
+        taken[i] = ts.valid[i] && rn1_takes[i][r];
         if (r != RES_CKPT) taken[WIDTH+i] = rn2_valid_q[i] && rn2_takes_q[i][r];
         if (r >= RES_LDC) taken[2*WIDTH+i] = ds_valid_q[i] && ds_takes_q[i][r];
       end
-      pend_all_rn2[r] = pend_all_t'($countones(taken));
-      for (int i = 0; i < WIDTH; i++) taken[i] = ts.valid[i] && rn1_takes[i][r];
       pend_all[r] = pend_all_t'($countones(taken));
     end
   end
@@ -382,19 +365,6 @@ module sf_dispatch
     for (int q = 0; q < NUM_QUEUES; q++) begin
       free[RES_Q0+q] = clamp_cnt(sum_t'(iq_ds.free_cnt[q]) - sum_t'(pend_all[RES_Q0+q]));
     end
-
-    // the same pools after the groups up to RN2, for the early register
-    pool_d[RES_ROB]  = seg_pool_q;
-    pool_d[RES_IREG] = clamp_cnt(((int_spec < int_real) ? int_spec : int_real) -
-                                 sum_t'(pend_all_rn2[RES_IREG]));
-    pool_d[RES_FREG] = clamp_cnt(((fp_spec < fp_real) ? fp_spec : fp_real) -
-                                 sum_t'(pend_all_rn2[RES_FREG]));
-    pool_d[RES_CKPT] = ckpt.free_cnt;
-    pool_d[RES_LDC]  = ld_free_q;
-    pool_d[RES_STC]  = st_free_q;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      pool_d[RES_Q0+q] = clamp_cnt(sum_t'(iq_ds.free_cnt[q]) - sum_t'(pend_all_rn2[RES_Q0+q]));
-    end
   end
 
   // ===========================================================================
@@ -439,7 +409,6 @@ module sf_dispatch
   // Partitions
   // ===========================================================================
   cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] part;
-  cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] part_next;
   cnt_t [NUM_RES-1:0][NUM_THREADS-1:0] part_reach;
 
   for (genvar r = 0; r < NUM_RES; r++) begin : g_part
@@ -454,41 +423,36 @@ module sf_dispatch
     end
 
     sf_partition #(
-        .GUARD(group_take(r)),
-        .EXACT(exact_count(r))
+        .GUARD(group_take(r))
     ) u_part (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .occ_base (occ_base[r]),
-        .pend     (pend[r]),
-        .pend_rn2 (pend_rn2[r]),
-        .free     (free[r]),
-        .limit    (limit),
-        .reserve  (reserve),
-        .counting (counting),
-        .active   (active),
-        .head     (part[r]),
-        .head_next(part_next[r]),
-        .reach    (part_reach[r])
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .occ_base(occ_base[r]),
+        .pend    (pend[r]),
+        .free    (free[r]),
+        .limit   (limit),
+        .reserve (reserve),
+        .counting(counting),
+        .active  (active),
+        .head    (part[r]),
+        .reach   (part_reach[r])
     );
   end
 
   // ===========================================================================
   // Allowance register
   // ===========================================================================
-  // The reach takes a cycle behind the occupancy sums, so the tail room and
-  // the segment pool are delayed by as much to go out with it. The headroom
-  // and the pool of every other resource are formed from the takes up to
-  // RN2 only and go straight into this register. They cover the same groups
-  // as the reach but see units given back a cycle sooner. The ROB headroom
-  // goes out in entries (the tail room plus whole segments), and the ROB
-  // reach in segments.
+  // The partitions take a cycle behind the occupancy sums, so the tail room
+  // and the pools are delayed by as much to go out with the allowances. The
+  // ROB headroom goes out in entries (the tail room plus whole segments),
+  // and the ROB reach in segments.
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] allow_d;
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] allow_q;
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] reach_d;
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] reach_q;
   seg_room_t [NUM_THREADS-1:0]              tail_sum_q;
   seg_room_t [NUM_THREADS-1:0]              tail_q;
+  cnt_t      [    NUM_RES-1:0]              pool_sum_q;
   cnt_t      [    NUM_RES-1:0]              pool_q;
   logic                                     int_b_first_q;
   cnt_t      [NUM_THREADS-1:0][NUM_RES-1:0] occ_q;
@@ -496,7 +460,7 @@ module sf_dispatch
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        allow_d[t][r] = part_next[r][t];
+        allow_d[t][r] = part[r][t];
         reach_d[t][r] = part_reach[r][t];
       end
       allow_d[t][RES_ROB] = active[t] ?
@@ -526,7 +490,7 @@ module sf_dispatch
       reach_q       <= '0;
       tail_sum_q    <= '0;
       tail_q        <= '0;
-      seg_pool_q    <= '0;
+      pool_sum_q    <= '0;
       pool_q        <= '0;
       int_b_first_q <= 1'b0;
       occ_q         <= '0;
@@ -535,8 +499,8 @@ module sf_dispatch
       reach_q       <= reach_d;
       tail_sum_q    <= tail_room;
       tail_q        <= tail_sum_q;
-      seg_pool_q    <= free[RES_ROB];
-      pool_q        <= pool_d;
+      pool_sum_q    <= free;
+      pool_q        <= pool_sum_q;
       int_b_first_q <= int_b_first;
       for (int t = 0; t < NUM_THREADS; t++) begin
         for (int r = 0; r < NUM_RES; r++) occ_q[t][r] <= occ[r][t];

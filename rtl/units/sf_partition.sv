@@ -6,22 +6,18 @@ module sf_partition
   import sf_build_pkg::*, sf_pkg::*;
 #(
     // largest take of the resource by one group
-    parameter int GUARD = 6,
-    // the occupancies of the threads add up to the units in use
-    parameter bit EXACT = 1'b0
+    parameter int GUARD = 6
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
     input  cnt_t [NUM_THREADS-1:0] occ_base,
     input  logic [NUM_THREADS-1:0][$clog2(3*WIDTH+1)-1:0] pend,
-    input  logic [NUM_THREADS-1:0][$clog2(3*WIDTH+1)-1:0] pend_rn2,
     input  cnt_t                   free,
     input  cnt_t [NUM_THREADS-1:0] limit,
     input  cnt_t [NUM_THREADS-1:0] reserve,
     input  logic [NUM_THREADS-1:0] counting,
     input  logic [NUM_THREADS-1:0] active,
     output cnt_t [NUM_THREADS-1:0] head,
-    output cnt_t [NUM_THREADS-1:0] head_next,
     output cnt_t [NUM_THREADS-1:0] reach
 );
 
@@ -35,9 +31,7 @@ module sf_partition
   // The allowance takes two cycles. The first forms each thread's headroom
   // under its limit and its unmet reserve next to the occupancy sums. The
   // unit count comes off the limit first, and the small count of takes in
-  // the rename pipeline last, because it arrives last. The headroom less
-  // the takes up to RN2 only also goes out unregistered, for an allowance
-  // register that covers the same groups a cycle sooner.
+  // the rename pipeline last, because it arrives last.
   cnt_t [NUM_THREADS-1:0] head_d;
   cnt_t [NUM_THREADS-1:0] unmet_d;
   cnt_t [NUM_THREADS-1:0] unmet;
@@ -52,8 +46,6 @@ module sf_partition
       reserve_left = sum_t'(reserve[t]) - sum_t'(occ_base[t]);
       head_d[t]    = (active[t] && limit_left > sum_t'(pend[t])) ?
           cnt_t'(limit_left - sum_t'(pend[t])) : '0;
-      head_next[t] = (active[t] && limit_left > sum_t'(pend_rn2[t])) ?
-          cnt_t'(limit_left - sum_t'(pend_rn2[t])) : '0;
       unmet_d[t]   = (counting[t] && reserve_left > sum_t'(pend[t])) ?
           cnt_t'(reserve_left - sum_t'(pend[t])) : '0;
     end
@@ -139,19 +131,9 @@ module sf_partition
   // ===========================================================================
   // The allowance is the smaller of the headroom and the reach, and thread
   // select takes the minimum itself.
-  //
-  // Where the thread occupancies add up to the units in use, the whole test
-  // says that the larger of limit and occupancy of every active thread, with
-  // the occupancy of every other one, fits the resource. A thread under its
-  // limit grows only to it and one above it does not grow, so no takes
-  // within the headroom can pass the pool or another thread's reserve. The
-  // reach then goes out at its largest, and the headroom alone binds.
-  localparam int CNT_MAX = (1 << CNT_W) - 1;
-
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!covered) reach[t] = ok_q[t] ? unmet[t] : '0;
-      else if (whole && EXACT) reach[t] = cnt_t'(CNT_MAX);
       else if (whole) reach[t] = cnt_t'(sum_t'(free_q) - others[t]);
       else if (guarded) reach[t] = cnt_t'(sum_t'(free_q) - others[t] - sum_t'(GUARD));
       else reach[t] = unmet[t];
