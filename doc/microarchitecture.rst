@@ -520,13 +520,13 @@ Test                        Build   Ceiling  ffcd817   d35f76a
 ``rename_rate``, unit test  edge    none     3.90      3.93
 ==========================  ======  =======  ========  ========
 
-The rates rose by up to 3%, but the binding limit moved from each thread's
-own queue share towards the ALU ports that the threads share, so that the
-throughput of a thread came to depend more on the others. The table below
-gives the lowest window of an unnamed thread, in percent of its window
-before the change, in two tests that pass at ffcd817. Both fell below the
-80% that the specification requires, and the allowances therefore stay in
-two cycles.
+The rates rose by up to 3%. The stall cycles for queue room fell (from
+33,966 to 30,874 in ``mt_rate``, summed over the threads) and the ALU ports
+grew busier, so the throughput of a thread came to depend more on the ports
+that the others use. The table below gives the lowest window of an unnamed
+thread, in percent of its window before the change, in two tests that pass
+at ffcd817. Both fell below the 80% that the specification requires, and the
+allowances therefore stay in two cycles.
 
 ==========================  =========  ========  ========
 Test                        Change     ffcd817   d35f76a
@@ -535,13 +535,13 @@ Test                        Change     ffcd817   d35f76a
 ``reconf_share_offline``    online     82.3      78.9
 ==========================  =========  ========  ========
 
-The rates stay below the targets of 5.4 and 3.6 either way. In
-``mt_rate`` the four ALU ports issue 3.77 ops per cycle at d35f76a (94%
-busy), and in ``mt_rate_edge`` the three issue 2.71 (90%), so both kernels
-run close to their ALU ceilings, and the ceiling of ``mt_rate`` is itself
-below 5.4. On the main build a thread that gets no rank in a group reports
-slots, and with four threads and two ranks slots is the first reason of
-three of the four threads in ``mt_rate``.
+The rates stay below the targets of 5.4 and 3.6 either way. In ``mt_rate``
+the four ALU ports issue 3.77 ops per cycle at d35f76a (94% busy), and in
+``mt_rate_edge`` the three issue 2.71 (90%), so both kernels run close to
+their ALU ceilings, and the ceiling of ``mt_rate`` is itself below 5.4. On
+the main build a thread that gets no rank in a group reports slots, and with
+four threads and two ranks slots is the first reason of three of the four
+threads in ``mt_rate``.
 
 3 Wakeup-Select Loop
 ====================
