@@ -535,6 +535,9 @@ Test                        Change     ffcd817   d35f76a
 ``reconf_share_offline``    online     82.3      78.9
 ==========================  =========  ========  ========
 
+``reconf_share_offline_weight`` failed as well at d35f76a, with 76.2% in
+the window of an apply.
+
 The rates stay below the targets of 5.4 and 3.6 either way. In ``mt_rate``
 the four ALU ports issue 3.77 ops per cycle at d35f76a (94% busy), and in
 ``mt_rate_edge`` the three issue 2.71 (90%), so both kernels run close to
