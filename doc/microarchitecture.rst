@@ -507,6 +507,77 @@ names. Hierarchical synthesis therefore maps the identical banks, reads and
 tables once each only when the flow merges identical module bodies before
 mapping (15 distinct modules instead of 93 in the unit).
 
+2.16 Queue Room and the Rename Rate
+-----------------------------------
+
+With more than one thread online the apply check keeps the limits of the
+active threads within each pool, so with the even split of the limits every
+thread renames against its own share of each issue queue (8 entries of a
+32-entry queue in mode 4, 8 of INT_A and 12 of INT_B in mode 2 on the edge
+build). On the rate kernels the stall-reason counters give issue-queue room
+and slots as the reasons of nearly every stalled cycle, and queue room is
+the first reason of at least one thread in each test. An entry counts
+against its thread from the pick at TS until the allowances show it given
+back, several cycles after the issue that frees it.
+
+Two changes that shorten that time were measured together and not kept. In
+the first (revision 5861e12) the headroom of every resource but the ROB was
+formed in one cycle from the takes of the groups in RN2 and DS only, and
+registered straight into ``sf_allow_if``, covering the same groups as
+before. In the second (revision d35f76a) the pools took the same one-cycle
+path, and the reach of a queue went out at its largest value whenever the
+whole test of ``sf_partition`` held. For a queue the thread occupancies add
+up to the occupied entries exactly, so that test says that the larger of
+limit and occupancy of every ``ACTIVE`` thread, with the occupancy of every
+other thread, fits the queue, and the headroom alone can then bind.
+``sf_dispatch`` met 400 MHz with both, with a worst setup slack of +71.1 ps
+and 50,798 cells (``make synth-dispatch`` at d35f76a).
+
+The table below gives the ops renamed per cycle over the window of each
+test and the ceiling that the ALU ports set on its kernel mix, from
+``make test-top-main`` and ``make test-top-edge``, and for the unit test
+``rename_rate`` from ``make test-thread_sel``.
+
+==========================  ======  =======  ========  ========
+Test                        Build   Ceiling  ffcd817   d35f76a
+==========================  ======  =======  ========  ========
+``int_rate``                main    none     4.310     4.314
+``mt_rate``                 main    5.17     4.808     4.854
+``mt_rate_mix``             main    5.43     4.778     4.877
+``int_rate``                edge    none     3.273     3.276
+``mt_rate_edge``            edge    3.61     3.206     3.257
+``mt_rate_mix_edge``        edge    3.98     3.112     3.184
+``mt_rate_mix_edge_b``      edge    3.96     2.985     3.075
+``rename_rate``, unit test  main    none     5.34      5.36
+``rename_rate``, unit test  edge    none     3.90      3.93
+==========================  ======  =======  ========  ========
+
+The rates rose by up to 3%. The stall cycles for queue room fell (from
+33,966 to 30,874 in ``mt_rate``, summed over the threads) and the ALU ports
+grew busier, so the throughput of a thread came to depend more on the ports
+that the others use. The table below gives the lowest window of an unnamed
+thread, in percent of its window before the change, in two tests that pass
+at ffcd817. Both fell below the 80% that the specification requires, and the
+allowances therefore stay in two cycles.
+
+==========================  =========  ========  ========
+Test                        Change     ffcd817   d35f76a
+==========================  =========  ========  ========
+``reconf_share_control``    interrupt  85.4      79.7
+``reconf_share_offline``    online     82.3      78.9
+==========================  =========  ========  ========
+
+``reconf_share_offline_weight`` failed as well at d35f76a, with 76.2% in
+the window of an apply.
+
+The rates stay below the targets of 5.4 and 3.6 either way. In ``mt_rate``
+the four ALU ports issue 3.77 ops per cycle at d35f76a (94% busy), and in
+``mt_rate_edge`` the three issue 2.71 (90%), so both kernels run close to
+their ALU ceilings, and the ceiling of ``mt_rate`` is itself below 5.4. On
+the main build a thread that gets no rank in a group reports slots, and with
+four threads and two ranks slots is the first reason of three of the four
+threads in ``mt_rate``.
+
 3 Wakeup-Select Loop
 ====================
 
