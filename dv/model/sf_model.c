@@ -1521,24 +1521,31 @@ void sfm_report(void)
 #define CTL_REPORT_EITHER   2
 #define TRAP_INTERRUPT      1
 #define TRAP_PARK           2
+#define CTL_KEEPS           0
+#define CTL_RELEASES        1
+#define CTL_UNDECIDED       2
 
 static struct {
   int     stop_armed;
   int     stop_report;
+  int     stop_reported;
   long    stops;
   int     irq_armed;
   int     irq_taken;
   long    irqs;
   int     releasing;
   uint8_t held[2][SFM_MAX_PREGS];
+  long    held_count;
+  long    taken_undecided;
   long    released;
   long    reused;
 } ctl[SFM_MAX_THREADS];
 
 void sfm_ctl_stop(int tid, int report)
 {
-  ctl[tid].stop_armed  = 1;
-  ctl[tid].stop_report = report;
+  ctl[tid].stop_armed    = 1;
+  ctl[tid].stop_report   = report;
+  ctl[tid].stop_reported = 0;
 }
 
 void sfm_ctl_stop_cancel(int tid)
@@ -1605,7 +1612,8 @@ static int ctl_trap(int tid, int kind, int cause, uint32_t s, int brtag)
     }
     ctl_check_point(tid, "park", s, brtag);
     if (cause != 0) error("thread %d: park trap cause %d, expected zero", tid, cause);
-    ctl[tid].stop_armed = 0;
+    ctl[tid].stop_armed    = 0;
+    ctl[tid].stop_reported = 1;
     ctl[tid].stops++;
     return 1;
   }
@@ -1627,27 +1635,54 @@ static int ctl_kill(int tid, uint32_t k)
   ctl[tid].stop_armed = 0;
   ctl[tid].stops++;
 
-  // A thread going offline gives its committed registers back from here on
-  if (ctl[tid].stop_report == CTL_REPORT_NONE) {
-    ctl[tid].releasing = 1;
+  // A thread going offline gives its committed registers back from here on.
+  // After a flush without a report the thread may still park with them, so
+  // other threads may take them, and the testbench settles the case once the
+  // thread has reached PARKED or OFFLINE.
+  if (ctl[tid].stop_report != CTL_REPORT_REQUIRED) {
+    ctl[tid].releasing       = (ctl[tid].stop_report == CTL_REPORT_NONE) ? CTL_RELEASES : CTL_UNDECIDED;
+    ctl[tid].held_count      = 0;
+    ctl[tid].taken_undecided = 0;
     memset(ctl[tid].held, 0, sizeof ctl[tid].held);
     for (int a = 0; a < 64; a++)
       if (t->cmap[a] > 0) {
         ctl[tid].held[a >= 32][t->cmap[a]] = 1;
-        ctl[tid].released++;
+        ctl[tid].held_count++;
       }
+    if (ctl[tid].releasing == CTL_RELEASES) ctl[tid].released += ctl[tid].held_count;
   }
   return 1;
+}
+
+// Where a stop that could end either way has gone. A thread that parked
+// keeps its committed registers, so none of them may have been taken.
+void sfm_ctl_settle(int tid, int offline)
+{
+  if (ctl[tid].releasing != CTL_UNDECIDED) {
+    if (offline && ctl[tid].stop_reported)
+      error("thread %d went offline after a park flush with its report", tid);
+    return;
+  }
+  if (offline) {
+    ctl[tid].releasing = CTL_RELEASES;
+    ctl[tid].released += ctl[tid].held_count;
+    return;
+  }
+  if (ctl[tid].taken_undecided > 0)
+    error("thread %d parked with its registers, but %ld of them were taken by other threads during its stop",
+          tid, ctl[tid].taken_undecided);
+  ctl[tid].releasing = CTL_KEEPS;
 }
 
 // A register committed to a thread that is being released may be taken by
 // another thread. Each one is counted the first time it is taken.
 static int ctl_releasing(int tid, int fp, int preg)
 {
-  if (!ctl[tid].releasing) return 0;
+  if (ctl[tid].releasing == CTL_KEEPS) return 0;
   if (ctl[tid].held[fp][preg]) {
     ctl[tid].held[fp][preg] = 0;
     ctl[tid].reused++;
+    if (ctl[tid].releasing == CTL_UNDECIDED) ctl[tid].taken_undecided++;
   }
   return 1;
 }
@@ -1655,7 +1690,7 @@ static int ctl_releasing(int tid, int fp, int preg)
 // The thread is online again, after sfm_restart_thread cleared its maps
 void sfm_ctl_online(int tid)
 {
-  ctl[tid].releasing = 0;
+  ctl[tid].releasing = CTL_KEEPS;
 }
 
 long sfm_ctl_released(int tid)

@@ -625,6 +625,7 @@ class sf_tb_exec;
         sfm_resolved_mispredict(op.id, op.ckpt_valid);
         mispredict_kill_at[op.tid]  = tb_cycle + 2;
         mispredict_kill_seq[op.tid] = op.seq + 1'b1;
+        cfg.state.mispredict_due[op.tid] = tb_cycle + 2;
       end
       if (cfg.verbose)
         $display("[tb] cycle %0d: branch seq %0d resolves%s", tb_cycle, op.seq,

@@ -102,6 +102,7 @@ package sf_tb_pkg;
   import "DPI-C" function int     sfm_ctl_irq_taken(int tid);
   import "DPI-C" function longint sfm_ctl_irqs(int tid);
   import "DPI-C" function void    sfm_ctl_online(int tid);
+  import "DPI-C" function void    sfm_ctl_settle(int tid, int offline);
   import "DPI-C" function longint sfm_ctl_released(int tid);
   import "DPI-C" function longint sfm_ctl_reused(int tid);
 

@@ -35,9 +35,11 @@ class sf_tb_reconfig;
   localparam int ERR_LIMIT_POOL    = 8;
   localparam int ERR_RANGE         = 9;
 
-  localparam int ST_OFFLINE = 0;
-  localparam int ST_ACTIVE  = 1;
-  localparam int ST_PARKED  = 3;
+  localparam int ST_OFFLINE   = 0;
+  localparam int ST_ACTIVE    = 1;
+  localparam int ST_STOPPING  = 2;
+  localparam int ST_PARKED    = 3;
+  localparam int ST_RELEASING = 4;
 
   localparam logic [31:0] STATUS_BUSY  = 32'h1;
   localparam logic [31:0] STATUS_MODE  = 32'h2;
@@ -168,12 +170,21 @@ class sf_tb_reconfig;
   int              ports_fenced;
   int              walk_kills;
   int              walk_kills_min;
+  bit              walk_aim;
+  int              stop_kills;
+  int              stop_kills_least = -1;
   int              round_count;
+  sf_tb_apb_xfer   mode_write;
+  logic [NUM_THREADS-1:0] mode_stops;
   sf_tb_apb_xfer   state_poll;
   sf_tb_apb_xfer   req_poll;
   int              state_samples;
   int              req_samples;
   longint          park_set_at;
+  int              stop_rank;
+  bit              stop_offline;
+  int              stops_parked;
+  int              stops_offline;
   int              status_reads;
   int              busy_seen;
 
@@ -188,6 +199,7 @@ class sf_tb_reconfig;
     cut_programs = $test$plusargs("cut_programs");
     void'($value$plusargs("share_window=%d", share_window));
     void'($value$plusargs("walk_kills_min=%d", walk_kills_min));
+    walk_aim     = $test$plusargs("walk_aim");
     void'($value$plusargs("rounds=%d", round_count));
     void'($value$plusargs("return_weight=%d", return_weight));
     void'($value$plusargs("return_steps=%d", return_steps));
@@ -216,6 +228,8 @@ class sf_tb_reconfig;
     finished   = !enabled;
     changes.delete();
     mode_effect = -1;
+    mode_write  = null;
+    mode_stops  = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       park_level[t]    = 1'b0;
       offline_level[t] = 1'b0;
@@ -286,6 +300,18 @@ class sf_tb_reconfig;
   function void allow_accepting(int t);
     accept_off_at[t]     = -1;
     state.may_accept[t] = 1'b1;
+  endfunction
+
+  // A MODE write acts from the second cycle after its access phase, which
+  // comes later than the call when other transfers are queued ahead of it.
+  // The check of the threads it stops is timed from that phase, with the
+  // same slack as a request level.
+  function void arm_mode_stops();
+    if (mode_write == null || !mode_write.done) return;
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (mode_stops[t]) accept_off_at[t] = mode_write.done_cycle + 2;
+    mode_write = null;
+    mode_stops = '0;
   endfunction
 
   function void check_ports();
@@ -387,8 +413,20 @@ class sf_tb_reconfig;
     foreach (changes[i]) begin
       if (!changes[i].open || changes[i].kind != CH_OFFLINE) continue;
       for (int t = 0; t < NUM_THREADS; t++)
-        if (!changes[i].named[t] && vif.kill_valid[t] && !vif.trap_valid[t]) walk_kills++;
+        if (!changes[i].named[t] && vif.kill_valid[t] && !vif.trap_valid[t]) begin
+          walk_kills++;
+          stop_kills++;
+        end
     end
+  endfunction
+
+  // A stop aimed at the walker is requested in the cycle in which another
+  // thread's branch resolves mispredicted, so its kill lands two cycles
+  // into the stop
+  function bit kill_due(int named);
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (t != named && state.running[t] && state.mispredict_due[t] == tb_cycle + 2) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Rounds of the park and offline scenarios, the threads taken in turn
@@ -437,6 +475,9 @@ class sf_tb_reconfig;
         ops_during = history[t][(s + w) % HISTORY] - history[t][s % HISTORY];
         if (ops_before < BEFORE_MIN) continue;
         share = 100.0 * real'(ops_during) / real'(ops_before);
+        if (cfg.verbose)
+          $display("[tb] cycle %0d: thread %0d share %.1f%% over %0d cycles around the %s change of cycle %0d",
+                   tb_cycle, t, share, w, changes[i].kind.name(), s);
         if (share < worst_share[changes[i].kind]) worst_share[changes[i].kind] = share;
         if (share > best_share[changes[i].kind]) best_share[changes[i].kind] = share;
         share_count[changes[i].kind]++;
@@ -653,13 +694,18 @@ class sf_tb_reconfig;
     for (int r = 0; r < NUM_RES; r++) expect_read(OCC_BASE + THREAD_STRIDE * t + 4 * r, '0);
   endfunction
 
+  // A parked thread may still keep the ROB segment of its last retired op
+  function void check_held_none(int t);
+    for (int r = RES_ROB + 1; r < NUM_RES; r++) expect_read(OCC_BASE + THREAD_STRIDE * t + 4 * r, '0);
+  endfunction
+
   function void write_mode(int new_mode);
     logic [NUM_THREADS-1:0] named = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (t >= new_mode && t < mode) begin
         named[t] = 1'b1;
         sfm_ctl_stop(t, REPORT_NONE);
-        stop_accepting(t);
+        mode_stops[t] = 1'b1;
       end
       if (t < new_mode && t >= mode) begin
         named[t] = 1'b1;
@@ -667,6 +713,7 @@ class sf_tb_reconfig;
       end
     end
     last        = apb.write(MODE_ADDR, 32'(new_mode));
+    mode_write  = last;
     current     = begin_change(CH_MODE, named);
     mode_effect = -1;
     mode        = new_mode;
@@ -869,13 +916,25 @@ class sf_tb_reconfig;
           end
           return;
         end
+        if (walk_aim && !kill_due(target)) begin
+          if (tb_cycle - wait_until > 20000) begin
+            tb_error($sformatf("no mispredict of another thread to request the stop of thread %0d on",
+                               target));
+            phase = 1;
+          end
+          return;
+        end
         if (divide >= 0) div_requests++;
         request_offline(target);
-        phase = 1;
+        stop_kills = 0;
+        phase      = 1;
       end
       1: begin
         if (!vif.offline_ack[target]) return;
         end_change(current);
+        if (walk_aim && stop_kills == 0)
+          tb_error($sformatf("the mispredict kill aimed at the stop of thread %0d missed it", target));
+        if (stop_kills_least < 0 || stop_kills < stop_kills_least) stop_kills_least = stop_kills;
         if (sfm_ctl_stop_pending(target))
           tb_error($sformatf("thread %0d went offline without its flush kill", target));
         thread_gone(target);
@@ -1270,8 +1329,12 @@ class sf_tb_reconfig;
   endfunction
 
   // The first counterexample of the model: a thread asked offline and then
-  // to park instead, while its stop is under way
+  // to park instead, while its stop is under way. Depending on how fast the
+  // stop goes, the thread parks with its registers or goes fully offline and
+  // comes back into PARKED with its numbering restarted. The testbench
+  // follows the state that the engine reports.
   function void run_offline_to_park();
+    if (phase inside {1, 2, 5}) follow_stop(1);
     case (phase)
       0: begin
         if (tb_cycle < wait_until) return;
@@ -1286,9 +1349,12 @@ class sf_tb_reconfig;
         state.hold[1] = 1'b1;
         sfm_ctl_stop(1, REPORT_EITHER);
         stop_accepting(1);
-        current    = begin_change(CH_PARK, NUM_THREADS'(2));
-        wait_until = tb_cycle + 3 + round;
-        phase      = 1;
+        current      = begin_change(CH_PARK, NUM_THREADS'(2));
+        wait_until   = tb_cycle + 3 + round;
+        stop_rank    = 0;
+        stop_offline = 1'b0;
+        state_poll   = null;
+        phase        = 1;
       end
       1: begin
         if (tb_cycle < wait_until) return;
@@ -1300,6 +1366,19 @@ class sf_tb_reconfig;
         end_change(current);
         if (sfm_ctl_stop_pending(1))
           tb_error("thread 1 parked without its flush kill");
+        phase = 5;
+      end
+      5: begin
+        // Settled once THREAD_STATE shows PARKED
+        if (stop_rank < state_rank(ST_PARKED) || state_poll != null) return;
+        sfm_ctl_settle(1, int'(stop_offline));
+        if (stop_offline) begin
+          stops_offline++;
+          thread_back_parked(1);
+        end else begin
+          stops_parked++;
+        end
+        check_held_none(1);
         wait_until = tb_cycle + 100;
         phase      = 3;
       end
@@ -1316,6 +1395,39 @@ class sf_tb_reconfig;
       end
       default: ;
     endcase
+  endfunction
+
+  // Order in which a stop may pass through the states
+  function int state_rank(int value);
+    case (value)
+      ST_ACTIVE:    return 0;
+      ST_STOPPING:  return 1;
+      ST_RELEASING: return 2;
+      ST_OFFLINE:   return 3;
+      ST_PARKED:    return 4;
+      default:      return -1;
+    endcase
+  endfunction
+
+  // THREAD_STATE is read back to back during the stop, so every sample is
+  // two cycles apart. RELEASING and OFFLINE last at least one cycle each, so
+  // a thread that goes offline is always seen in one of them, and its
+  // offline_ack is taken as the same evidence.
+  function void follow_stop(int t);
+    if (vif.offline_ack[t]) stop_offline = 1'b1;
+    if (state_poll != null && state_poll.done) begin
+      int value = int'(state_poll.rdata[4*t +: 4]);
+      int rank  = state_rank(value);
+      state_samples++;
+      if (rank < 0 || rank < stop_rank)
+        tb_error($sformatf("THREAD_STATE shows thread %0d in state %0d after rank %0d during its stop",
+                           t, value, stop_rank));
+      else stop_rank = rank;
+      if (value inside {ST_RELEASING, ST_OFFLINE}) stop_offline = 1'b1;
+      state_poll = null;
+    end
+    if (state_poll == null && stop_rank < state_rank(ST_PARKED))
+      state_poll = apb.read(THREAD_STATE_ADDR);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1573,6 +1685,7 @@ class sf_tb_reconfig;
   function void step();
     drive();
     if (!enabled) return;
+    arm_mode_stops();
     check_ports();
     check_open_changes();
     check_throughput();
@@ -1667,8 +1780,8 @@ class sf_tb_reconfig;
     if (refused > 0)
       $display("MEASURE %s %s refused_writes %0d", cfg.test_name, build, refused);
     if (walk_kills_min > 0) begin
-      $display("MEASURE %s %s mispredict_kills_of_others_during_stops %0d", cfg.test_name, build,
-               walk_kills);
+      $display("MEASURE %s %s mispredict_kills_of_others_during_stops %0d least_in_one_stop %0d",
+               cfg.test_name, build, walk_kills, stop_kills_least);
       if (walk_kills < walk_kills_min)
         tb_error($sformatf("%0d mispredict kills of other threads met the stops, %0d needed",
                            walk_kills, walk_kills_min));
@@ -1694,6 +1807,9 @@ class sf_tb_reconfig;
       $display("MEASURE %s %s active_int_occupancy_max %0d of %0d", cfg.test_name, build,
                occ_max_sum, pool(RES_IREG));
     if (scenario == "fence" && ports_fenced == 0) tb_error("no port was fenced");
+    if (scenario == "offline_park")
+      $display("MEASURE %s %s stops_parked_with_registers %0d stops_through_offline %0d thread_state_samples %0d",
+               cfg.test_name, build, stops_parked, stops_offline, state_samples);
     if (scenario == "offline_hold_park") begin
       $display("MEASURE %s %s thread_state_samples_on_return %0d thread_req_samples %0d",
                cfg.test_name, build, state_samples, req_samples);

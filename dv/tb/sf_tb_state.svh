@@ -16,6 +16,8 @@
 //   config_done  the mode and partition set-up after reset has completed
 //   mode         SMT mode written by the set-up
 //   steer_kill_at  cycle of the next kills that the kill steering aims
+//   mispredict_due cycle of the thread's next mispredict kill, announced by
+//                its branch resolution two cycles ahead
 //   mix_at       last cycle with a mispredict kill and an exception kill
 //                of another thread
 //
@@ -36,6 +38,7 @@ class sf_tb_state;
   int     restarts    [NUM_THREADS];
   longint steer_kill_at;
   longint mix_at;
+  longint mispredict_due [NUM_THREADS];
 
   function void reset();
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -45,6 +48,7 @@ class sf_tb_state;
       last_retire[t] = tb_cycle;
       hold[t]        = 1'b0;
       may_accept[t]  = (t == 0);
+      mispredict_due[t] = -1;
     end
     config_done   = 1'b0;
     steer_kill_at = -1;
