@@ -1729,6 +1729,184 @@ module tb_rob;
     run(200);
   endtask
 
+  // Heads held across idle cycles. Each trial places a withheld op at a new
+  // offset of its segment behind a few ops that retire, keeps it at the head
+  // for 1 to 9 cycles with completed ops waiting behind it, and then lets it
+  // go, first on every thread at once and then on thread 0 alone while the
+  // others retire. Thread 0 is then left empty, parked, and taken offline
+  // and back for the same spans.
+  localparam int HOLD_TRIALS = 4 * SEG_ENTRIES;
+
+  function automatic bit all_retired(RobOp ops[$]);
+    foreach (ops[i]) if (ops[i].retire_cycle == NEVER) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic wait_retired(RobOp ops[$], string what);
+    for (int n = 0; n < 400 && !all_retired(ops); n++) step();
+    if (!all_retired(ops)) fail($sformatf("head hold: %s did not retire", what));
+  endtask
+
+  task automatic test_head_hold();
+    RobOp ops[$];
+    RobOp held;
+    RobOp heads[T_N];
+    RobOp lasts[T_N];
+    bit   ready;
+    int   span;
+
+    // every thread held at its head at once, so nothing retires
+    for (int t = 1; t < T_N; t++) scripted[t] = 1'b1;
+    for (int trial = 0; trial < HOLD_TRIALS; trial++) begin
+      span = 1 + trial % 9;
+      ops  = {};
+      for (int t = 0; t < T_N; t++) begin
+        for (int i = 0; i < 1 + (trial + 3 * t) % SEG_ENTRIES; i++) begin
+          ops.push_back(alu(t, 1));
+          script[t].push_back(ops[$]);
+        end
+        heads[t]          = alu(t, 1);
+        heads[t].withhold = 1'b1;
+        ops.push_back(heads[t]);
+        script[t].push_back(heads[t]);
+        for (int i = 0; i < SEG_ENTRIES; i++) begin
+          ops.push_back(alu(t, 1));
+          script[t].push_back(ops[$]);
+        end
+        lasts[t] = ops[$];
+      end
+      ready = 1'b0;
+      for (int n = 0; n < 200 && !ready; n++) begin
+        step();
+        ready = 1'b1;
+        for (int t = 0; t < T_N; t++)
+          if (!(live[t].size() > 0 && live[t][0] == heads[t] && lasts[t].done_vis <= cyc))
+            ready = 1'b0;
+      end
+      if (!ready) fail($sformatf("head hold trial %0d: not every thread is held at its head", trial));
+      run(span);
+      for (int t = 0; t < T_N; t++) let_go(heads[t]);
+      wait_retired(ops, $sformatf("all-thread trial %0d", trial));
+    end
+    for (int t = 1; t < T_N; t++) scripted[t] = 1'b0;
+
+    // held at the head with completed ops behind it
+    for (int trial = 0; trial < HOLD_TRIALS; trial++) begin
+      span = 1 + trial % 9;
+      ops  = {};
+      for (int i = 0; i < 1 + trial % SEG_ENTRIES; i++) ops.push_back(alu(0, 1));
+      held          = alu(0, 1);
+      held.withhold = 1'b1;
+      ops.push_back(held);
+      for (int i = 0; i < SEG_ENTRIES; i++) ops.push_back(alu(0, 1));
+      foreach (ops[i]) script[0].push_back(ops[i]);
+      for (int n = 0; n < 200 && !(live[0].size() > 0 && live[0][0] == held &&
+                                   ops[$].done_vis <= cyc); n++)
+        step();
+      if (live[0].size() == 0 || live[0][0] != held || ops[$].done_vis > cyc)
+        fail($sformatf("head hold trial %0d: the withheld op is not the head", trial));
+      run(span);
+      let_go(held);
+      wait_retired(ops, $sformatf("trial %0d", trial));
+    end
+
+    // empty, then parked, between two bursts
+    for (int trial = 0; trial < HOLD_TRIALS; trial++) begin
+      span = 1 + trial % 9;
+      ops  = {};
+      for (int i = 0; i < 1 + trial % (2 * SEG_ENTRIES); i++) ops.push_back(alu(0, 1));
+      foreach (ops[i]) script[0].push_back(ops[i]);
+      wait_retired(ops, $sformatf("burst %0d", trial));
+      run(span);
+      if (trial % 2 == 1) begin
+        flush(0, 1'b1);
+        ctl.state[0] = TS_STOPPING;
+        for (int n = 0; n < 50 && !thr.idle[0]; n++) step();
+        // A parked thread gives back its last segment, so its next op may
+        // start a fresh one
+        ctl.state[0] = TS_PARKED;
+        last_rob[0].delete();
+        run(span);
+        ctl.state[0] = TS_ACTIVE;
+        kill_empty(0, trial);
+      end
+    end
+
+    // offline, released and brought online again
+    for (int trial = 0; trial < HOLD_TRIALS; trial++) begin
+      span = 1 + trial % 9;
+      ops  = {};
+      for (int i = 0; i < 1 + trial % (2 * SEG_ENTRIES); i++) ops.push_back(alu(0, 1));
+      foreach (ops[i]) script[0].push_back(ops[i]);
+      wait_retired(ops, $sformatf("offline burst %0d", trial));
+      take_offline(0, span);
+      kill_empty(0, trial);
+    end
+    ops = {};
+    for (int i = 0; i < 3 * SEG_ENTRIES; i++) ops.push_back(alu(0, 1));
+    foreach (ops[i]) script[0].push_back(ops[i]);
+    wait_retired(ops, "the last burst");
+  endtask
+
+  // A thread with nothing in flight killed at its next op, by an interrupt
+  // or by a flush with a report, before it takes new ops
+  task automatic kill_empty(int t, int trial);
+    if (trial % 4 < 2) begin
+      irq_req[t] = 1'b1;
+      for (int n = 0; n < 50 && irq_req[t]; n++) step();
+      if (irq_req[t]) fail($sformatf("t%0d interrupt of an empty thread not taken", t));
+    end else begin
+      flush(t, 1'b1);
+    end
+    run(1 + trial % 3);
+  endtask
+
+  // The request must stay low for two cycles after the last acknowledge,
+  // one more than the rest count covers
+  task automatic flush(int t, bit report);
+    while (flush_rest[t] > 0) step();
+    step();
+    thr.flush_req[t]    = 1'b1;
+    thr.flush_report[t] = report;
+    for (int n = 0; n < 50 && thr.flush_req[t]; n++) step();
+    if (thr.flush_req[t]) fail($sformatf("t%0d flush not acknowledged", t));
+  endtask
+
+  // Flush without a report, release the committed registers, stay OFFLINE
+  // for span cycles and come online through the init pulse
+  task automatic take_offline(int t, int span);
+    flush(t, 1'b0);
+    ctl.state[t] = TS_STOPPING;
+    for (int n = 0; n < 50 && !thr.idle[t]; n++) step();
+    ctl.state[t] = TS_RELEASING;
+    for (int i = 0; i < MAP_ENTRIES; i++) begin
+      if (cmt[t][i] != '0) begin
+        int key;
+        key = {i >= NUM_AREGS, cmt[t][i]};
+        if (!owe_rel.exists(key)) owe_rel[key] = 0;
+        owe_rel[key]++;
+      end
+    end
+    thr.release_req[t] = 1'b1;
+    for (int n = 0; n < 400 && !thr.release_done[t]; n++) step();
+    if (!thr.release_done[t]) fail($sformatf("t%0d offline release did not finish", t));
+    step();
+    thr.release_req[t] = 1'b0;
+    ctl.state[t]       = TS_OFFLINE;
+    for (int i = 0; i < MAP_ENTRIES; i++) begin
+      cmt[t][i]  = '0;
+      spec[t][i] = '0;
+    end
+    run(span);
+    ctl.init[t] = 1'b1;
+    step();
+    ctl.state[t]   = TS_ACTIVE;
+    first_seq[t]   = '0;
+    retired_log[t] = {};
+    gen_seq[t]     = '0;
+    last_rob[t].delete();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Drain, park, offline release and bring-up
   // ---------------------------------------------------------------------------
@@ -1962,6 +2140,7 @@ module tb_rob;
       "r10":     test_r10();
       "exc_irq": test_exc_irq();
       "offline_turn": test_offline_turn();
+      "head_hold": test_head_hold();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 
