@@ -8,11 +8,12 @@
 # keeps only the logic of sf_engine itself. A black box is given a nominal
 # size, because the flow sizes the hierarchy before it maps.
 #
-# The kept unit is not marked keep_hierarchy here. The flow's size-based
-# keep_hierarchy pass does not descend into a module that already carries the
-# mark, so its submodules would all be flattened into it and mapped by one
-# abc call. Every unit is far above the keep threshold, and a unit that is
-# flattened into sf_engine all the same fails the part's own timing step.
+# The flow's size-based keep_hierarchy pass does not descend into a module
+# that already carries the mark, so marking the kept unit before it would
+# flatten every submodule into the unit for one abc call. Leaving the unit
+# unmarked lets a unit whose own body is small be flattened into sf_engine.
+# The hook therefore runs the size-based pass itself with the flow's threshold
+# and only then marks the unit.
 set units $::env(SF_ENGINE_UNITS)
 set part  $::env(SF_PART)
 
@@ -39,3 +40,13 @@ yosys hierarchy -top sf_engine
 
 # One module for every set of identical instances
 source [file join [file dirname [info script]] sf_dedup.tcl]
+
+# Hierarchy by size, then the unit itself
+if {![info exists ::env(SYNTH_MINIMUM_KEEP_SIZE)]} {
+  error "sf_part: SYNTH_MINIMUM_KEEP_SIZE is not set"
+}
+if {$part ne "top"} {
+  yosys hierarchy -top sf_engine
+  yosys keep_hierarchy -min_cost $::env(SYNTH_MINIMUM_KEEP_SIZE)
+  yosys setattr -mod -set keep_hierarchy 1 $part
+}
