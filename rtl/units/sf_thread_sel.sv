@@ -109,33 +109,31 @@ module sf_thread_sel
   room_t       [NUM_THREADS-1:0]              tail_base_q;
   logic                                       int_b_first_q;
 
-  // count exceeds the lagging takes plus v
-  function automatic logic exceeds(cnt_t count, num_t older, num_t newer, int v);
-    return int'(count) > int'(older) + int'(newer) + v;
+  // The count less both lagging takes is formed once and compared with each
+  // bit position, rather than one sum and compare per bit.
+  typedef logic signed [CNT_W+1:0] diff_t;
+
+  function automatic share_span_t above_lag(cnt_t count, num_t older, num_t newer);
+    diff_t       d;
+    share_span_t above;
+    d = diff_t'(count) - diff_t'(older) - diff_t'(newer);
+    for (int i = 0; i < SHARE_SPAN; i++) above[i] = d > diff_t'(i);
+    return above;
   endfunction
 
   always_comb begin
     for (int r = 0; r < NUM_RES; r++) begin
-      for (int i = 0; i < SHARE_SPAN; i++) begin
-        pool_base_d[r][i] = exceeds(allow.pool[r], sum_qq[r], sum_q[r], i);
-      end
+      pool_base_d[r] = above_lag(allow.pool[r], sum_qq[r], sum_q[r]);
     end
-    for (int s = 0; s < SEG_SPAN; s++) begin
-      segs_base_d[s] = exceeds(allow.pool[RES_ROB], segs_qq, segs_q, s);
-    end
+    segs_base_d = SEG_SPAN'(above_lag(allow.pool[RES_ROB], segs_qq, segs_q));
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        for (int i = 0; i < OWN_SPAN; i++) begin
-          own_base_d[t][r][i] = exceeds(allow.allow[t][r], lag_qq[t][r], lag_q[t][r], i);
-        end
-        for (int i = 0; i < SHARE_SPAN; i++) begin
-          if (r == RES_ROB) begin
-            reach_base_d[t][r][i] = (i < SEG_SPAN) &&
-                exceeds(allow.reach[t][r], segs_qq, segs_q, i);
-          end else begin
-            reach_base_d[t][r][i] = exceeds(allow.reach[t][r], sum_qq[r], sum_q[r], i);
-          end
+        own_base_d[t][r] = OWN_SPAN'(above_lag(allow.allow[t][r], lag_qq[t][r], lag_q[t][r]));
+        if (r == RES_ROB) begin
+          reach_base_d[t][r] = SHARE_SPAN'(SEG_SPAN'(above_lag(allow.reach[t][r], segs_qq, segs_q)));
+        end else begin
+          reach_base_d[t][r] = above_lag(allow.reach[t][r], sum_qq[r], sum_q[r]);
         end
       end
       tail_base_d[t] = tail_after(tail_after(room_t'(allow.tail_room[t]), lag_qq[t][RES_ROB]),
@@ -367,6 +365,12 @@ module sf_thread_sel
   // Ranks
   // ===========================================================================
   logic [NUM_THREADS-1:0]                  eligible;
+  logic [NUM_THREADS-1:0]                  joins;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH-1:0] after;
+  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take1;
+  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take2;
+  logic [    NUM_RES-1:0]            two_groups;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] pair_ok;
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead;
   logic [NUM_THREADS-1:0]                  rank0;
   logic [NUM_THREADS-1:0]                  rank1;
@@ -386,9 +390,15 @@ module sf_thread_sel
       end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      rank1[t] = eligible[t] && !rank0[t];
+      joins[t] = eligible[t] && !rank0[t] && pair_ok[t][0];
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (rank0[u] && !after[u][t][0]) joins[t] = 1'b0;
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rank1[t] = joins[t];
       for (int j = 0; j < NUM_THREADS; j++) begin
-        if (eligible[j] && !rank0[j] && ahead[j][t]) rank1[t] = 1'b0;
+        if (joins[j] && ahead[j][t]) rank1[t] = 1'b0;
       end
     end
   end
@@ -400,9 +410,23 @@ module sf_thread_sel
   // queue inserts, pools and ROB segments that the rank 0 thread's fit
   // leaves. These are formed for every pair of threads from registers, and
   // the rank selects one. A serializing op goes alone.
-  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH-1:0] after;
-  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take1;
-  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take2;
+
+  // A pool with room for two whole groups holds any two fits, so the rank 1
+  // thread needs no sum with the rank 0 use. Where a pool is shorter, the
+  // rank 1 thread stops at its first op that takes from it.
+
+  always_comb begin
+    two_groups = '1;
+    for (int r = RES_ROB + 1; r < NUM_RES; r++) two_groups[r] = pool_room[r][2*group_max(r)-1];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int k = 0; k < WIDTH; k++) begin
+        pair_ok[t][k] = 1'b1;
+        for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
+          if (!two_groups[r] && fit_pre_used[t][k+1][r] != '0) pair_ok[t][k] = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int u = 0; u < NUM_THREADS; u++) begin
@@ -422,11 +446,6 @@ module sf_thread_sel
               ok = 1'b0;
             end
           end
-          for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
-            if (!holds(pool_room[r], int'(first_used[r]) + int'(fit_pre_used[t][k+1][r]))) begin
-              ok = 1'b0;
-            end
-          end
           if (k >= int'(tail[t]) && first_seg && !segs_room[1]) ok = 1'b0;
           after[u][t][k] = ok;
         end
@@ -439,7 +458,7 @@ module sf_thread_sel
       for (int u = 0; u < NUM_THREADS; u++) begin
         if (rank0[u]) take2[t] = take2[t] | after[u][t];
       end
-      take2[t] = take2[t] & take1[t];
+      take2[t] = take2[t] & take1[t] & pair_ok[t];
     end
   end
 
