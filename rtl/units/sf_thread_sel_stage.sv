@@ -75,8 +75,45 @@ module sf_thread_sel_stage
   logic    [WIDTH-1:0] win_valid_q;
   op_dec_t [WIDTH-1:0] win_dec_q;
 
+  // Staging is read as WIDTH banks of two rows. Every run of WIDTH entries
+  // from any position holds one entry of each bank, so a read picks a row in
+  // each bank and rotates the banks by the head bank.
+  localparam int BANK_W = $clog2(WIDTH);
+
+  typedef logic [BANK_W-1:0] bank_t;
+
+  function automatic bank_t bank_of(ptr_t p);
+    return bank_t'((int'(p) >= WIDTH) ? int'(p) - WIDTH : int'(p));
+  endfunction
+
+  bank_t                head_bank;
+  logic    [WIDTH-1:0]  near_row;
+  uop_t    [WIDTH-1:0]  bank_uop;
+  op_dec_t [WIDTH-1:0]  bank_dec;
+  op_dec_t [WIDTH-1:0]  bank_dec_far;
+  op_dec_t [2*WIDTH-1:0] stg_dec;
+
   always_comb begin
-    for (int k = 0; k < WIDTH; k++) win_uop[k] = stg_uop_q[wrap(int'(head_q)+k)];
+    head_bank = bank_of(head_q);
+    for (int b = 0; b < WIDTH; b++) begin
+      // row 1 holds the entry of bank b in the window when row 0 lies behind
+      // the head
+      near_row[b]     = int'(wrap(b + STG_DEPTH - int'(head_q))) >= WIDTH;
+      bank_uop[b]     = near_row[b] ? stg_uop_q[b+WIDTH] : stg_uop_q[b];
+      bank_dec[b]     = near_row[b] ? stg_dec_q[b+WIDTH] : stg_dec_q[b];
+      bank_dec_far[b] = near_row[b] ? stg_dec_q[b] : stg_dec_q[b+WIDTH];
+    end
+    win_uop = '0;
+    stg_dec = '0;
+    for (int k = 0; k < WIDTH; k++) begin
+      for (int b = 0; b < WIDTH; b++) begin
+        if (int'(head_bank) + k == b || int'(head_bank) + k == b + WIDTH) begin
+          win_uop[k]       = win_uop[k] | bank_uop[b];
+          stg_dec[k]       = stg_dec[k] | bank_dec[b];
+          stg_dec[k+WIDTH] = stg_dec[k+WIDTH] | bank_dec_far[b];
+        end
+      end
+    end
   end
 
   assign win_valid = win_valid_q;
@@ -110,11 +147,38 @@ module sf_thread_sel_stage
     for (int j = 0; j < WIDTH; j++) in_dec[j] = op_decode(in_uop[j]);
   end
 
-  always_ff @(posedge clk) begin
+  // Lane j lands in bank (tail bank + j), so each bank takes one rotated
+  // lane and only the write enable tells the rows apart.
+  ptr_t                 tail_pos;
+  bank_t                tail_bank;
+  uop_t    [WIDTH-1:0]  lane_uop;
+  op_dec_t [WIDTH-1:0]  lane_dec;
+  logic    [STG_DEPTH-1:0] write;
+
+  always_comb begin
+    tail_pos  = wrap(int'(head_q) + int'(count_q));
+    tail_bank = bank_of(tail_pos);
+    lane_uop  = '0;
+    lane_dec  = '0;
+    for (int b = 0; b < WIDTH; b++) begin
+      for (int j = 0; j < WIDTH; j++) begin
+        if (int'(tail_bank) + j == b || int'(tail_bank) + j == b + WIDTH) begin
+          lane_uop[b] = lane_uop[b] | in_uop[j];
+          lane_dec[b] = lane_dec[b] | in_dec[j];
+        end
+      end
+    end
+    write = '0;
     for (int j = 0; j < WIDTH; j++) begin
-      if (num_t'(j) < accept_n) begin
-        stg_uop_q[wrap(int'(head_q)+int'(count_q)+j)] <= in_uop[j];
-        stg_dec_q[wrap(int'(head_q)+int'(count_q)+j)] <= in_dec[j];
+      if (num_t'(j) < accept_n) write[wrap(int'(tail_pos)+j)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < STG_DEPTH; e++) begin
+      if (write[e]) begin
+        stg_uop_q[e] <= lane_uop[e%WIDTH];
+        stg_dec_q[e] <= lane_dec[e%WIDTH];
       end
     end
   end
@@ -163,7 +227,7 @@ module sf_thread_sel_stage
   always_comb begin
     for (int m = 0; m < 2 * WIDTH; m++) begin
       ext_valid[m] = count_t'(m) < count_q + count_t'(accept_n);
-      ext_dec[m]   = stg_dec_q[wrap(int'(head_q)+m)];
+      ext_dec[m]   = stg_dec[m];
       if (count_t'(m) >= count_q) begin
         for (int j = 0; j < WIDTH; j++) begin
           if (int'(count_q) + j == m) ext_dec[m] = in_dec[j];
@@ -231,7 +295,7 @@ module sf_thread_sel_stage
 
   always_ff @(posedge clk) begin
     if (kill_valid || !active) begin
-      for (int k = 0; k < WIDTH; k++) win_dec_q[k] <= stg_dec_q[wrap(int'(head_q)+k)];
+      win_dec_q <= stg_dec[WIDTH-1:0];
     end else begin
       win_dec_q <= win_dec_d;
     end
