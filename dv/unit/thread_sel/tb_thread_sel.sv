@@ -323,6 +323,8 @@ module tb_thread_sel;
   int   group_hist [W+1];
   int   lost_lanes;
   int   lost_threads;
+  int   lost_full;
+  int   fit_stops    [16];
   int   n_fallback;
   int   n_fallback_more;
   int   n_fallback_stat;
@@ -610,6 +612,7 @@ module tb_thread_sel;
       if (n < W) begin
         lost_lanes += (lanes >= W - 1);
         lost_threads += (switches == 1);
+        lost_full += (lanes == W);
       end
     end
     if (lanes > W) tb_error("group needs more queue lanes than slots");
@@ -1530,6 +1533,15 @@ module tb_thread_sel;
     end
   endtask
 
+  // how the fit of every ranked thread ended, for the group statistics
+  always @(posedge clk) begin
+    if (rst_n && cyc > warmup && cyc <= run_cycles && $test$plusargs("group_stats")) begin
+      for (int t = 0; t < NT; t++) begin
+        if (u_thread_sel.rank0[t] || u_thread_sel.rank1[t]) fit_stops[u_thread_sel.fit_reason[t]]++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       cyc++;
@@ -1926,6 +1938,13 @@ module tb_thread_sel;
       "rename_rate": begin
         if (!$value$plusargs("threads=%d", rate_threads)) rate_threads = NT;
         if (rate_threads > 1) config_fair();
+        // measurement only: each thread may fill every issue queue, so that
+        // the cost of the thread's own queue room can be told from packing
+        if ($test$plusargs("open_iq")) begin
+          for (int t = 0; t < NT; t++) begin
+            for (int q = 0; q < NUM_QUEUES; q++) c_limit[t][RES_Q0+q] = pool_cap(RES_Q0+q);
+          end
+        end
         for (int q = 0; q < NUM_QUEUES; q++) issue_pm[q] = 1000;
         for (int t = 0; t < NT; t++) begin
           for (int k = 0; k < MIX_N; k++) mix[t][k] = 0;
@@ -2127,6 +2146,10 @@ module tb_thread_sel;
     if ($test$plusargs("group_stats")) begin
       for (int n = 0; n <= W; n++) $display("groups of %0d: %0d", n, group_hist[n]);
       $display("short groups at the lane limit %0d, with two threads %0d", lost_lanes, lost_threads);
+      $display("short groups with every lane used %0d", lost_full);
+      for (int r = 0; r < 16; r++) begin
+        if (fit_stops[r] != 0) $display("fits of ranked threads ending on reason %0d: %0d", r, fit_stops[r]);
+      end
     end
     if (errors != 0) begin
       $display("FAIL %s: %0d errors", test_name, errors);
