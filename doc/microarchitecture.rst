@@ -540,14 +540,32 @@ eligible thread first in the thread order of section 4.4 takes rank 0 and
 fills slots from slot 0 with its fit. The next eligible thread takes rank 1
 and follows it, so a group holds at most two threads.
 
-The rank 1 thread takes its fit as far as the slots, lanes, checkpoints,
-queue inserts, pools and ROB segments that the rank 0 fit leaves. The use of
-every prefix of every fit is registered with the fit, so these limits are
-formed for every pair of threads from registers at the start of the cycle,
-and the rank selects one. A serializing op goes alone, so a thread whose
-first op serializes takes no rank 1 and has no thread behind it. The pick
-cycle therefore holds the shared-room check, the rank select and the slot
-assignment, and no count of the window is formed in it.
+The rank 1 thread is the first eligible thread in the order whose first op
+fits behind the rank 0 fit, so a thread that could take nothing in the group
+leaves the slots to the next one. It takes its fit as far as the slots,
+lanes, checkpoints, queue inserts and ROB segments that the rank 0 fit
+leaves. The use of every prefix of every fit is registered with the fit, so
+these limits are formed for every pair of threads from registers at the
+start of the cycle, and the rank selects one. A serializing op goes alone,
+so a thread whose first op serializes takes no rank 1 and has no thread
+behind it. The pick cycle therefore holds the shared-room check, the rank
+select and the slot assignment, and no count of the window is formed in it.
+
+The pools are not summed over the two threads. A pool whose room after the
+group in RN1 covers two whole groups holds any two fits, and the rank 1
+thread takes from it freely. Where a pool has less, the rank 1 thread stops
+at its first op that takes from it, and the rank 0 thread alone is checked
+against the pool. The table below gives the largest take of one group, whose
+double is the room a pool needs for a second thread.
+
+==================================  ==========  ==========
+Pool                                Main        Edge
+==================================  ==========  ==========
+Integer and FP registers            6           4
+Load and store credits              4           4
+Entries of each issue queue         4           4
+Checkpoints                         2           2
+==================================  ==========  ==========
 
 Every check of an op in a fit compares a count of the ops ahead of it in
 the window with a room. The counts (ops, registers, credits, checkpoints,
@@ -570,8 +588,12 @@ past any number of open branches without a checkpoint. A misprediction of
 one of them restores by the walk of section 2.12, and the walk of an older
 branch covers the younger ones.
 
-The staging buffer forms its next head, count and sequence number for every
-length of the pick, and the end of the pick selects one. The valid bits and
+The staging buffer holds ``2*WIDTH`` entries as ``WIDTH`` banks of two
+rows. Any run of ``WIDTH`` entries holds one entry of each bank, so the input
+lanes are rotated once by the bank of the tail and written by row, and the
+window is read by picking a row in each bank and rotating the banks by the
+bank of the head. The staging buffer forms its next head, count and sequence
+number for every length of the pick, and the end of the pick selects one. The valid bits and
 decode of each window are registered, and the next window is formed in the
 same way from the staged ops and the ops arriving in the cycle, so the fits
 start from flops.
@@ -600,7 +622,9 @@ there.
 
 The allowances of ``sf_allow_if`` (section 2.3) cover the groups up to the
 one picked three cycles before they arrive. The room that they leave after
-the two groups picked since is registered as thermometers. In the next
+the two groups picked since is registered as thermometers. Each allowance
+less its two lagging takes is formed once as a signed difference, and every
+thermometer bit compares that difference with its position. In the next
 cycle the fit stage shifts them down by the takes of the group picked
 meanwhile and by the thread's own takes of the cycle being picked, so the
 fit of a pick starts from allowances one cycle older than the pick before
@@ -663,12 +687,34 @@ Test                        92fbb6a     6f3b222
 ``rename_rate``, edge unit  not kept    3.90
 ==========================  ==========  ==========
 
-The fits cost about 2% of the rename rate on the main build. In the unit
-test about 0.04 of the loss comes from the allowance one cycle older and
-about 0.02 from the fixed steering of rank 1 threads, and the rest from
-the rest fits. A fit formed from the allowances of its own cycle measured
-5.37 in the unit test but puts the allowance inputs ahead of the window
-checks in one cycle, and was not kept.
+The fits cost about 2% of the rename rate on the main build, and in the
+unit test most of it is the guard band rather than packing. A fit
+sees its own room one cycle older than the pick, less the takes of the
+groups in flight, and under the limits of ``rename_rate`` (a quarter of
+every pool for each thread) the room that binds is the thread's own
+issue-queue headroom. The option ``+open_iq`` of ``rename_rate`` lets each
+thread fill every issue queue and separates the two costs. The table below
+gives both runs of the main build at revision 2d94069 with
+``+group_stats``. The fits are counted over the 4,000 cycles of the window
+and the groups over the whole run.
+
+==============================================  ==========  ===========
+Measure                                         Default     Open queues
+==============================================  ==========  ===========
+Ops renamed per cycle                           5.34        5.41
+Ranked fits ending on an issue queue            1,096       169
+Groups short of six ops                         2,091       1,948
+Short groups with every lane used               1,577       1,582
+==============================================  ==========  ===========
+
+A fit ends on an issue queue at its own room there or at the four inserts
+a group. The guard band therefore costs about 0.07 ops per cycle in this
+test. The
+packing that is left is mostly the lane limit, because a store takes two
+lanes, and the two-group rule for a second thread costs nothing here,
+since no pool runs short. A fit formed from the allowances of its own
+cycle measured 5.37 in the unit test but puts the allowance inputs ahead
+of the window checks in one cycle, and was not kept.
 
 4.3 Stall Reasons
 -----------------
@@ -743,6 +789,8 @@ Thermometers, shift after rank      -1,246 ps     -1,110 ps     120,073   -1,246
 Room formed for every pick length   -1,195 ps     -1,068 ps     140,303   -1,195 ps
 Registered room, group in RN1       +890 ps       -716 ps       153,630   -716 ps
 Headroom and reach, window flops    +890 ps       -961 ps       173,249   -961 ps
+Fits one cycle ahead                +60.7 ps      +509.7 ps     231,930   +60.7 ps
+Two-group pools, banked staging     +84.9 ps      +657.6 ps     150,704   +84.9 ps
 ==================================  ============  ============  ========  ==========
 
 The worst path with the pool shift after the rank starts at an allowance
@@ -784,6 +832,29 @@ measured yet.
 
 Revision 7cb5474 forms the fits one cycle ahead (sections 4.1 and 4.2), so
 the pick cycle holds only the shared-room check, the rank select and the
-slot assignment. Its ``make synth-thread_sel`` with two cores was stopped
-by its limit of 3,600 s while abc mapped the top module, on a machine whose
-load average stayed near 35 on eight cores, so it gives no figure yet.
+slot assignment. Revision d95966f measured the row of the fits with every
+group positive (reg-to-out +572.9 ps, in-to-out +673.6 ps).
+
+Revision 2d94069 forms each thermometer from one difference per count,
+checks the rank 1 thread against the two-group pool bits of section 4.1
+and banks the staging buffer. Its reg-to-out and in-to-out groups meet
+400 MHz with +495.8 ps and +702.7 ps, and synthesis took 2,296 s with two
+cores on a loaded machine. The worst path (35 cells) runs from an
+``in_uop`` input through the decode and the window behind the fit into the
+fit registers of thread 2. The table below gives the cells per submodule.
+At d95966f the staging buffer and the fit stage were synthesized alone
+(``make synth-unit``), and the top module is the rest of the unit total.
+
+====================================  ==========  ==========  ==========
+Submodule                             Instances   d95966f     2d94069
+====================================  ==========  ==========  ==========
+``sf_thread_sel`` alone               1           about 91k   39,486
+``sf_thread_sel_stage``               4           90,092      56,569
+``sf_thread_sel_fit`` with two runs   4           50,380      51,204
+``sf_thread_sel_prio``                1           not apart   3,445
+Total                                             231,930     150,704
+====================================  ==========  ==========  ==========
+
+Each fit stage holds 8,099 cells of its own and 2,351 cells in each of its
+two runs. The four staging buffers are mapped one by one and range from
+13,830 to 14,592 cells.
