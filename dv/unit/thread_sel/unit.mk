@@ -25,7 +25,8 @@ THREAD_SEL_TESTS := random_fair random_shared case1_new_reserve case2_move_pin \
 # Failing tests with their causes, as build:test. A listed test that fails
 # is reported as KNOWN and does not fail the run.
 # main:rename_rate  5.34 ops per cycle against 5.4, from fits formed a cycle
-#                   ahead (5.43 with the second pass in the pick cycle)
+#                   ahead (5.43 with the second pass in the pick cycle); the
+#                   thread's own issue-queue room binds, 5.41 with +open_iq
 THREAD_SEL_KNOWN := main:rename_rate
 
 .PHONY: test-thread_sel test-thread_sel-main test-thread_sel-edge
