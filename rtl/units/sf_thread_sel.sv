@@ -109,8 +109,7 @@ module sf_thread_sel
   room_t       [NUM_THREADS-1:0]              tail_base_q;
   logic                                       int_b_first_q;
 
-  // The count less both lagging takes is formed once and compared with each
-  // bit position, rather than one sum and compare per bit.
+  // count less both lagging takes, compared with every bit position
   typedef logic signed [CNT_W+1:0] diff_t;
 
   function automatic share_span_t above_lag(cnt_t count, num_t older, num_t newer);
@@ -365,12 +364,6 @@ module sf_thread_sel
   // Ranks
   // ===========================================================================
   logic [NUM_THREADS-1:0]                  eligible;
-  logic [NUM_THREADS-1:0]                  joins;
-  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH-1:0] after;
-  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take1;
-  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take2;
-  logic [    NUM_RES-1:0]            two_groups;
-  logic [NUM_THREADS-1:0][WIDTH-1:0] pair_ok;
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead;
   logic [NUM_THREADS-1:0]                  rank0;
   logic [NUM_THREADS-1:0]                  rank1;
@@ -390,15 +383,9 @@ module sf_thread_sel
       end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      joins[t] = eligible[t] && !rank0[t] && pair_ok[t][0];
-      for (int u = 0; u < NUM_THREADS; u++) begin
-        if (rank0[u] && !after[u][t][0]) joins[t] = 1'b0;
-      end
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      rank1[t] = joins[t];
+      rank1[t] = eligible[t] && !rank0[t];
       for (int j = 0; j < NUM_THREADS; j++) begin
-        if (joins[j] && ahead[j][t]) rank1[t] = 1'b0;
+        if (eligible[j] && !rank0[j] && ahead[j][t]) rank1[t] = 1'b0;
       end
     end
   end
@@ -410,23 +397,9 @@ module sf_thread_sel
   // queue inserts, pools and ROB segments that the rank 0 thread's fit
   // leaves. These are formed for every pair of threads from registers, and
   // the rank selects one. A serializing op goes alone.
-
-  // A pool with room for two whole groups holds any two fits, so the rank 1
-  // thread needs no sum with the rank 0 use. Where a pool is shorter, the
-  // rank 1 thread stops at its first op that takes from it.
-
-  always_comb begin
-    two_groups = '1;
-    for (int r = RES_ROB + 1; r < NUM_RES; r++) two_groups[r] = pool_room[r][2*group_max(r)-1];
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int k = 0; k < WIDTH; k++) begin
-        pair_ok[t][k] = 1'b1;
-        for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
-          if (!two_groups[r] && fit_pre_used[t][k+1][r] != '0) pair_ok[t][k] = 1'b0;
-        end
-      end
-    end
-  end
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH-1:0] after;
+  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take1;
+  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take2;
 
   always_comb begin
     for (int u = 0; u < NUM_THREADS; u++) begin
@@ -446,6 +419,11 @@ module sf_thread_sel
               ok = 1'b0;
             end
           end
+          for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
+            if (!holds(pool_room[r], int'(first_used[r]) + int'(fit_pre_used[t][k+1][r]))) begin
+              ok = 1'b0;
+            end
+          end
           if (k >= int'(tail[t]) && first_seg && !segs_room[1]) ok = 1'b0;
           after[u][t][k] = ok;
         end
@@ -458,7 +436,7 @@ module sf_thread_sel
       for (int u = 0; u < NUM_THREADS; u++) begin
         if (rank0[u]) take2[t] = take2[t] | after[u][t];
       end
-      take2[t] = take2[t] & take1[t] & pair_ok[t];
+      take2[t] = take2[t] & take1[t];
     end
   end
 

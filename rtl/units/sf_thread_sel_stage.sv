@@ -86,11 +86,11 @@ module sf_thread_sel_stage
     return bank_t'((int'(p) >= WIDTH) ? int'(p) - WIDTH : int'(p));
   endfunction
 
-  bank_t                head_bank;
-  logic    [WIDTH-1:0]  near_row;
-  uop_t    [WIDTH-1:0]  bank_uop;
-  op_dec_t [WIDTH-1:0]  bank_dec;
-  op_dec_t [WIDTH-1:0]  bank_dec_far;
+  bank_t                 head_bank;
+  logic    [  WIDTH-1:0] near_row;
+  uop_t    [  WIDTH-1:0] bank_uop;
+  op_dec_t [  WIDTH-1:0] bank_dec;
+  op_dec_t [  WIDTH-1:0] bank_dec_far;
   op_dec_t [2*WIDTH-1:0] stg_dec;
 
   always_comb begin
@@ -149,10 +149,10 @@ module sf_thread_sel_stage
 
   // Lane j lands in bank (tail bank + j), so each bank takes one rotated
   // lane and only the write enable tells the rows apart.
-  ptr_t                 tail_pos;
-  bank_t                tail_bank;
-  uop_t    [WIDTH-1:0]  lane_uop;
-  op_dec_t [WIDTH-1:0]  lane_dec;
+  ptr_t                    tail_pos;
+  bank_t                   tail_bank;
+  uop_t    [    WIDTH-1:0] lane_uop;
+  op_dec_t [    WIDTH-1:0] lane_dec;
   logic    [STG_DEPTH-1:0] write;
 
   always_comb begin
