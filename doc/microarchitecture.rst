@@ -540,23 +540,23 @@ eligible thread first in the thread order of section 4.4 takes rank 0 and
 fills slots from slot 0 with its fit. The next eligible thread takes rank 1
 and follows it, so a group holds at most two threads.
 
-The rank 1 thread is the first eligible thread in the order whose first op
-fits behind the rank 0 fit, so a thread that could take nothing in the group
-leaves the slots to the next one. It takes its fit as far as the slots,
-lanes, checkpoints, queue inserts and ROB segments that the rank 0 fit
-leaves. The use of every prefix of every fit is registered with the fit, so
-these limits are formed for every pair of threads from registers at the
-start of the cycle, and the rank selects one. A serializing op goes alone,
-so a thread whose first op serializes takes no rank 1 and has no thread
-behind it. The pick cycle therefore holds the shared-room check, the rank
-select and the slot assignment, and no count of the window is formed in it.
+The rank 1 thread takes its fit as far as the slots, lanes, checkpoints,
+queue inserts, pools and ROB segments that the rank 0 fit leaves. The use of
+every prefix of every fit is registered with the fit, so these limits are
+formed for every pair of threads from registers at the start of the cycle,
+and the rank selects one. A serializing op goes alone, so a thread whose
+first op serializes takes no rank 1 and has no thread behind it. The pick
+cycle therefore holds the shared-room check, the rank select and the slot
+assignment, and no count of the window is formed in it.
 
-The pools are not summed over the two threads. A pool whose room after the
-group in RN1 covers two whole groups holds any two fits, and the rank 1
-thread takes from it freely. Where a pool has less, the rank 1 thread stops
-at its first op that takes from it, and the rank 0 thread alone is checked
-against the pool. The table below gives the largest take of one group, whose
-double is the room a pool needs for a second thread.
+A second thread could instead be let into a group only by pools with room
+for two whole groups, with no sum over the pair. Revision 2d94069 did so and
+cut the rank 1 thread at its first op taking from a shorter pool. It kept
+the heavy thread of ``mt_reserve`` at 110 of its 127 integer registers,
+because that thread is last in the order and the register pool is short
+exactly when it nears its limit, so the test failed. The pool sums of the
+pair were therefore kept. The table below gives the largest take of one
+group, whose double is the room such a rule needs.
 
 ==================================  ==========  ==========
 Pool                                Main        Edge
@@ -672,47 +672,55 @@ Part of a fit taken                         the next fit holds only the rest,
 
 The table below gives the ops renamed per cycle before and after the fits,
 from ``make test-top-main``, ``make test-top-edge`` and
-``make test-thread_sel`` at revisions 92fbb6a and 6f3b222. At 92fbb6a
-``mt_rate_edge`` stopped at cycle 965 on the allowance assertion of the
-thread select checker and gave no figure.
+``make test-thread_sel`` at revisions 92fbb6a, 6f3b222 and 2d94069, the
+last with the two-group rule of section 4.1. At 92fbb6a ``mt_rate_edge``
+stopped at cycle 965 on the allowance assertion of the thread select
+checker and gave no figure.
 
-==========================  ==========  ==========
-Test                        92fbb6a     6f3b222
-==========================  ==========  ==========
-``int_rate``, main          4.415       4.310
-``mt_rate``, main           4.897       4.796
-``int_rate``, edge          3.051       3.273
-``mt_rate_edge``            none        3.204
-``rename_rate``, main unit  5.43        5.34
-``rename_rate``, edge unit  not kept    3.90
-==========================  ==========  ==========
+==========================  ==========  ==========  ==========
+Test                        92fbb6a     6f3b222     2d94069
+==========================  ==========  ==========  ==========
+``int_rate``, main          4.415       4.310       4.310
+``mt_rate``, main           4.897       4.796       4.780
+``mt_rate_mix``, main       not run     not run     4.751
+``int_rate``, edge          3.051       3.273       not run
+``mt_rate_edge``            none        3.204       not run
+``rename_rate``, main unit  5.43        5.34        5.34
+``rename_rate``, edge unit  not kept    3.90        3.80
+==========================  ==========  ==========  ==========
+
+The two-group rule cost the edge unit test 0.10 ops per cycle. It differs
+from the pool sums of the pair only where a pool holds less than two whole
+groups, which the smaller pools of the edge build often do. On the main
+build ``mt_rate`` and ``mt_rate_mix`` lost about 0.03 each against revision
+d95966f (4.81 and 4.78), and ``int_rate`` with one thread was unchanged.
 
 The fits cost about 2% of the rename rate on the main build, and in the
-unit test most of it is the guard band rather than packing. A fit
+unit test the guard band and the packing take about half each. A fit
 sees its own room one cycle older than the pick, less the takes of the
 groups in flight, and under the limits of ``rename_rate`` (a quarter of
 every pool for each thread) the room that binds is the thread's own
 issue-queue headroom. The option ``+open_iq`` of ``rename_rate`` lets each
 thread fill every issue queue and separates the two costs. The table below
-gives both runs of the main build at revision 2d94069 with
+gives both runs of the main build at revision ddb876b with
 ``+group_stats``. The fits are counted over the 4,000 cycles of the window
 and the groups over the whole run.
 
 ==============================================  ==========  ===========
 Measure                                         Default     Open queues
 ==============================================  ==========  ===========
-Ops renamed per cycle                           5.34        5.41
-Ranked fits ending on an issue queue            1,096       169
-Groups short of six ops                         2,091       1,948
-Short groups with every lane used               1,577       1,582
+Ops renamed per cycle                           5.34        5.38
+Ranked fits ending on an issue queue            1,604       253
+Groups short of six ops                         2,098       2,032
+Short groups with every lane used               1,518       1,589
 ==============================================  ==========  ===========
 
 A fit ends on an issue queue at its own room there or at the four inserts
-a group. The guard band therefore costs about 0.07 ops per cycle in this
-test. The
-packing that is left is mostly the lane limit, because a store takes two
-lanes, and the two-group rule for a second thread costs nothing here,
-since no pool runs short. A fit formed from the allowances of its own
+a group. The guard band therefore costs about 0.04 ops per cycle in this
+test, and the other 0.05 of the loss against the 5.43 of the second pass
+is packing. Most short groups end at the lane limit, because a store takes
+two lanes. No pool runs short in this test, and the two-group rule of
+section 4.1 gave the same 5.34. A fit formed from the allowances of its own
 cycle measured 5.37 in the unit test but puts the allowance inputs ahead
 of the window checks in one cycle, and was not kept.
 
@@ -858,3 +866,7 @@ Total                                             231,930     150,704
 Each fit stage holds 8,099 cells of its own and 2,351 cells in each of its
 two runs. The four staging buffers are mapped one by one and range from
 13,830 to 14,592 cells.
+
+Revision ddb876b puts the pool sums of the pair back into the rank 1 limits
+(section 4.1) and keeps the thermometers and the banked staging buffer, so
+its function is that of d95966f. It has no synthesis figure yet.
