@@ -551,11 +551,11 @@ assignment, and no count of the window is formed in it.
 
 A second thread could instead be let into a group only by pools with room
 for two whole groups, with no sum over the pair. Revision 2d94069 did so and
-cut the rank 1 thread at its first op taking from a shorter pool. It kept
-the heavy thread of ``mt_reserve`` at 110 of its 127 integer registers,
-because that thread is last in the order and the register pool is short
-exactly when it nears its limit, so the test failed. The pool sums of the
-pair were therefore kept. The table below gives the largest take of one
+cut the rank 1 thread at its first op taking from a shorter pool. The heavy
+thread of ``mt_reserve`` then reached only 110 of its 127 integer
+registers, and the test failed, most likely because the integer pool is
+short exactly when that thread nears its limit. The pool sums of the pair
+were therefore kept. The table below gives the largest take of one
 group, whose double is the room such a rule needs.
 
 ==================================  ==========  ==========
@@ -592,11 +592,11 @@ The staging buffer holds ``2*WIDTH`` entries as ``WIDTH`` banks of two
 rows. Any run of ``WIDTH`` entries holds one entry of each bank, so the input
 lanes are rotated once by the bank of the tail and written by row, and the
 window is read by picking a row in each bank and rotating the banks by the
-bank of the head. The staging buffer forms its next head, count and sequence
-number for every length of the pick, and the end of the pick selects one. The valid bits and
-decode of each window are registered, and the next window is formed in the
-same way from the staged ops and the ops arriving in the cycle, so the fits
-start from flops.
+bank of the head. The staging buffer forms its next head, count and
+sequence number for every length of the pick, and the end of the pick
+selects one. The valid bits and decode of each window are registered, and
+the next window is formed in the same way from the staged ops and the ops
+arriving in the cycle, so the fits start from flops.
 
 The picks of each thread are registered with its window, its first sequence
 number and the ranks. The group is assembled from these registers in RN1,
