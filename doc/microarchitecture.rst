@@ -852,16 +852,17 @@ cores on a loaded machine. The worst path (35 cells) runs from an
 fit registers of thread 2. The table below gives the cells per submodule.
 At d95966f the staging buffer and the fit stage were synthesized alone
 (``make synth-unit``), and the top module is the rest of the unit total.
+The last column is revision ddb876b, described below.
 
-====================================  ==========  ==========  ==========
-Submodule                             Instances   d95966f     2d94069
-====================================  ==========  ==========  ==========
-``sf_thread_sel`` alone               1           about 91k   39,486
-``sf_thread_sel_stage``               4           90,092      56,569
-``sf_thread_sel_fit`` with two runs   4           50,380      51,204
-``sf_thread_sel_prio``                1           not apart   3,445
-Total                                             231,930     150,704
-====================================  ==========  ==========  ==========
+====================================  ==========  ==========  ==========  ==========
+Submodule                             Instances   d95966f     2d94069     ddb876b
+====================================  ==========  ==========  ==========  ==========
+``sf_thread_sel`` alone               1           about 91k   39,486      77,284
+``sf_thread_sel_stage``               4           90,092      56,569      57,349
+``sf_thread_sel_fit`` with two runs   4           50,380      51,204      51,204
+``sf_thread_sel_prio``                1           not apart   3,445       3,445
+Total                                             231,930     150,704     189,282
+====================================  ==========  ==========  ==========  ==========
 
 Each fit stage holds 8,099 cells of its own and 2,351 cells in each of its
 two runs. The four staging buffers are mapped one by one and range from
@@ -869,4 +870,8 @@ two runs. The four staging buffers are mapped one by one and range from
 
 Revision ddb876b puts the pool sums of the pair back into the rank 1 limits
 (section 4.1) and keeps the thermometers and the banked staging buffer, so
-its function is that of d95966f. It has no synthesis figure yet.
+its function is that of d95966f. Its synthesis took 1,506 s and gives
+189,282 cells, above the 173,249 of the last state before the fits. The
+pool sums of every pair of threads and every prefix of the rank 1 fit
+account for the 37,798 cells between the top modules of 2d94069 and
+ddb876b.
