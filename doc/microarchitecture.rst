@@ -799,6 +799,7 @@ Registered room, group in RN1       +890 ps       -716 ps       153,630   -716 p
 Headroom and reach, window flops    +890 ps       -961 ps       173,249   -961 ps
 Fits one cycle ahead                +60.7 ps      +509.7 ps     231,930   +60.7 ps
 Two-group pools, banked staging     +84.9 ps      +657.6 ps     150,704   +84.9 ps
+Pair pool sums, banked staging      +89.8 ps      +605.4 ps     189,282   +89.8 ps
 ==================================  ============  ============  ========  ==========
 
 The worst path with the pool shift after the rank starts at an allowance
@@ -871,7 +872,8 @@ two runs. The four staging buffers are mapped one by one and range from
 Revision ddb876b puts the pool sums of the pair back into the rank 1 limits
 (section 4.1) and keeps the thermometers and the banked staging buffer, so
 its function is that of d95966f. Its synthesis took 1,506 s and gives
-189,282 cells, above the 173,249 of the last state before the fits. The
-pool sums of every pair of threads and every prefix of the rank 1 fit
-account for the 37,798 cells between the top modules of 2d94069 and
-ddb876b.
+189,282 cells, above the 173,249 of the last state before the fits, with
+every group positive (in-to-reg +89.8 ps, reg-to-reg +605.4 ps, reg-to-out
++578.0 ps, in-to-out +690.5 ps). The pool sums of every pair of threads
+and every prefix of the rank 1 fit are the main part of the 37,798 cells
+between the top modules of 2d94069 and ddb876b.
