@@ -652,6 +652,24 @@ first op serializes takes no rank 1 and has no thread behind it. The pick
 cycle therefore holds the shared-room check, the rank select and the slot
 assignment, and no count of the window is formed in it.
 
+A second thread could instead be let into a group only by pools with room
+for two whole groups, with no sum over the pair. Revision 2d94069 did so and
+cut the rank 1 thread at its first op taking from a shorter pool. The heavy
+thread of ``mt_reserve`` then reached only 110 of its 127 integer
+registers, and the test failed, most likely because the integer pool is
+short exactly when that thread nears its limit. The pool sums of the pair
+were therefore kept. The table below gives the largest take of one
+group, whose double is the room such a rule needs.
+
+==================================  ==========  ==========
+Pool                                Main        Edge
+==================================  ==========  ==========
+Integer and FP registers            6           4
+Load and store credits              4           4
+Entries of each issue queue         4           4
+Checkpoints                         2           2
+==================================  ==========  ==========
+
 Every check of an op in a fit compares a count of the ops ahead of it in
 the window with a room. The counts (ops, registers, credits, checkpoints,
 queue entries and lanes ahead of each op) depend on the window alone and
@@ -673,11 +691,15 @@ past any number of open branches without a checkpoint. A misprediction of
 one of them restores by the walk of section 2.12, and the walk of an older
 branch covers the younger ones.
 
-The staging buffer forms its next head, count and sequence number for every
-length of the pick, and the end of the pick selects one. The valid bits and
-decode of each window are registered, and the next window is formed in the
-same way from the staged ops and the ops arriving in the cycle, so the fits
-start from flops.
+The staging buffer holds ``2*WIDTH`` entries as ``WIDTH`` banks of two
+rows. Any run of ``WIDTH`` entries holds one entry of each bank, so the input
+lanes are rotated once by the bank of the tail and written by row, and the
+window is read by picking a row in each bank and rotating the banks by the
+bank of the head. The staging buffer forms its next head, count and
+sequence number for every length of the pick, and the end of the pick
+selects one. The valid bits and decode of each window are registered, and
+the next window is formed in the same way from the staged ops and the ops
+arriving in the cycle, so the fits start from flops.
 
 The picks of each thread are registered with its window, its first sequence
 number and the ranks. The group is assembled from these registers in RN1,
@@ -703,7 +725,9 @@ there.
 
 The allowances of ``sf_allow_if`` (section 2.3) cover the groups up to the
 one picked three cycles before they arrive. The room that they leave after
-the two groups picked since is registered as thermometers. In the next
+the two groups picked since is registered as thermometers. Each allowance
+less its two lagging takes is formed once as a signed difference, and every
+thermometer bit compares that difference with its position. In the next
 cycle the fit stage shifts them down by the takes of the group picked
 meanwhile and by the thread's own takes of the cycle being picked, so the
 fit of a pick starts from allowances one cycle older than the pick before
@@ -751,27 +775,57 @@ Part of a fit taken                         the next fit holds only the rest,
 
 The table below gives the ops renamed per cycle before and after the fits,
 from ``make test-top-main``, ``make test-top-edge`` and
-``make test-thread_sel`` at revisions 92fbb6a and 6f3b222. At 92fbb6a
-``mt_rate_edge`` stopped at cycle 965 on the allowance assertion of the
-thread select checker and gave no figure.
+``make test-thread_sel`` at revisions 92fbb6a, 6f3b222 and 2d94069, the
+last with the two-group rule of section 4.1. At 92fbb6a ``mt_rate_edge``
+stopped at cycle 965 on the allowance assertion of the thread select
+checker and gave no figure.
 
-==========================  ==========  ==========
-Test                        92fbb6a     6f3b222
-==========================  ==========  ==========
-``int_rate``, main          4.415       4.310
-``mt_rate``, main           4.897       4.796
-``int_rate``, edge          3.051       3.273
-``mt_rate_edge``            none        3.204
-``rename_rate``, main unit  5.43        5.34
-``rename_rate``, edge unit  not kept    3.90
-==========================  ==========  ==========
+==========================  ==========  ==========  ==========
+Test                        92fbb6a     6f3b222     2d94069
+==========================  ==========  ==========  ==========
+``int_rate``, main          4.415       4.310       4.310
+``mt_rate``, main           4.897       4.796       4.780
+``mt_rate_mix``, main       not run     not run     4.751
+``int_rate``, edge          3.051       3.273       not run
+``mt_rate_edge``            none        3.204       not run
+``rename_rate``, main unit  5.43        5.34        5.34
+``rename_rate``, edge unit  not kept    3.90        3.80
+==========================  ==========  ==========  ==========
 
-The fits cost about 2% of the rename rate on the main build. In the unit
-test about 0.04 of the loss comes from the allowance one cycle older and
-about 0.02 from the fixed steering of rank 1 threads, and the rest from
-the rest fits. A fit formed from the allowances of its own cycle measured
-5.37 in the unit test but puts the allowance inputs ahead of the window
-checks in one cycle, and was not kept.
+The two-group rule cost the edge unit test 0.10 ops per cycle. It differs
+from the pool sums of the pair only where a pool holds less than two whole
+groups, which the smaller pools of the edge build often do. On the main
+build ``mt_rate`` and ``mt_rate_mix`` lost about 0.03 each against revision
+d95966f (4.81 and 4.78), and ``int_rate`` with one thread was unchanged.
+
+The fits cost about 2% of the rename rate on the main build, and in the
+unit test the guard band and the packing take about half each. A fit
+sees its own room one cycle older than the pick, less the takes of the
+groups in flight, and under the limits of ``rename_rate`` (a quarter of
+every pool for each thread) the room that binds is the thread's own
+issue-queue headroom. The option ``+open_iq`` of ``rename_rate`` lets each
+thread fill every issue queue and separates the two costs. The table below
+gives both runs of the main build at revision ddb876b with
+``+group_stats``. The fits are counted over the 4,000 cycles of the window
+and the groups over the whole run.
+
+==============================================  ==========  ===========
+Measure                                         Default     Open queues
+==============================================  ==========  ===========
+Ops renamed per cycle                           5.34        5.38
+Ranked fits ending on an issue queue            1,604       253
+Groups short of six ops                         2,098       2,032
+Short groups with every lane used               1,518       1,589
+==============================================  ==========  ===========
+
+A fit ends on an issue queue at its own room there or at the four inserts
+a group. The guard band therefore costs about 0.04 ops per cycle in this
+test, and the other 0.05 of the loss against the 5.43 of the second pass
+is packing. Most short groups end at the lane limit, because a store takes
+two lanes. No pool runs short in this test, and the two-group rule of
+section 4.1 gave the same 5.34. A fit formed from the allowances of its own
+cycle measured 5.37 in the unit test but puts the allowance inputs ahead
+of the window checks in one cycle, and was not kept.
 
 4.3 Stall Reasons
 -----------------
@@ -846,6 +900,9 @@ Thermometers, shift after rank      -1,246 ps     -1,110 ps     120,073   -1,246
 Room formed for every pick length   -1,195 ps     -1,068 ps     140,303   -1,195 ps
 Registered room, group in RN1       +890 ps       -716 ps       153,630   -716 ps
 Headroom and reach, window flops    +890 ps       -961 ps       173,249   -961 ps
+Fits one cycle ahead                +60.7 ps      +509.7 ps     231,930   +60.7 ps
+Two-group pools, banked staging     +84.9 ps      +657.6 ps     150,704   +84.9 ps
+Pair pool sums, banked staging      +89.8 ps      +605.4 ps     189,282   +89.8 ps
 ==================================  ============  ============  ========  ==========
 
 The worst path with the pool shift after the rank starts at an allowance
@@ -887,6 +944,39 @@ measured yet.
 
 Revision 7cb5474 forms the fits one cycle ahead (sections 4.1 and 4.2), so
 the pick cycle holds only the shared-room check, the rank select and the
-slot assignment. Its ``make synth-thread_sel`` with two cores was stopped
-by its limit of 3,600 s while abc mapped the top module, on a machine whose
-load average stayed near 35 on eight cores, so it gives no figure yet.
+slot assignment. Revision d95966f measured the row of the fits with every
+group positive (reg-to-out +572.9 ps, in-to-out +673.6 ps).
+
+Revision 2d94069 forms each thermometer from one difference per count,
+checks the rank 1 thread against the two-group pool bits of section 4.1
+and banks the staging buffer. Its reg-to-out and in-to-out groups meet
+400 MHz with +495.8 ps and +702.7 ps, and synthesis took 2,296 s with two
+cores on a loaded machine. The worst path (35 cells) runs from an
+``in_uop`` input through the decode and the window behind the fit into the
+fit registers of thread 2. The table below gives the cells per submodule.
+At d95966f the staging buffer and the fit stage were synthesized alone
+(``make synth-unit``), and the top module is the rest of the unit total.
+The last column is revision ddb876b, described below.
+
+====================================  ==========  ==========  ==========  ==========
+Submodule                             Instances   d95966f     2d94069     ddb876b
+====================================  ==========  ==========  ==========  ==========
+``sf_thread_sel`` alone               1           about 91k   39,486      77,284
+``sf_thread_sel_stage``               4           90,092      56,569      57,349
+``sf_thread_sel_fit`` with two runs   4           50,380      51,204      51,204
+``sf_thread_sel_prio``                1           not apart   3,445       3,445
+Total                                             231,930     150,704     189,282
+====================================  ==========  ==========  ==========  ==========
+
+Each fit stage holds 8,099 cells of its own and 2,351 cells in each of its
+two runs. The four staging buffers are mapped one by one and range from
+13,830 to 14,592 cells.
+
+Revision ddb876b puts the pool sums of the pair back into the rank 1 limits
+(section 4.1) and keeps the thermometers and the banked staging buffer, so
+its function is that of d95966f. Its synthesis took 1,506 s and gives
+189,282 cells, above the 173,249 of the last state before the fits, with
+every group positive (in-to-reg +89.8 ps, reg-to-reg +605.4 ps, reg-to-out
++578.0 ps, in-to-out +690.5 ps). The pool sums of every pair of threads
+and every prefix of the rank 1 fit are the main part of the 37,798 cells
+between the top modules of 2d94069 and ddb876b.

@@ -109,33 +109,30 @@ module sf_thread_sel
   room_t       [NUM_THREADS-1:0]              tail_base_q;
   logic                                       int_b_first_q;
 
-  // count exceeds the lagging takes plus v
-  function automatic logic exceeds(cnt_t count, num_t older, num_t newer, int v);
-    return int'(count) > int'(older) + int'(newer) + v;
+  // count less both lagging takes, compared with every bit position
+  typedef logic signed [CNT_W+1:0] diff_t;
+
+  function automatic share_span_t above_lag(cnt_t count, num_t older, num_t newer);
+    diff_t       d;
+    share_span_t above;
+    d = diff_t'(count) - diff_t'(older) - diff_t'(newer);
+    for (int i = 0; i < SHARE_SPAN; i++) above[i] = d > diff_t'(i);
+    return above;
   endfunction
 
   always_comb begin
     for (int r = 0; r < NUM_RES; r++) begin
-      for (int i = 0; i < SHARE_SPAN; i++) begin
-        pool_base_d[r][i] = exceeds(allow.pool[r], sum_qq[r], sum_q[r], i);
-      end
+      pool_base_d[r] = above_lag(allow.pool[r], sum_qq[r], sum_q[r]);
     end
-    for (int s = 0; s < SEG_SPAN; s++) begin
-      segs_base_d[s] = exceeds(allow.pool[RES_ROB], segs_qq, segs_q, s);
-    end
+    segs_base_d = SEG_SPAN'(above_lag(allow.pool[RES_ROB], segs_qq, segs_q));
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int r = 0; r < NUM_RES; r++) begin
-        for (int i = 0; i < OWN_SPAN; i++) begin
-          own_base_d[t][r][i] = exceeds(allow.allow[t][r], lag_qq[t][r], lag_q[t][r], i);
-        end
-        for (int i = 0; i < SHARE_SPAN; i++) begin
-          if (r == RES_ROB) begin
-            reach_base_d[t][r][i] = (i < SEG_SPAN) &&
-                exceeds(allow.reach[t][r], segs_qq, segs_q, i);
-          end else begin
-            reach_base_d[t][r][i] = exceeds(allow.reach[t][r], sum_qq[r], sum_q[r], i);
-          end
+        own_base_d[t][r] = OWN_SPAN'(above_lag(allow.allow[t][r], lag_qq[t][r], lag_q[t][r]));
+        if (r == RES_ROB) begin
+          reach_base_d[t][r] = SHARE_SPAN'(SEG_SPAN'(above_lag(allow.reach[t][r], segs_qq, segs_q)));
+        end else begin
+          reach_base_d[t][r] = above_lag(allow.reach[t][r], sum_qq[r], sum_q[r]);
         end
       end
       tail_base_d[t] = tail_after(tail_after(room_t'(allow.tail_room[t]), lag_qq[t][RES_ROB]),
