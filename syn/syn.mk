@@ -341,3 +341,89 @@ gl-reset:
 	$(VVP) -n $(GL_DIR)/sim > $(GL_DIR)/run.log 2>&1 || { tail -20 $(GL_DIR)/run.log >&2; exit 1; }
 	@grep '^gl-reset:' $(GL_DIR)/run.log | tail -20
 	@grep -q '^gl-reset: pass' $(GL_DIR)/run.log
+
+# -----------------------------------------------------------------------------
+# Gate level, one unit netlist under the top-level testbench
+# -----------------------------------------------------------------------------
+# The netlist of make synth-<unit> replaces the unit's RTL. A generated shim
+# gives it the unit's own interface ports, and every checker bound to the unit
+# that reads only its ports is kept. Every flop of the netlist and of the rest
+# of the engine starts from a random value, with a fixed seed (GL_SEED) so
+# that a run can be repeated.
+GL_TOP_DIR     = $(abspath $(BUILD_DIR)/gl-top/$(SYN_BUILD)/$(UNIT))
+GL_TOP_SIM     = $(GL_TOP_DIR)/obj/Vtb_top
+GL_TOP_RTL     = $(filter-out rtl/units/$(UNIT).sv,$(shell grep -v '^//' rtl/sf_$(SYN_BUILD).f))
+GL_TOP_VFLAGS  = $(TB_VFLAGS) --x-initial unique --x-assign unique
+GL_SEED       ?= 1
+
+# A gate-level test runs several times slower than on the RTL, so it gets a
+# longer wall-clock limit than the suites.
+GL_TIME_LIMIT ?= 1800
+
+# Named tests of each unit, TEST=<names> picks others
+GL_TESTS_sf_replay := mt_miss10 mem_harsh mt_miss_flush
+GL_TESTS_sf_cfg    := regs_map regs_errors regs_live regs_reset regs_counters \
+                      reconf_mode reconf_park reconf_off_drain reconf_fence reconf_irq
+TEST          ?= $(GL_TESTS_$(UNIT))
+GL_EMPTY      :=
+GL_TOP_FILTER  = ^($(subst $(GL_EMPTY) $(GL_EMPTY),|,$(strip $(TEST))))$$
+
+.PHONY: gl-top gl-top-sim gl-top-check
+
+gl-top-check: syn-check-flow
+	@test -n "$(UNIT)" || { echo "gl-top: set UNIT=<module>" >&2; exit 1; }
+	@case "$(SYN_BUILD)" in main|edge) ;; *) echo "gl-top: no testbench for build $(SYN_BUILD)" >&2; exit 1;; esac
+	@test -f rtl/units/$(UNIT).sv || { echo "gl-top: no RTL unit rtl/units/$(UNIT).sv" >&2; exit 1; }
+	@test -f syn/$(UNIT)_syn_top.sv || { echo "gl-top: no synthesis wrapper syn/$(UNIT)_syn_top.sv" >&2; exit 1; }
+	@test -s $(SYN_NET) || { echo "gl-top: no netlist $(SYN_NET), run make synth-unit UNIT=$(UNIT) first" >&2; exit 1; }
+	@test -n "$(GL_CELLS)" || { echo "gl-top: no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
+	@command -v $(VERILATOR) >/dev/null || { echo "gl-top: $(VERILATOR) not found" >&2; exit 1; }
+
+# The simulator is rebuilt when the netlist, the RTL or the testbench changed.
+# Its compile takes the job slots of this make (make -j4 gl-top).
+$(GL_TOP_SIM): $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL) dv/tb/top.mk dv/gl/gl_shim.py \
+               $(wildcard $(SYN_NET) syn/$(UNIT)_syn_top.sv) | gl-top-check
+	@rm -rf $(GL_TOP_DIR)/src $(GL_TOP_DIR)/obj && mkdir -p $(GL_TOP_DIR)/src $(GL_TOP_DIR)/obj
+	python3 dv/gl/gl_shim.py --unit $(UNIT) --rtl rtl/units/$(UNIT).sv \
+	  --wrapper syn/$(UNIT)_syn_top.sv --top $(SYN_TOP) --netlist $(SYN_NET) \
+	  --cells $(GL_CELLS) --binds $(wildcard dv/bind/*.sv) \
+	  --out $(GL_TOP_DIR)/src/$(UNIT).sv --binds-out $(GL_TOP_DIR)/src/binds.f
+	@cp $(SYN_NET) $(GL_TOP_DIR)/src/netlist.v
+	$(VERILATOR) $(GL_TOP_VFLAGS) -Mdir $(GL_TOP_DIR)/obj $(GL_TOP_RTL) $(GL_TOP_DIR)/src/$(UNIT).sv \
+	  $(GL_TOP_DIR)/src/netlist.v $(wildcard rtl/chk/*.sv) $$(cat $(GL_TOP_DIR)/src/binds.f) $(TB_SV) \
+	  $(GL_CELLS) $(abspath $(TB_DIR)/libsfm.a) -LDFLAGS -lm > $(GL_TOP_DIR)/build.log 2>&1 || \
+	  { tail -40 $(GL_TOP_DIR)/build.log; exit 1; }
+	@rm -f $@
+	$(VL_DRY)$(MAKE) -C $(GL_TOP_DIR)/obj -f Vtb_top.mk $(TB_OPT) $(call VL_LOG,$(GL_TOP_DIR)/build.log)
+
+gl-top-sim: gl-top-check $(GL_TOP_SIM)
+
+# A name that is in no test list fails here, because a filter that matches
+# nothing would quietly run fewer tests.
+gl-top: programs gl-top-sim
+	@test -n "$(strip $(TEST))" || { echo "gl-top: no tests named for $(UNIT), set TEST=<names>" >&2; exit 1; }
+	@for name in $(TEST); do awk '!/^#/ {print $$1}' $(TB_LISTS) | grep -qx "$$name" || \
+	  { echo "gl-top: no test $$name in $(TB_LISTS)" >&2; exit 1; }; done
+	@mkdir -p $(GL_TOP_DIR)/logs
+	TOP_FILTER='$(GL_TOP_FILTER)' TOP_TIME_LIMIT=$(GL_TIME_LIMIT) \
+	  TOP_ARGS='+verilator+rand+reset+2 +verilator+seed+$(GL_SEED) $(TOP_ARGS)' \
+	  dv/scripts/sf_run_top.sh $(SYN_BUILD) $(GL_TOP_SIM) $(PROG_DIR) $(GL_TOP_DIR)/logs $(TB_KNOWN) $(TB_LISTS)
+
+# The same reset check on the netlist of make synth-<unit>, whose top is the
+# unit's synthesis wrapper
+GL_UNIT_DIR = $(abspath $(BUILD_DIR)/gl-unit/$(SYN_BUILD)/$(UNIT))
+
+.PHONY: gl-reset-unit
+
+gl-reset-unit:
+	@test -n "$(UNIT)" || { echo "gl-reset-unit: set UNIT=<module>" >&2; exit 1; }
+	@test -s "$(SYN_NET)" || { echo "gl-reset-unit: no netlist $(SYN_NET), run make synth-unit UNIT=$(UNIT) first" >&2; exit 1; }
+	@test -n "$(GL_CELLS)" || { echo "gl-reset-unit: no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
+	@command -v $(IVERILOG) >/dev/null || { echo "gl-reset-unit: $(IVERILOG) not found" >&2; exit 1; }
+	@rm -rf $(GL_UNIT_DIR) && mkdir -p $(GL_UNIT_DIR)
+	python3 dv/gl/gl_reset_tb.py --netlist $(SYN_NET) --module $(SYN_TOP) --out $(GL_UNIT_DIR)/sf_gl_reset_tb.v
+	$(IVERILOG) -g2012 -o $(GL_UNIT_DIR)/sim -s sf_gl_reset_tb $(GL_UNIT_DIR)/sf_gl_reset_tb.v $(SYN_NET) $(GL_CELLS) \
+	  > $(GL_UNIT_DIR)/compile.log 2>&1 || { tail -20 $(GL_UNIT_DIR)/compile.log >&2; exit 1; }
+	$(VVP) -n $(GL_UNIT_DIR)/sim > $(GL_UNIT_DIR)/run.log 2>&1 || { tail -20 $(GL_UNIT_DIR)/run.log >&2; exit 1; }
+	@grep '^gl-reset:' $(GL_UNIT_DIR)/run.log | tail -20
+	@grep -q '^gl-reset: pass' $(GL_UNIT_DIR)/run.log
