@@ -290,7 +290,12 @@ PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
   SDC_FILE=$(CURDIR)/$(PNR_SDC) \
   SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
   $(if $(PNR_UTIL_$(UNIT)),SF_UTILIZATION=$(PNR_UTIL_$(UNIT))) \
+  $(if $(PNR_HOLD_BUFFERS),SF_HOLD_BUFFER_PERCENT=$(PNR_HOLD_BUFFERS)) \
   WORK_HOME=$(PNR_WORK)
+
+# Hold buffers allowed at the clock tree step in percent of the cells, the
+# flow's 20% when empty
+PNR_HOLD_BUFFERS ?=
 
 # Wall-clock limit of the whole layout run in seconds, none when empty
 PNR_TIME_LIMIT ?=

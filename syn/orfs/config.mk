@@ -42,6 +42,13 @@ export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
 
+# Hold buffers allowed in the clock tree step, as a percentage of the cells.
+# The flow's own cap of 20% applies when it is not set.
+ifneq ($(SF_HOLD_BUFFER_PERCENT),)
+export SF_HOLD_BUFFER_PERCENT
+export PRE_CTS_TCL         = $(SF_ROOT)/syn/orfs/hold.tcl
+endif
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
