@@ -29,6 +29,23 @@ def last_match(pattern, text, what, path):
     return matches[-1]
 
 
+def last_stage(logs, results):
+    if not os.path.isdir(logs):
+        return "no stage log"
+    stages = sorted(name[:-len(".log")] for name in os.listdir(logs)
+                    if name.endswith(".log") and not name.endswith(".tmp.log"))
+    running = sorted(name[:-len(".tmp.log")] for name in os.listdir(logs) if name.endswith(".tmp.log"))
+    if running:
+        return f"stopped in stage {running[-1]}"
+    if not stages:
+        return "no stage log"
+
+    # A stage that failed leaves its log but no result
+    last = stages[-1]
+    done = any(os.path.isfile(os.path.join(results, last + suffix)) for suffix in (".odb", ".v"))
+    return f"last finished stage {last}" if done else f"stopped in stage {last}"
+
+
 def corner_slacks(path, corners):
     text = read_text(path)
     slacks = {}
@@ -58,12 +75,15 @@ def main():
     corners = args.corners.split()
     logs = os.path.join(args.work, "logs", "asap7", args.unit, "base")
     reports = os.path.join(args.work, "reports", "asap7", args.unit, "base")
+    results = os.path.join(args.work, "results", "asap7", args.unit, "base")
     figures = []
     failures = []
 
     try:
         # Size
         final_log = os.path.join(logs, "6_report.log")
+        if not os.path.isfile(final_log):
+            raise CheckError(f"no file {final_log}, {last_stage(logs, results)}")
         text = read_text(final_log)
         area, utilization = last_match(
             rf"^Design area {NUMBER} um\^2 {NUMBER}% utilization", text,
