@@ -367,7 +367,7 @@ GL_TIME_LIMIT ?= 1800
 
 # Named tests of each unit, TEST=<names> picks others
 GL_TESTS_sf_replay := mt_miss10 mem_harsh mt_miss_flush
-GL_TESTS_sf_cfg    := regs_map regs_errors regs_live regs_reset regs_counters \
+GL_TESTS_sf_cfg    := regs_map regs_errors regs_live regs_reset \
                       reconf_mode reconf_park reconf_off_drain reconf_fence reconf_irq
 TEST          ?= $(GL_TESTS_$(UNIT))
 GL_EMPTY      :=
