@@ -110,28 +110,32 @@ The targets below run outside CI. Each writes its outputs under
 ``build/syn/<unit>/`` or ``build/pnr/<unit>/``, and its summary to
 ``build/syn/<unit>/report.txt``.
 
-=================================  ==========================================
-Target                             Result
-=================================  ==========================================
-``make synth-<unit>``              One unit alone (``make synth-iq`` for
-                                   ``sf_iq``), synthesis and timing
-``make synth-unit UNIT=<module>``  Same, by module name
-``make synth``                     The whole engine, main build, bottom
-                                   up (section 7)
-``make synth-edge``                The same for the edge build
-``make eng-time``                  Engine timing of the finished parts
-                                   (``ENG_PARTIAL=1`` for a partial link)
-``make syn-time UNIT=<module>``    Timing only, on the existing netlist
-``make pnr UNIT=<module>``         Layout flow for one unit (section 10)
-``make pnr-check UNIT=<module>``   Pass rule of a finished layout
-``make gl-reset UNIT=<module>``    Reset from unknown values in Icarus on a
-                                   unit netlist (section 11)
-``make formal-full``               Unbounded free-list proofs (section 12)
-``make class-mix``                 Class mix and ALU-port ceiling of the
-                                   rate kernel sets over whole programs
-``make class-mix-window``          The same over the ops renamed in each
-                                   rate window, from the rate test logs
-=================================  ==========================================
+====================================  ==========================================
+Target                                Result
+====================================  ==========================================
+``make synth-<unit>``                 One unit alone (``make synth-iq`` for
+                                      ``sf_iq``), synthesis and timing
+``make synth-unit UNIT=<module>``     Same, by module name
+``make synth``                        The whole engine, main build, bottom
+                                      up (section 7)
+``make synth-edge``                   The same for the edge build
+``make eng-time``                     Engine timing of the finished parts
+                                      (``ENG_PARTIAL=1`` for a partial link)
+``make syn-time UNIT=<module>``       Timing only, on the existing netlist
+``make pnr UNIT=<module>``            Layout flow for one unit (section 10)
+``make pnr-check UNIT=<module>``      Pass rule of a finished layout
+``make gl-reset UNIT=<module>``       Reset from unknown values in Icarus on a
+                                      unit netlist (section 11)
+``make gl-reset-unit UNIT=<module>``  The same on the netlist of
+                                      ``make synth-<unit>``
+``make gl-top UNIT=<module>``         Top-level tests with one unit netlist
+                                      in place of its RTL (section 11)
+``make formal-full``                  Unbounded free-list proofs (section 12)
+``make class-mix``                    Class mix and ALU-port ceiling of the
+                                      rate kernel sets over whole programs
+``make class-mix-window``             The same over the ops renamed in each
+                                      rate window, from the rate test logs
+====================================  ==========================================
 
 A wall-clock limit in seconds is set with ``SYN_TIME_LIMIT`` (for example
 ``make synth-rob SYN_TIME_LIMIT=3600``). A run stopped by the limit fails,
@@ -691,8 +695,10 @@ The items below have no figure from the flow described above.
 * ``sf_freelist`` with banked lists, the ``sf_rob`` revisions on main after
   0015339, and the revisions of every unit on main later than the one timed.
 * ``sf_iq``, ``sf_busy``, ``sf_freelist`` and ``sf_rob`` of the edge build.
-* A layout of any unit but ``sf_replay`` (section 10).
-* A top-level test on a netlist (section 11).
+* A layout of any unit of the main build but ``sf_replay``, and of the
+  reduced build but those of section 10.
+* A top-level test on the netlist of any unit but ``sf_replay`` and
+  ``sf_cfg``, or on a whole-engine netlist (section 11).
 * Hold slack of the synthesis runs is reported with ideal clocks before
   placement, so it is not a sign-off figure.
 
@@ -717,19 +723,58 @@ reads the flow's reports and fails when a figure or report section is
 missing or unparsed, when a net is not routed, when the router reports a DRC
 violation, or when the setup or hold slack is negative at either corner.
 The worst slack of each corner is read from that corner's own paths
-(``syn/orfs/corners.tcl``).
+(``syn/orfs/corners.tcl``). For a run that did not reach the final report,
+it names the stage in which the run stopped.
+
+The flow caps the buffers of one timing repair at 20% of the cells.
+``PNR_HOLD_BUFFERS`` raises that cap for the hold repair of the clock tree
+step (``syn/orfs/hold.tcl``, for example ``PNR_HOLD_BUFFERS=40``). The
+constraints are the same with or without it.
+
+The reduced layout build keeps the two threads and four lanes of the edge
+build and reduces its register files to 96 integer and 96 floating-point
+registers, its reorder buffer to 64 entries, its checkpoints to 8 and each
+issue queue to 8 entries. The table below gives the units synthesized at those sizes
+(``make synth-<unit> SYN_BUILD=small``, RTL of ffcd817) at a load average of
+20 to 40. ``sf_freelist``, ``sf_iq``, ``sf_busy`` and ``sf_rob`` were not
+synthesized at these sizes.
+
+=================  =======  ======  =====  ============  =========
+Unit               Cells    Flops   Pins   Worst setup   Synthesis
+=================  =======  ======  =====  ============  =========
+``sf_replay``      2,286    208     1,040  +458.9 ps     87 s
+``sf_cfg``         17,303   2,077   783    +621.9 ps     443 s
+``sf_dispatch``    20,525   1,811   3,264  +501.8 ps     311 s
+``sf_ckpt``        30,457   4,176   2,312  +961.3 ps     150 s
+``sf_rat``         48,957   2,946   2,992  +448.3 ps     1,161 s
+``sf_thread_sel``  59,615   4,104   2,044  +335.7 ps     1,077 s
+=================  =======  ======  =====  ============  =========
 
 The table below gives each layout run.
 
-=============  =======  ===========  ==================================================
-Unit           Commit   Result       Note
-=============  =======  ===========  ==================================================
-``sf_replay``  92fbb6a  stopped      pin placement, 1,946 pins for 1,500 positions at
-                                     40% utilization
-``sf_replay``  ea764d7  stopped      3,600 s limit in detailed routing, iteration 1,
-                                     622 violations
-``sf_replay``  a25b8d3  pass         figures below, 6,773 s, peak memory 2.19 GB
-=============  =======  ===========  ==================================================
+===============  =======  ===========  ==================================================
+Unit             Commit   Result       Note
+===============  =======  ===========  ==================================================
+``sf_replay``    92fbb6a  stopped      pin placement, 1,946 pins for 1,500 positions at
+                                       40% utilization
+``sf_replay``    ea764d7  stopped      3,600 s limit in detailed routing, iteration 1,
+                                       622 violations
+``sf_replay``    a25b8d3  pass         figures below, 6,773 s, peak memory 2.19 GB
+``sf_ckpt``      ffcd817  stopped      reduced build, clock tree step at 2,803 s, hold
+                                       repair reached the cap of 20% buffers
+``sf_dispatch``  da0a8a1  stopped      reduced build, pin placement at 400 s, 3,264
+                                       pins for 2,496 positions at 41% utilization
+===============  =======  ===========  ==================================================
+
+The checkpoint store of ``sf_ckpt`` writes each snapshot from an input
+through a mux (``map_q`` from ``snap_map``, and ``rs_map_q`` from
+``cm_map``), so nearly every flop captures an input a few gates behind the
+125 ps minimum input delay. Once the clock tree was built for its 4,176 flops,
+4,116 flop ends failed hold, the worst by 63.3 ps at ``rs_map_q``. The repair
+inserted 6,438 buffers, reached the flow's cap and stopped the run. The
+constraints stay as they are, and a run with ``PNR_HOLD_BUFFERS=40`` has not
+been made. ``sf_dispatch`` has 3,264 ports and needs a core utilization of
+about 24% to place them, and no utilization of its own has been set or run.
 
 The table below gives the figures of the passing run
 (``make pnr UNIT=sf_replay PNR_TIME_LIMIT=7500``, then ``make pnr-check``).
@@ -751,29 +796,106 @@ Peak memory                        2.19 GB
 11 Gate Level
 =============
 
-``make gl-reset UNIT=<module>`` simulates a unit netlist from the synthesis
-runs in Icarus Verilog with the ASAP7 cell models of the platform. Every
-flop starts unknown, the reset is held for a few cycles with every data
-input at 0, and the check fails when a control output (valid, ready,
-acknowledge, request, state, the APB response and the interrupt lines,
-picked by name) is still unknown after the reset. A run without a reset
-leaves 64 outputs unknown, so the check can fail. The table below gives the
-netlists checked.
+11.1 Reset From Unknown Values
+------------------------------
 
-=========  ===============  =======================
-Build      Netlist          Control outputs checked
-=========  ===============  =======================
-main       ``sf_replay``    6
-main       ``sf_cfg``       9
-edge       ``sf_replay``    6
-edge       ``sf_cfg``       9
-edge       ``sf_dispatch``  8
-edge       ``sf_ckpt``      2
-=========  ===============  =======================
+``make gl-reset UNIT=<module>`` simulates a unit netlist of the bottom-up
+engine run in Icarus Verilog with the ASAP7 cell models of the platform.
+``make gl-reset-unit UNIT=<module>`` does the same on the netlist of
+``make synth-<unit>``, whose top is the unit's synthesis wrapper. Every flop
+starts unknown, the reset is held for a few cycles with every data input at
+0, and the check fails when a control output (valid, ready, acknowledge,
+request, state, the APB response and the interrupt lines, picked by name) is
+still unknown after the reset. A run without a reset leaves 64 outputs
+unknown, so the check can fail. The table below gives the netlists checked.
 
-No netlist has run a top-level test. The testbench runs in Verilator, which
-does not take the ASAP7 sequential cell models, and no whole-engine netlist
-exists yet.
+=========  =================  ==========================  =======================
+Build      Netlist            Run                         Control outputs checked
+=========  =================  ==========================  =======================
+main       ``sf_replay``      engine part                 6
+main       ``sf_cfg``         engine part                 9
+edge       ``sf_replay``      engine part                 6
+edge       ``sf_cfg``         engine part                 9
+edge       ``sf_dispatch``    engine part                 8
+edge       ``sf_ckpt``        engine part                 2
+main       ``sf_replay``      ``make synth-replay``       6
+main       ``sf_cfg``         ``make synth-cfg``          9
+small      ``sf_replay``      ``make synth-replay``       6
+small      ``sf_cfg``         ``make synth-cfg``          9
+small      ``sf_dispatch``    ``make synth-dispatch``     8
+small      ``sf_ckpt``        ``make synth-ckpt``         2
+small      ``sf_rat``         ``make synth-rat``          4
+small      ``sf_thread_sel``  ``make synth-thread_sel``   2
+=========  =================  ==========================  =======================
+
+11.2 Top-Level Tests on a Unit Netlist
+--------------------------------------
+
+``make gl-top UNIT=<module>`` builds the top-level testbench of the main
+build with the netlist of ``make synth-<unit>`` in place of the unit's RTL
+and runs named top-level tests against the reference model. The netlist
+keeps the flat ports of the synthesis wrapper, so ``dv/gl/gl_shim.py`` writes
+a module of the unit's name with the unit's own interface ports around it,
+from the wrapper and the port list of the RTL. The script fails when a port of the
+wrapper or of the unit is left unconnected, when the netlist ports differ
+from the wrapper, or when a cell of the netlist has no model. The five TT
+cell model files of the platform are compiled as they are, because
+Verilator 5.052 takes their sequential primitives.
+
+A checker bound to the unit is kept when it reads only the unit's ports. A
+checker that reads internal signals has nothing to connect to in a netlist
+and is left out, which is ``sf_replay_chk`` for ``sf_replay`` and
+``sf_cfg_chk`` for ``sf_cfg``. The port property checker of ``sf_cfg``
+(``sf_cfg_prop_chk``) still runs. Every other checker, the reference model
+and the pass rule of the top-level tests are the same as on the RTL.
+
+The simulator is built with ``--x-initial unique --x-assign unique``, and
+each test runs with ``+verilator+rand+reset+2`` and a fixed seed
+(``GL_SEED``, 1 by default). Every flop of the netlist and of the rest of the
+engine therefore starts from a random value, and a run can be repeated.
+``TEST`` names the tests, with a default list for each unit, and a name that
+is in no test list fails the target. A missing netlist, a missing cell model
+and a failing test fail it as well. A test has a wall-clock limit of 1,800 s
+(``GL_TIME_LIMIT``). The simulator is rebuilt only when the netlist, the RTL
+or the testbench has changed, and its compile uses the job slots of make
+(``make -j4 gl-top UNIT=sf_replay``).
+
+The tests were run at revision 54a4996 on the RTL of ffcd817, with the
+netlists of ``make synth-replay`` (3,857 cells) and ``make synth-cfg``
+(39,885 cells) of that revision. The same tests were run on the RTL with the
+same plusargs (``make test-top-main TOP_ARGS='+verilator+rand+reset+2
++verilator+seed+1'``), and the log of each netlist run matches its RTL run
+line for line, wall-clock lines aside. The table below gives each test on
+the netlist, with the cycles and replayed issues of its log and its run time
+at a load average of 20 to 40 on eight cores.
+
+=============  ======================  ======  =======  ========  ========
+Unit           Test                    Result  Cycles   Replayed  Run time
+=============  ======================  ======  =======  ========  ========
+``sf_replay``  ``mt_miss10``           pass    4,762    82        36 s
+``sf_replay``  ``mt_miss_flush``       pass    8,513    54        55 s
+``sf_replay``  ``mem_harsh``           pass    1,954    295       16 s
+``sf_replay``  ``miss10``              pass    25,861   1,206     245 s
+``sf_cfg``     ``reconf_mode``         pass    11,485   56        155 s
+``sf_cfg``     ``reconf_park``         pass    7,321    60        94 s
+``sf_cfg``     ``reconf_off_drain``    pass    8,314    65        109 s
+``sf_cfg``     ``reconf_fence``        pass    6,355    21        76 s
+``sf_cfg``     ``reconf_irq``          pass    6,840    49        79 s
+``sf_cfg``     ``regs_map``            pass    7,131    0         100 s
+``sf_cfg``     ``regs_errors``         pass    3,178    0         44 s
+``sf_cfg``     ``regs_live``           pass    2,918    0         35 s
+``sf_cfg``     ``regs_reset``          pass    2,831    0         27 s
+=============  ======================  ======  =======  ========  ========
+
+No test fails on a netlist. ``regs_counters`` is left out of the default
+list of ``sf_cfg`` because it took 1,585 s on the RTL at that load.
+
+Building the simulator takes longer than the tests. With the ``sf_replay``
+netlist, Verilator took 9 minutes and the C++ compile 48 minutes at that
+load, and with the ``sf_cfg`` netlist 18 and 42 minutes, against 37 minutes
+for the whole RTL simulator. The first build with ``sf_cfg`` was stopped by
+the kernel when the machine ran out of memory, at 2.7 GB in Verilator.
+
 
 12 Formal Proofs
 ================
