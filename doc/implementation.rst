@@ -764,6 +764,9 @@ Unit             Commit   Result       Note
                                        repair reached the cap of 20% buffers
 ``sf_dispatch``  da0a8a1  stopped      reduced build, pin placement at 400 s, 3,264
                                        pins for 2,496 positions at 41% utilization
+``sf_cfg``       da0a8a1  stopped      reduced build, 5,100 s limit in detailed
+                                       routing, iteration 1, 4,835 violations after
+                                       iteration 0
 ===============  =======  ===========  ==================================================
 
 The checkpoint store of ``sf_ckpt`` writes each snapshot from an input
@@ -775,6 +778,17 @@ inserted 6,438 buffers, reached the flow's cap and stopped the run. The
 constraints stay as they are, and a run with ``PNR_HOLD_BUFFERS=40`` has not
 been made. ``sf_dispatch`` has 3,264 ports and needs a core utilization of
 about 24% to place them, and no utilization of its own has been set or run.
+
+The run of ``sf_cfg`` (``make pnr UNIT=sf_cfg SYN_BUILD=small
+PNR_TIME_LIMIT=5100 PNR_HOLD_BUFFERS=40``) was placed at 42% utilization. Its
+clock tree step found 56 flop ends with hold violations and inserted 132
+buffers, far below the flow's own cap, so the larger allowance had no effect.
+After global routing the worst setup slack was +564.6 ps and the worst hold
+slack +21.9 ps (WC), with no hold violation, and the clock reached the flops
+171 ps to 198 ps after the clock port. Detailed routing started at 3,950 s,
+had 4,835 violations after its first iteration and was stopped by the limit
+in the second, at a router memory of 5.7 GB. These slacks come from before
+detailed routing and are not layout figures.
 
 The table below gives the figures of the passing run
 (``make pnr UNIT=sf_replay PNR_TIME_LIMIT=7500``, then ``make pnr-check``).
