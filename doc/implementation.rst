@@ -198,6 +198,10 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_ckpt``        81e9c1d  156,641  19,545  1,334.1     681.6      1,634.6     none
 ``sf_rob``         0015339  884,051  28,951  -3,357.1    -3,007.5   -173.3      -1,006.9
 ``sf_thread_sel``  d95966f  231,930  11,636  509.7       60.7       572.9       673.6
+``sf_freelist``    ffcd817  128,777  6,454   1,451.4     340.9      837.3       446.0
+``sf_freelist``    7c7615a  88,171   6,454   1,561.2     553.1      814.0       370.9
+``sf_thread_sel``  2d94069  150,704  11,636  657.6       84.9       495.8       702.7
+``sf_thread_sel``  ddb876b  189,282  11,636  605.4       89.8       578.0       690.5
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 The table below names the target and the RTL revision of each figure above,
@@ -235,6 +239,10 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_ckpt``        ``make synth-ckpt``                   81e9c1d  1,187 s    269 s
 ``sf_rob``         ``make synth-rob``                    0015339  5,207 s    559 s
 ``sf_thread_sel``  ``make synth-thread_sel``             d95966f  1,737 s    321 s
+``sf_freelist``    ``make synth-freelist``               ffcd817  341 s      46 s
+``sf_freelist``    ``make synth-freelist``               7c7615a  427 s      81 s
+``sf_thread_sel``  ``make synth-thread_sel``             2d94069  2,296 s    315 s
+``sf_thread_sel``  ``make synth-thread_sel``             ddb876b  1,506 s    97 s
 =================  ====================================  =======  =========  ======
 
 The run of ``sf_thread_sel`` at d95966f used four cores (``SYN_CORES=4``)
@@ -243,7 +251,42 @@ ed6efae on were made on a machine at a load average of 33 to
 45 on eight cores, so their run times are longer than the same runs would
 take alone. The ``sf_ckpt`` run at 81e9c1d times the RTL of a5dfe67 again.
 The run of ``sf_rob`` at 0015339 holds a retire change that was later
-withdrawn, and the other ``sf_rob`` revisions on main are not timed.
+withdrawn. ``sf_rob`` as it stands on main is timed as a part of the
+bottom-up engine run (section 7). The runs from ffcd817 on were made at a
+load average of 20 to 40, with two cores each.
+
+The free list at ffcd817 is the first figure of the banked lists. Revision
+7c7615a decodes each increment, release and count-read lane once per file
+and merges the changes of the lanes that name one register before the count
+banks, which then take their change by AND-OR and no longer take a bank
+number, so one count bank is mapped for both files. The integer file falls
+from 72,140 to 48,831 cells and the FP file from 56,523 to 39,244, and the
+count banks from 36,832 to 18,648 and from 28,638 to 14,504. The list banks
+(17,182 and 13,832) are now the largest part.
+
+Revision 2d94069 of thread select forms each room thermometer from one
+difference per count and holds the staging buffers as banks of two rows
+rotated by the tail and head. It also let a second thread into a group only
+by the pools with room for two whole groups, which failed the top-level test
+``mt_reserve`` (the heavy thread reached 110 of its 127 integer registers).
+Revision ddb876b puts the pool sums of the pair back into the rank 1 limits
+and keeps the two other changes, which leave the unit's behaviour unchanged
+in every unit test. The sums of the pair take 77,284 cells in the top module
+against 39,486 without them. The table below gives the cells of each
+submodule.
+
+=========================  =========  ========  ========  ========
+Submodule                  Instances  d95966f   2d94069   ddb876b
+=========================  =========  ========  ========  ========
+``sf_thread_sel``          1          91,000    39,486    77,284
+``sf_thread_sel_stage``    4          90,092    56,569    57,349
+``sf_thread_sel_fit``      4          50,380    51,204    51,204
+``sf_thread_sel_prio``     1          in top    3,445     3,445
+=========================  =========  ========  ========  ========
+
+The figures of d95966f for the stage and the fit come from runs of each
+module alone (``make synth-unit``), and its top module is the remainder of
+the total.
 
 At revision adc27bd the worst path of ``sf_thread_sel`` starts at the
 allowance input (``allow_allow``), runs through the first and second slot
@@ -579,22 +622,24 @@ by hand or by its wall-clock limit is recorded here and never as a figure.
 The last pass is the one running when the run stopped, and its start is given
 in seconds from the start of the run.
 
-=================  ==========================  =======  ========  ===========================  ========
-Unit               Target                      Commit   Stopped   Last pass                    Started
-=================  ==========================  =======  ========  ===========================  ========
-``sf_freelist``    ``make synth-freelist``     adbfc47  1,570 s   ``abc`` on ``u_fp``          460 s
-``sf_freelist``    ``make synth-freelist``     889562d  1,500 s   ``abc`` on ``u_fp``          413 s
-``sf_rob``         ``make synth-rob``          a5dfe67  4,000 s   ``abc`` on ``u_entries``     1,460 s
-``sf_rob``         ``make synth-rob``          b72ce65  4,200 s   ``abc`` on a segment bank    4,165 s
-``sf_busy``        ``make synth-busy``         a5dfe67  4,000 s   ``abc`` on ``g_file[1]``     3,543 s
-``sf_busy``        ``make synth-busy``         5505296  4,000 s   ``abc`` on a read module     3,973 s
-``sf_rob``         ``make synth-rob``          72fb366  3,600 s   ``abc`` on ``sf_rob_retire`` n/a
-``sf_freelist``    ``make synth-freelist``     e7ac9c1  2,307 s   ``abc`` on the count banks   n/a
-``sf_thread_sel``  ``make synth-thread_sel``   7cb5474  3,600 s   ``abc`` on the unit body     n/a
-=================  ==========================  =======  ========  ===========================  ========
+=================  ==========================  =======  ========  =============================  ========
+Unit               Target                      Commit   Stopped   Last pass                      Started
+=================  ==========================  =======  ========  =============================  ========
+``sf_freelist``    ``make synth-freelist``     adbfc47  1,570 s   ``abc`` on ``u_fp``            460 s
+``sf_freelist``    ``make synth-freelist``     889562d  1,500 s   ``abc`` on ``u_fp``            413 s
+``sf_rob``         ``make synth-rob``          a5dfe67  4,000 s   ``abc`` on ``u_entries``       1,460 s
+``sf_rob``         ``make synth-rob``          b72ce65  4,200 s   ``abc`` on a segment bank      4,165 s
+``sf_busy``        ``make synth-busy``         a5dfe67  4,000 s   ``abc`` on ``g_file[1]``       3,543 s
+``sf_busy``        ``make synth-busy``         5505296  4,000 s   ``abc`` on a read module       3,973 s
+``sf_rob``         ``make synth-rob``          72fb366  3,600 s   ``abc`` on ``sf_rob_retire``   n/a
+``sf_freelist``    ``make synth-freelist``     e7ac9c1  2,307 s   ``abc`` on the count banks     n/a
+``sf_thread_sel``  ``make synth-thread_sel``   7cb5474  3,600 s   ``abc`` on the unit body       n/a
+``sf_rat``         ``make synth-rat``          ffcd817  1,690 s   ``abc`` on the rename table    n/a
+=================  ==========================  =======  ========  =============================  ========
 
-The three runs above the foot of the table were made at a load average of 33
-to 45. The run of ``sf_rob`` at 72fb366 merged identical bodies and mapped
+The three runs above the last row were made at a load average of 33 to 45.
+The run of ``sf_rat`` at ffcd817 was stopped by hand to give its cores to
+the top-level suites. The run of ``sf_rob`` at 72fb366 merged identical bodies and mapped
 the 40 banks in one call of 119 s. The banked free list of e7ac9c1 was
 stopped by hand when its count banks, at 175 s to 230 s of ``abc`` each,
 showed that it would pass its limit. The run of ``sf_thread_sel`` at 7cb5474
