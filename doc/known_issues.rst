@@ -45,23 +45,6 @@ groups the listed tests by cause.
        the run with no change at all (``reconf_rand_control``) itself falls
        to 77.5% in one window, so the target lies inside the spread of the
        measure there.
-   * - ``reconf_offline_to_park``, ``reconf_status``
-     - edge
-     - An idle thread now finishes its stop in about 3 cycles instead of
-       10. In ``reconf_offline_to_park`` it then goes fully OFFLINE before
-       the offline request drops, which the register description allows,
-       and comes back into PARKED with its numbering restarted at zero. The
-       scenario assumes that the thread parks without going offline and does
-       not restart the reference model, which rejects the thread's first op
-       after the unpark. No op is picked while the thread is not ACTIVE
-       (assertion ``a_no_held_pick``). ``reconf_status`` sees ``in_ready[1]``
-       rise while the testbench holds the thread as not ACTIVE under the same
-       timing, and is not analysed further.
-   * - ``reconf_off_walk``
-     - edge
-     - The test requires 15 mispredict kills of the other thread to meet the
-       offline stops and saw 14. Its stimulus does not force the
-       coincidence, and the count moved with the latest RTL changes.
    * - ``mt_retire_walk``, ``mt_retire_walk_edge``
      - main, edge
      - While another thread walks after a mispredict without a checkpoint,
@@ -157,12 +140,27 @@ modes 2 and 4, so a thread waits for queue room that another thread leaves
 unused. The class mix of both sets is given in the README and by
 ``make class-mix-window``.
 
+Two changes to the allowances were measured and not kept (Safi-SMT Engine
+Microarchitecture, section 2.16). Headroom formed in one cycle from the
+groups in RN2 and DS, with the reach of a queue left at its largest value
+whenever the limits of the threads fit it, raised the rates by up to 3%
+(``mt_rate`` 4.85, ``mt_rate_mix`` 4.88, ``mt_rate_edge`` 3.26). The ALU
+ports then grew busier, and the share tests ``reconf_share_control`` and
+``reconf_share_offline``, which pass today, fell to 79.7% and 78.9%, so the
+allowances stay in two cycles. In ``mt_rate`` the four ALU ports already
+issue 94% of what they can, and the rate ceiling of that kernel mix is
+itself below 5.4.
+
 Thread select now forms each thread's fit a cycle ahead from registered room
 and checks it against the room left at the pick, so the pick cycle holds the
 thread choice, the rank select and the slot mux. With it the unit meets
 400 MHz alone (+60.7 ps, ``make synth-thread_sel`` on the RTL of d95966f,
 1,737 s), where earlier attempts reached -1,246 ps, -1,195 ps, -716 ps and
--961 ps, but it holds 231,930 cells against 173,249 before. The change costs
+-961 ps. It held 231,930 cells against 173,249 before, and 189,282 now
+(``make synth-thread_sel`` at ddb876b, +89.8 ps), after the thermometers
+and the staging buffers were reworked. A version without the pool sums of
+each pair of threads reached 150,704 cells but kept the heavy thread of
+``mt_reserve`` from its limit, so the cell target is missed. The change costs
 about 2% of the rename rate on the main build: ``mt_rate`` fell from 4.90 to
 4.81 and ``int_rate`` from 4.42 to 4.31, and the unit test ``rename_rate``
 from 5.43 to 5.34. The edge build rose from 3.05 to 3.27 on ``int_rate``.
@@ -175,7 +173,11 @@ the packets that four issued, and three fully busy ports would give at most
 rename slots and ALU ports, so three threads that go back to sharing with a
 fourth keep about three quarters of their rate. Under random traffic the
 windows of a run with no change already spread from 80.4% to 119.3% on the
-main build, so a longer window is needed to judge the target there.
+main build, so a longer window is needed to judge the target there. Over
+the same run of ``reconf_rand_control``, 1,024-cycle windows fall to 77.5%
+(standard deviation 5.3 points), 2,048-cycle windows to 88.4% (3.2 points)
+and 3,072-cycle windows to 90.2%, almost all of the spread coming from the
+tree-walk thread. The window of the share tests has not been changed.
 
 ``sf_rob`` at 0015339 merged its identical module bodies before mapping (93
 modules to 15) and finished in 5,207 s on the loaded machine. It holds
@@ -281,10 +283,18 @@ are not yet removed:
   independent of the RTL;
 * mutant row m47 (an inverted hold of the segment head offset in
   ``sf_rob_segs``) survives ``make test-rob`` and is listed in the mutant
-  table as a test gap; the ROB unit test does not yet hold a thread's head
-  across idle cycles with a check that sees the offset;
+  table as a test gap. The unit test now holds the heads of every thread
+  across idle, parked and offline cycles (scenario ``head_hold``), and every
+  output of the unit stays the same with the fault. The fault reaches only
+  a thread that holds no segment, whose offset is set to zero when it takes
+  its first one, so the row is probably equivalent, but no proof was made;
 * ``mt_kill_mix`` and ``mt_reserve_fill`` depend on exact timing, and a
-  change to retire alone moved them past their checks;
+  change to retire alone moved them past their checks. ``mt_kill_mix``
+  aims its kills from a refill-to-trap delay that it learns, and it cannot
+  aim any when that delay exceeds the three cycles from a branch on its
+  port to its kill. ``reconf_off_walk`` and ``reconf_off_walk_drain`` raise
+  each offline request at a mispredicted branch, which guarantees one kill
+  per stop, and rely on the natural kill rate for the rest of their 15;
 * the age matrix marks an entry older than itself if a lane's order bit for
   itself is set, and that entry is then never granted. The proof assumes
   that the lanes form a strict order, and the checker asserts it;

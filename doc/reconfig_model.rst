@@ -214,15 +214,22 @@ with ``+reconfig=<scenario>``, and the tests are the lines of
        and with a drain bound of 8 cycles against misses of 60 to 120
        cycles. In ``reconf_off_walk`` and ``reconf_off_walk_drain`` the
        other threads mispredict every branch with a checkpoint limit of
-       zero, so the walker is kept busy with their backward walks, and the
-       test fails if fewer than 15 of their mispredict kills fall within
-       the stops.
+       zero, so the walker is kept busy with their backward walks. Each
+       offline request is raised in the cycle that a branch of another
+       thread resolves mispredicted (``+walk_aim``), so that its kill falls
+       two cycles into the stop, and the test fails if fewer than 15 of
+       their mispredict kills fall within the stops or a stop meets none.
    * - ``offline_div``, ``offline_fdiv``
      - The offline request is raised in the cycle an integer or FP divide of
        the thread is on its port.
    * - ``offline_park``
      - Offline and park requested together, with ``offline_req`` dropped 3
-       to 6 cycles later, the case of section 4.
+       to 6 cycles later, the case of section 4. The testbench follows the
+       state the engine reports (``THREAD_STATE`` and ``offline_ack``). A
+       thread that reached OFFLINE before the request dropped comes back
+       PARKED with its numbering restarted, and its program and model
+       restart with it; a thread that parked with its registers resumes
+       from its kill.
    * - ``fence``
      - Fence and unfence of every port with a sibling, 400 cycles fenced,
        then the refused values (a port with no sibling, both ports of a
