@@ -812,6 +812,8 @@ Unit             Commit   Result       Note
 ``sf_cfg``       da0a8a1  stopped      reduced build, 5,100 s limit in detailed
                                        routing, iteration 1, 4,835 violations after
                                        iteration 0
+``sf_cfg``       ffcd817  stopped      main build, 10,800 s limit in detailed
+                                       routing, 80% of iteration 0, 7,742 violations
 ===============  =======  ===========  ==================================================
 
 The checkpoint store of ``sf_ckpt`` writes each snapshot from an input
@@ -834,6 +836,15 @@ slack +21.9 ps (WC), with no hold violation, and the clock reached the flops
 had 4,835 violations after its first iteration and was stopped by the limit
 in the second, at a router memory of 5.7 GB. These slacks come from before
 detailed routing and are not layout figures.
+
+The run of ``sf_cfg`` of the main build (``make pnr UNIT=sf_cfg
+PNR_TIME_LIMIT=10800``, 39,382 cells after synthesis) was placed at 42%
+utilization on two cores, on the machine shared with the synthesis runs and
+the top-level suites. Global routing ended after about 8,800 s with a clock
+slack of +307 ps, and detailed routing was 80% through its first iteration,
+with 7,742 violations, when the limit stopped it. The router then held
+8.7 GB. Neither run of ``sf_cfg`` reached a layout figure, so ``sf_cfg`` is
+listed as a miss in the Safi-SMT Known Issues.
 
 The table below gives the figures of the passing run
 (``make pnr UNIT=sf_replay PNR_TIME_LIMIT=7500``, then ``make pnr-check``).
