@@ -246,7 +246,7 @@ eng-time: syn-check-flow $(SYN_LIBS)
 	  allowed="$$allowed|^Warning 198: .* module $$part not found"; done; \
 	if grep -E '^(Error|Warning)' $(ENG_DIR)/engine/sta.log | grep -qvE "$$allowed"; then \
 	  echo "synth: sta reported problems on the engine, see $(ENG_DIR)/engine/sta.log" >&2; exit 1; fi
-	@if [ -s $(ENG_DIR)/engine/missing ]; then \
+	@if [ -n "$$(tr -d ' \n' < $(ENG_DIR)/engine/missing)" ]; then \
 	  echo "partial, without $$(cat $(ENG_DIR)/engine/missing)" > $(ENG_DIR)/engine/status; \
 	  echo "synth: engine timed without $$(cat $(ENG_DIR)/engine/missing), not a figure" >&2; exit 1; \
 	else echo finished > $(ENG_DIR)/engine/status; fi
