@@ -80,6 +80,7 @@ module sf_rob
   logic    [     ENTRIES-1:0]                  ent_alloc;
   logic    [     ENTRIES-1:0]                  ent_store;
   logic    [     ENTRIES-1:0]                  ent_load;
+  logic    [     ENTRIES-1:0]                  ent_credit;
   cause_t                                      ent_cause         [ ENTRIES];
   seq_t                                        ent_seq           [ ENTRIES];
   areg_t                                       ent_adst          [ ENTRIES];
@@ -142,6 +143,8 @@ module sf_rob
   logic    [       WIDTH-1:0]                  rt_occ_valid;
   tid_t    [       WIDTH-1:0]                  rt_occ_tid;
   logic    [       WIDTH-1:0]                  rt_occ_fp;
+  logic    [       WIDTH-1:0]                  rt_ld_free;
+  logic    [       WIDTH-1:0]                  rt_st_free;
 
   preg_t   [ NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map;
 
@@ -156,6 +159,8 @@ module sf_rob
   preg_t   [       WIDTH-1:0]                  wk_undo_preg;
   logic    [       WIDTH-1:0]                  wk_clr_valid;
   rob_id_t [       WIDTH-1:0]                  wk_clr_rob;
+  logic    [       WIDTH-1:0]                  wk_ld_free;
+  logic    [       WIDTH-1:0]                  wk_st_free;
   logic    [             1:0]                  wk_free_valid;
   seg_t    [             1:0]                  wk_free_seg;
   tid_t                                        wk_free_tid;
@@ -215,6 +220,12 @@ module sf_rob
       .rt_clr_rob       (rt_clr_rob),
       .wk_clr_valid     (wk_clr_valid),
       .wk_clr_rob       (wk_clr_rob),
+      .rt_ld_free       (rt_ld_free),
+      .rt_st_free       (rt_st_free),
+      .rt_free_tid      (cw_tid),
+      .wk_ld_free       (wk_ld_free),
+      .wk_st_free       (wk_st_free),
+      .wk_free_tid      (wk_free_tid),
       .wb_valid         (wb_valid),
       .wb_tid           (wb_tid),
       .wb_rob           (wb_rob),
@@ -252,6 +263,7 @@ module sf_rob
       .ent_pold         (ent_pold),
       .ent_br_tag       (ent_br_tag),
       .ent_fflags       (ent_fflags),
+      .ent_credit       (ent_credit),
       .ld_occ           (rob_ds.ld_occ),
       .st_occ           (rob_ds.st_occ)
   );
@@ -315,7 +327,6 @@ module sf_rob
       .ent_store     (ent_store),
       .ent_load      (ent_load),
       .ent_cause     (ent_cause),
-      .ent_seq       (ent_seq),
       .ent_adst      (ent_adst),
       .ent_pdst      (ent_pdst),
       .ent_pold      (ent_pold),
@@ -351,6 +362,8 @@ module sf_rob
       .occ_valid     (rt_occ_valid),
       .occ_tid       (rt_occ_tid),
       .occ_fp        (rt_occ_fp),
+      .ld_free       (rt_ld_free),
+      .st_free       (rt_st_free),
       .rt_valid      (rt_valid),
       .rt            (rt),
       .retired       (stat.retired)
@@ -463,6 +476,9 @@ module sf_rob
       .ent_pend    (ent_pend),
       .ent_undo    (ent_undo),
       .ent_alloc   (ent_alloc),
+      .ent_credit  (ent_credit),
+      .ent_load    (ent_load),
+      .ent_store   (ent_store),
       .ent_adst    (ent_adst),
       .ent_pdst    (ent_pdst),
       .ent_pold    (ent_pold),
@@ -494,6 +510,8 @@ module sf_rob
       .undo_preg   (wk_undo_preg),
       .clr_valid   (wk_clr_valid),
       .clr_rob     (wk_clr_rob),
+      .ld_free     (wk_ld_free),
+      .st_free     (wk_st_free),
       .free_valid  (wk_free_valid),
       .free_seg    (wk_free_seg),
       .free_tid    (wk_free_tid),

@@ -76,12 +76,7 @@ module sf_rob_bank
     output preg_t   [SEG_ENTRIES-1:0] ent_pold,
     output brtag_t  [SEG_ENTRIES-1:0] ent_br_tag,
     output fflags_t [SEG_ENTRIES-1:0] ent_fflags,
-
-    // clear lanes that free a load or store credit of this segment
-    output logic [WIDTH-1:0] rt_ld_free,
-    output logic [WIDTH-1:0] rt_st_free,
-    output logic [WIDTH-1:0] wk_ld_free,
-    output logic [WIDTH-1:0] wk_st_free
+    output logic    [SEG_ENTRIES-1:0] ent_credit
 );
 
   typedef logic [SEG_ENTRIES-1:0] vec_t;
@@ -292,19 +287,6 @@ module sf_rob_bank
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Credits freed by retire and walker clears
-  // ---------------------------------------------------------------------------
-  // An atomic frees a load credit only.
-  always_comb begin
-    for (int i = 0; i < WIDTH; i++) begin
-      rt_ld_free[i] = (rt_hit[i] & credit_q & load_q) != '0;
-      rt_st_free[i] = (rt_hit[i] & credit_q & store_q & ~load_q) != '0;
-      wk_ld_free[i] = (wk_hit[i] & credit_q & load_q) != '0;
-      wk_st_free[i] = (wk_hit[i] & credit_q & store_q & ~load_q) != '0;
-    end
-  end
-
   assign ent_live       = live_q;
   assign ent_pend       = pend_q;
   assign ent_undo       = undo_q;
@@ -322,5 +304,6 @@ module sf_rob_bank
   assign ent_pold       = pold_q;
   assign ent_br_tag     = br_tag_q;
   assign ent_fflags     = fflags_q;
+  assign ent_credit     = credit_q;
 
 endmodule

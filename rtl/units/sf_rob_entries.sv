@@ -37,6 +37,14 @@ module sf_rob_entries
     input logic    [      WIDTH-1:0] wk_clr_valid,
     input rob_id_t [      WIDTH-1:0] wk_clr_rob,
 
+    // load and store credits given back by retire and the walker
+    input logic [WIDTH-1:0] rt_ld_free,
+    input logic [WIDTH-1:0] rt_st_free,
+    input tid_t [WIDTH-1:0] rt_free_tid,
+    input logic [WIDTH-1:0] wk_ld_free,
+    input logic [WIDTH-1:0] wk_st_free,
+    input tid_t             wk_free_tid,
+
     // completions
     input logic     [   NUM_PORTS-1:0] wb_valid,
     input tid_t     [   NUM_PORTS-1:0] wb_tid,
@@ -77,6 +85,7 @@ module sf_rob_entries
     output preg_t                 ent_pold      [ENTRIES],
     output brtag_t                ent_br_tag    [ENTRIES],
     output fflags_t               ent_fflags    [ENTRIES],
+    output logic    [ENTRIES-1:0] ent_credit,
 
     // loads and stores written live and neither retired nor walked
     output cnt_t [NUM_THREADS-1:0] ld_occ,
@@ -148,6 +157,7 @@ module sf_rob_entries
   logic    [ ENTRIES-1:0]            alloc;
   logic    [ ENTRIES-1:0]            store;
   logic    [ ENTRIES-1:0]            load;
+  logic    [ ENTRIES-1:0]            credit;
   cause_t  [ ENTRIES-1:0]            cause;
   seq_t    [ ENTRIES-1:0]            seq;
   areg_t   [ ENTRIES-1:0]            adst;
@@ -155,10 +165,6 @@ module sf_rob_entries
   preg_t   [ ENTRIES-1:0]            pold;
   brtag_t  [ ENTRIES-1:0]            br_tag;
   fflags_t [ ENTRIES-1:0]            fflags;
-  logic    [ROB_SEGS-1:0][WIDTH-1:0] rt_ld_free;
-  logic    [ROB_SEGS-1:0][WIDTH-1:0] rt_st_free;
-  logic    [ROB_SEGS-1:0][WIDTH-1:0] wk_ld_free;
-  logic    [ROB_SEGS-1:0][WIDTH-1:0] wk_st_free;
 
   for (genvar s = 0; s < ROB_SEGS; s++) begin : g_bank
     sf_rob_bank u_bank (
@@ -223,10 +229,7 @@ module sf_rob_entries
         .ent_pold         (pold[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_br_tag       (br_tag[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_fflags       (fflags[s*SEG_ENTRIES+:SEG_ENTRIES]),
-        .rt_ld_free       (rt_ld_free[s]),
-        .rt_st_free       (rt_st_free[s]),
-        .wk_ld_free       (wk_ld_free[s]),
-        .wk_st_free       (wk_st_free[s])
+        .ent_credit       (credit[s*SEG_ENTRIES+:SEG_ENTRIES])
     );
   end
 
@@ -238,22 +241,25 @@ module sf_rob_entries
   cnt_t [NUM_THREADS-1:0] ld_occ_d;
   cnt_t [NUM_THREADS-1:0] st_occ_d;
 
-  logic [WIDTH-1:0] rt_ld;
-  logic [WIDTH-1:0] rt_st;
-  logic [WIDTH-1:0] wk_ld;
-  logic [WIDTH-1:0] wk_st;
+  // The walker credits are taken into registers first, which keeps the walk
+  // path off the count adders. Both kinds of credit therefore come back a
+  // cycle after the entry is cleared, and the counts stay on the high side.
+  logic [WIDTH-1:0] wk_ld_q;
+  logic [WIDTH-1:0] wk_st_q;
+  tid_t             wk_tid_q;
 
-  always_comb begin
-    rt_ld = '0;
-    rt_st = '0;
-    wk_ld = '0;
-    wk_st = '0;
-    for (int s = 0; s < ROB_SEGS; s++) begin
-      rt_ld = rt_ld | rt_ld_free[s];
-      rt_st = rt_st | rt_st_free[s];
-      wk_ld = wk_ld | wk_ld_free[s];
-      wk_st = wk_st | wk_st_free[s];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wk_ld_q <= '0;
+      wk_st_q <= '0;
+    end else begin
+      wk_ld_q <= wk_ld_free;
+      wk_st_q <= wk_st_free;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    wk_tid_q <= wk_free_tid;
   end
 
   // Each count moves by the number of its increments less its decrements,
@@ -261,8 +267,6 @@ module sf_rob_entries
   typedef logic [SLOT_W+1:0] step_t;
 
   always_comb begin
-    tid_t rt_owner;
-    tid_t wk_owner;
     logic is_load;
     logic is_store;
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -279,19 +283,17 @@ module sf_rob_entries
       for (int i = 0; i < WIDTH; i++) begin
         is_load  = ds_cls[i] inside {OC_LOAD, OC_AMO};
         is_store = ds_cls[i] inside {OC_STORE, OC_STA, OC_STD};
-        rt_owner = seg_owner[rt_clr_rob[i][ROB_ID_W-1:OFF_W]];
-        wk_owner = seg_owner[wk_clr_rob[i][ROB_ID_W-1:OFF_W]];
         if (ds_valid[i] && !ds_killed[i] && ds_tid[i] == tid_t'(t)) begin
           ld_up = ld_up + step_t'(is_load);
           st_up = st_up + step_t'(is_store);
         end
-        if (rt_owner == tid_t'(t)) begin
-          ld_down = ld_down + step_t'(rt_ld[i]);
-          st_down = st_down + step_t'(rt_st[i]);
+        if (rt_free_tid[i] == tid_t'(t)) begin
+          ld_down = ld_down + step_t'(rt_ld_free[i]);
+          st_down = st_down + step_t'(rt_st_free[i]);
         end
-        if (wk_owner == tid_t'(t)) begin
-          ld_down = ld_down + step_t'(wk_ld[i]);
-          st_down = st_down + step_t'(wk_st[i]);
+        if (wk_tid_q == tid_t'(t)) begin
+          ld_down = ld_down + step_t'(wk_ld_q[i]);
+          st_down = st_down + step_t'(wk_st_q[i]);
         end
       end
       ld_occ_d[t] = ld_occ_q[t] + cnt_t'(ld_up) - cnt_t'(ld_down);
@@ -321,6 +323,7 @@ module sf_rob_entries
   assign ent_alloc      = alloc;
   assign ent_store      = store;
   assign ent_load       = load;
+  assign ent_credit     = credit;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin

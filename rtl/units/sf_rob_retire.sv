@@ -19,7 +19,6 @@ module sf_rob_retire
     input logic    [    ENTRIES-1:0]          ent_store,
     input logic    [    ENTRIES-1:0]          ent_load,
     input cause_t                             ent_cause     [ ENTRIES],
-    input seq_t                               ent_seq       [ ENTRIES],
     input areg_t                              ent_adst      [ ENTRIES],
     input ptag_t                              ent_pdst      [ ENTRIES],
     input preg_t                              ent_pold      [ ENTRIES],
@@ -38,7 +37,7 @@ module sf_rob_retire
     input logic                   lane_reserve,
     input logic [NUM_THREADS-1:0] init,
 
-    // RT1 results
+    // RT1 results and RT2 clears
     output logic    [NUM_THREADS-1:0][SLOT_W:0] rt_take,
     output logic    [      WIDTH-1:0]           rt_clr_valid,
     output rob_id_t [      WIDTH-1:0]           rt_clr_rob,
@@ -61,6 +60,8 @@ module sf_rob_retire
     output logic  [      WIDTH-1:0] occ_valid,
     output tid_t  [      WIDTH-1:0] occ_tid,
     output logic  [      WIDTH-1:0] occ_fp,
+    output logic  [      WIDTH-1:0] ld_free,
+    output logic  [      WIDTH-1:0] st_free,
 
     // retire report
     output logic    [      WIDTH-1:0]           rt_valid,
@@ -79,6 +80,7 @@ module sf_rob_retire
   logic    [      WIDTH-1:0]           rt2_valid_q;
   tid_t    [      WIDTH-1:0]           rt2_tid_q;
   rob_id_t [      WIDTH-1:0]           rt2_rob_q;
+  seq_t    [      WIDTH-1:0]           rt2_seq_q;
   count_t                              rt2_count_q;
   logic    [      WIDTH-1:0]           rt_valid_q;
   retire_t [      WIDTH-1:0]           rt_q;
@@ -87,52 +89,66 @@ module sf_rob_retire
   // ---------------------------------------------------------------------------
   // RT1 window of each thread
   // ---------------------------------------------------------------------------
+  // The window holds six consecutive entries, so no two of its slots share an
+  // offset. Each offset column is read across the segments once, from the
+  // head segment or the one after it, and every slot picks its column.
   localparam int FLAG_W = 4;
   localparam int HEAD_W = CAUSE_W + BRTAG_W;
+  localparam int COL_W  = FLAG_W + HEAD_W;
 
-  rob_id_t [NUM_THREADS-1:0][ WIDTH-1:0]             window;
-  logic    [    ENTRIES-1:0][FLAG_W-1:0]             flag_data;
-  logic    [    ENTRIES-1:0][HEAD_W-1:0]             head_data;
-  logic    [NUM_THREADS-1:0][ WIDTH-1:0][FLAG_W-1:0] flags;
-  logic    [NUM_THREADS-1:0][HEAD_W-1:0]             head_info;
+  rob_id_t [NUM_THREADS-1:0][      WIDTH-1:0]             window;
+  seg_t    [NUM_THREADS-1:0][SEG_ENTRIES-1:0]             col_seg;
+  logic    [SEG_ENTRIES-1:0][   ROB_SEGS-1:0][ COL_W-1:0] col_data;
+  logic    [NUM_THREADS-1:0][SEG_ENTRIES-1:0][ COL_W-1:0] col_value;
+  logic    [NUM_THREADS-1:0][      WIDTH-1:0][FLAG_W-1:0] flags;
+  logic    [NUM_THREADS-1:0][     HEAD_W-1:0]             head_info;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      seg_t after;
+      after = seg_next[head_seg[t]];
       for (int j = 0; j < WIDTH; j++) begin
         span_t spot;
-        seg_t  seg;
         spot = span_t'(head_off[t]) + span_t'(j);
-        seg = (spot < span_t'(SEG_ENTRIES)) ? head_seg[t] : seg_next[head_seg[t]];
-        window[t][j] = {seg, spot[OFF_W-1:0]};
+        window[t][j] = {(spot < span_t'(SEG_ENTRIES)) ? head_seg[t] : after, spot[OFF_W-1:0]};
+      end
+      for (int c = 0; c < SEG_ENTRIES; c++) begin
+        col_seg[t][c] = (span_t'(c) >= span_t'(head_off[t])) ? head_seg[t] : after;
       end
     end
   end
 
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      flag_data[e] = {ent_done[e], ent_exc[e], ent_serial[e], ent_mispredict[e]};
-      head_data[e] = {ent_cause[e], ent_br_tag[e]};
+    for (int s = 0; s < ROB_SEGS; s++) begin
+      for (int c = 0; c < SEG_ENTRIES; c++) begin
+        rob_id_t e;
+        e = {seg_t'(s), OFF_W'(c)};
+        col_data[c][s] = {ent_done[e], ent_exc[e], ent_serial[e], ent_mispredict[e],
+                          ent_cause[e], ent_br_tag[e]};
+      end
     end
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_window
-    for (genvar j = 0; j < WIDTH; j++) begin : g_slot
+    for (genvar c = 0; c < SEG_ENTRIES; c++) begin : g_col
       sf_rob_read #(
-          .DATA_W(FLAG_W)
-      ) u_flags (
-          .data (flag_data),
-          .index(window[t][j]),
-          .value(flags[t][j])
+          .DATA_W(COL_W),
+          .DEPTH (ROB_SEGS)
+      ) u_col (
+          .data (col_data[c]),
+          .index(col_seg[t][c]),
+          .value(col_value[t][c])
       );
     end
+  end
 
-    sf_rob_read #(
-        .DATA_W(HEAD_W)
-    ) u_head (
-        .data (head_data),
-        .index(window[t][0]),
-        .value(head_info[t])
-    );
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < WIDTH; j++) begin
+        flags[t][j] = col_value[t][window[t][j][OFF_W-1:0]][COL_W-1-:FLAG_W];
+      end
+      head_info[t] = col_value[t][window[t][0][OFF_W-1:0]][HEAD_W-1:0];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -181,9 +197,11 @@ module sf_rob_retire
   // RT1 slot fill from the rotating thread
   // ---------------------------------------------------------------------------
   count_t [NUM_THREADS-1:0] base;
-  logic   [      WIDTH-1:0] pick_valid;
-  tid_t   [      WIDTH-1:0] pick_tid;
-  count_t                   pick_count;
+  logic    [      WIDTH-1:0] pick_valid;
+  tid_t    [      WIDTH-1:0] pick_tid;
+  rob_id_t [      WIDTH-1:0] pick_rob;
+  seq_t    [      WIDTH-1:0] pick_seq;
+  count_t                    pick_count;
 
   always_comb begin
     count_t                   cap;
@@ -209,17 +227,18 @@ module sf_rob_retire
 
     pick_valid = '0;
     pick_tid   = '0;
-    rt_clr_rob = '0;
+    pick_rob   = '0;
+    pick_seq   = '0;
     for (int s = 0; s < WIDTH; s++) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (count_t'(s) >= base[t] && count_t'(s) < base[t] + rt_take[t]) begin
           pick_valid[s] = 1'b1;
           pick_tid[s]   = tid_t'(t);
-          rt_clr_rob[s] = window[t][SLOT_W'(count_t'(s)-base[t])];
+          pick_rob[s]   = window[t][SLOT_W'(count_t'(s)-base[t])];
+          pick_seq[s]   = next_seq_q[t] + seq_t'(SLOT_W'(count_t'(s) - base[t]));
         end
       end
     end
-    rt_clr_valid = pick_valid;
   end
 
   always_comb begin
@@ -244,8 +263,15 @@ module sf_rob_retire
 
   always_ff @(posedge clk) begin
     rt2_tid_q <= pick_tid;
-    rt2_rob_q <= rt_clr_rob;
+    rt2_rob_q <= pick_rob;
+    rt2_seq_q <= pick_seq;
   end
+
+  // Entries are cleared from the RT2 registers, a cycle after their pick. No
+  // kill of that cycle can reach them, because retire stops short of every
+  // event that the recovery logic raises in the pick cycle.
+  assign rt_clr_valid = rt2_valid_q;
+  assign rt_clr_rob   = rt2_rob_q;
 
   // ---------------------------------------------------------------------------
   // RT2 commit, releases and report
@@ -259,7 +285,6 @@ module sf_rob_retire
     logic    alloc;
     logic    store;
     logic    load;
-    seq_t    seq;
     brtag_t  br_tag;
     areg_t   dst;
     preg_t   pdst;
@@ -278,7 +303,6 @@ module sf_rob_retire
           alloc: ent_alloc[e],
           store: ent_store[e],
           load: ent_load[e],
-          seq: ent_seq[e],
           br_tag: ent_br_tag[e],
           dst: ent_adst[e],
           pdst: ent_pdst[e].preg,
@@ -320,10 +344,14 @@ module sf_rob_retire
       occ_tid[s] = rt2_tid_q[s];
       occ_fp[s] = dst.fp;
 
+      // An atomic frees a load credit only.
+      ld_free[s] = rt2_valid_q[s] && word.load;
+      st_free[s] = rt2_valid_q[s] && word.store && !word.load;
+
       report_valid[s] = rt2_valid_q[s];
       report[s] = '{
           tid: rt2_tid_q[s],
-          seq: word.seq,
+          seq: rt2_seq_q[s],
           br_tag: word.br_tag,
           dst: dst,
           pdst: word.pdst,

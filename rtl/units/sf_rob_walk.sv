@@ -15,6 +15,9 @@ module sf_rob_walk
     input logic  [    ENTRIES-1:0] ent_pend,
     input logic  [    ENTRIES-1:0] ent_undo,
     input logic  [    ENTRIES-1:0] ent_alloc,
+    input logic  [    ENTRIES-1:0] ent_credit,
+    input logic  [    ENTRIES-1:0] ent_load,
+    input logic  [    ENTRIES-1:0] ent_store,
     input areg_t                   ent_adst  [ ENTRIES],
     input ptag_t                   ent_pdst  [ ENTRIES],
     input preg_t                   ent_pold  [ ENTRIES],
@@ -54,6 +57,8 @@ module sf_rob_walk
     // entry clears, segment frees, committed table clears
     output logic    [WIDTH-1:0]            clr_valid,
     output rob_id_t [WIDTH-1:0]            clr_rob,
+    output logic    [WIDTH-1:0]            ld_free,
+    output logic    [WIDTH-1:0]            st_free,
     output logic    [      1:0]            free_valid,
     output seg_t    [      1:0]            free_seg,
     output tid_t                           free_tid,
@@ -107,6 +112,7 @@ module sf_rob_walk
   tid_t                       rotate_q;
   logic     [     TURN_W-1:0] turn_q;
   logic                       short_q;
+  logic     [NUM_THREADS-1:0] release_q;
   logic                       lane_turn;
 
   logic     [NUM_THREADS-1:0] walk_d;
@@ -125,7 +131,9 @@ module sf_rob_walk
   // ---------------------------------------------------------------------------
   // A pending offline release goes first in one cycle of every OFFLINE_TURN,
   // so that a stream of mispredictions on other threads cannot hold an
-  // offline change past its bound.
+  // offline change past its bound. The request is taken from a register to
+  // keep the pin off the walk path, which holds because a releasing thread
+  // keeps its request up until the done flag answers it.
   logic     [NUM_THREADS-1:0] want_undo;
   logic     [NUM_THREADS-1:0] want_forward;
   logic     [NUM_THREADS-1:0] want_offline;
@@ -136,7 +144,7 @@ module sf_rob_walk
   always_comb begin
     want_undo    = back_q & ~restore_pend & ~kill_valid;
     want_forward = walk_q & ~back_q & ~kill_valid;
-    want_offline = release_req & ~offline_done_q & idle;
+    want_offline = release_q & ~offline_done_q & idle;
     if (want_offline != '0 && turn_q == '0) begin
       want = want_offline;
       mode = MODE_OFFLINE;
@@ -232,10 +240,15 @@ module sf_rob_walk
   // ---------------------------------------------------------------------------
   // Entries under the window
   // ---------------------------------------------------------------------------
+  // The window slots sit at distinct offsets, so each offset column is read
+  // once across the segments and every slot picks its column.
   typedef struct packed {
     logic  pend;
     logic  undo;
     logic  alloc;
+    logic  credit;
+    logic  load;
+    logic  store;
     areg_t adst;
     ptag_t pdst;
     preg_t pold;
@@ -243,30 +256,59 @@ module sf_rob_walk
 
   localparam int SPOT_W = $bits(spot_word_t);
 
-  logic       [ENTRIES-1:0][SPOT_W-1:0] spot_data;
-  spot_word_t [  WIDTH-1:0]             spot_word;
+  seg_t       [SEG_ENTRIES-1:0]                         col_seg;
+  logic       [SEG_ENTRIES-1:0][ROB_SEGS-1:0][SPOT_W-1:0] col_data;
+  spot_word_t [SEG_ENTRIES-1:0]                         col_word;
+  spot_word_t [      WIDTH-1:0]                         spot_word;
 
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      spot_data[e] = spot_word_t'{
-          pend: ent_pend[e],
-          undo: ent_undo[e],
-          alloc: ent_alloc[e],
-          adst: ent_adst[e],
-          pdst: ent_pdst[e],
-          pold: ent_pold[e]
-      };
+    seg_t back_prev;
+    back_prev = seg_prev[back_seg_q[chosen]];
+    for (int c = 0; c < SEG_ENTRIES; c++) begin
+      if (mode == MODE_UNDO) begin
+        col_seg[c] = (offs_t'(c) < back_off_q[chosen]) ? back_seg_q[chosen] : back_prev;
+      end else begin
+        col_seg[c] = (offs_t'(c) >= walk_off_q[chosen]) ? walk_seg_q[chosen] :
+            seg_next[walk_seg_q[chosen]];
+      end
     end
   end
 
-  for (genvar j = 0; j < WIDTH; j++) begin : g_spot
+  always_comb begin
+    for (int g = 0; g < ROB_SEGS; g++) begin
+      for (int c = 0; c < SEG_ENTRIES; c++) begin
+        rob_id_t e;
+        e = {seg_t'(g), OFF_W'(c)};
+        col_data[c][g] = spot_word_t'{
+            pend: ent_pend[e],
+            undo: ent_undo[e],
+            alloc: ent_alloc[e],
+            credit: ent_credit[e],
+            load: ent_load[e],
+            store: ent_store[e],
+            adst: ent_adst[e],
+            pdst: ent_pdst[e],
+            pold: ent_pold[e]
+        };
+      end
+    end
+  end
+
+  for (genvar c = 0; c < SEG_ENTRIES; c++) begin : g_col
     sf_rob_read #(
-        .DATA_W(SPOT_W)
+        .DATA_W(SPOT_W),
+        .DEPTH (ROB_SEGS)
     ) u_read (
-        .data (spot_data),
-        .index(spot[j]),
-        .value(spot_word[j])
+        .data (col_data[c]),
+        .index(col_seg[c]),
+        .value(col_word[c])
     );
+  end
+
+  always_comb begin
+    for (int j = 0; j < WIDTH; j++) begin
+      spot_word[j] = col_word[spot[j][OFF_W-1:0]];
+    end
   end
 
   always_comb begin
@@ -347,6 +389,14 @@ module sf_rob_walk
         end
         if (need[j]) lanes = lanes + 1'b1;
       end
+    end
+  end
+
+  // Credits given back by the cleared entries, an atomic as a load
+  always_comb begin
+    for (int j = 0; j < WIDTH; j++) begin
+      ld_free[j] = clr_valid[j] && spot_word[j].credit && spot_word[j].load;
+      st_free[j] = clr_valid[j] && spot_word[j].credit && spot_word[j].store && !spot_word[j].load;
     end
   end
 
@@ -448,6 +498,7 @@ module sf_rob_walk
       rotate_q       <= '0;
       turn_q         <= '0;
       short_q        <= 1'b0;
+      release_q      <= '0;
       walk_seg_q     <= '0;
       walk_off_q     <= '0;
       end_seg_q      <= '0;
@@ -461,6 +512,7 @@ module sf_rob_walk
       offline_done_q <= offline_done_d;
       turn_q         <= turn_q + 1'b1;
       short_q        <= short_lanes || (short_q && !lane_turn);
+      release_q      <= release_req;
       if (mode != MODE_NONE) rotate_q <= chosen + 1'b1;
       walk_seg_q <= walk_seg_n;
       walk_off_q <= walk_off_n;
