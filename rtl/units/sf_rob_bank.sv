@@ -176,6 +176,7 @@ module sf_rob_bank
   // ---------------------------------------------------------------------------
   vec_t rt_hit[WIDTH];
   vec_t wk_hit[WIDTH];
+  vec_t ds_hit[WIDTH];
   vec_t retired;
   vec_t walked;
   vec_t written;
@@ -185,7 +186,6 @@ module sf_rob_bank
   vec_t written_done;
 
   always_comb begin
-    vec_t slot;
     retired      = '0;
     walked       = '0;
     written      = '0;
@@ -196,14 +196,14 @@ module sf_rob_bank
     for (int i = 0; i < WIDTH; i++) begin
       rt_hit[i] = pick(rt_clr_valid[i], rt_clr_rob[i], seg);
       wk_hit[i] = pick(wk_clr_valid[i], wk_clr_rob[i], seg);
-      slot      = pick(ds_valid[i], ds_rob[i], seg);
+      ds_hit[i] = pick(ds_valid[i], ds_rob[i], seg);
       retired   = retired | rt_hit[i];
       walked    = walked | wk_hit[i];
-      written   = written | slot;
-      if (!ds_killed[i]) written_live = written_live | slot;
-      if (ds_killed[i]) written_pend = written_pend | slot;
-      if (ds_undo[i]) written_undo = written_undo | slot;
-      if (ds_done[i]) written_done = written_done | slot;
+      written   = written | ds_hit[i];
+      if (!ds_killed[i]) written_live = written_live | ds_hit[i];
+      if (ds_killed[i]) written_pend = written_pend | ds_hit[i];
+      if (ds_undo[i]) written_undo = written_undo | ds_hit[i];
+      if (ds_done[i]) written_done = written_done | ds_hit[i];
     end
   end
 
@@ -265,24 +265,64 @@ module sf_rob_bank
     end
   end
 
+  // Dispatch words, one lane per entry at most
+  typedef struct packed {
+    seq_t   seq;
+    areg_t  adst;
+    ptag_t  pdst;
+    preg_t  pold;
+    brtag_t br_tag;
+    logic   alloc;
+    logic   need2;
+    logic   branch;
+    logic   serial;
+    logic   store;
+    logic   load;
+  } word_t;
+
+  word_t [      WIDTH-1:0] lane_word;
+  word_t [SEG_ENTRIES-1:0] write_word;
+
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      lane_word[i] = '{
+          seq: ds_seq[i],
+          adst: ds_adst[i],
+          pdst: ds_pdst[i],
+          pold: ds_pold[i],
+          br_tag: ds_br_tag[i],
+          alloc: ds_alloc[i],
+          need2: ds_two_halves[i] && !ds_done[i],
+          branch: ds_cls[i] == OC_BRANCH,
+          serial: ds_serial[i],
+          store: ds_cls[i] inside {OC_STORE, OC_STA, OC_STD, OC_AMO},
+          load: ds_cls[i] inside {OC_LOAD, OC_AMO}
+      };
+    end
+    for (int j = 0; j < SEG_ENTRIES; j++) begin
+      write_word[j] = '0;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (ds_hit[i][j]) write_word[j] = write_word[j] | lane_word[i];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     cause_q  <= cause_d;
     fflags_q <= fflags_d;
-    for (int i = 0; i < WIDTH; i++) begin
-      for (int j = 0; j < SEG_ENTRIES; j++) begin
-        if (ds_valid[i] && ds_rob[i] == {seg, OFF_W'(j)}) begin
-          seq_q[j]    <= ds_seq[i];
-          adst_q[j]   <= ds_adst[i];
-          pdst_q[j]   <= ds_pdst[i];
-          pold_q[j]   <= ds_pold[i];
-          br_tag_q[j] <= ds_br_tag[i];
-          alloc_q[j]  <= ds_alloc[i];
-          need2_q[j]  <= ds_two_halves[i] && !ds_done[i];
-          branch_q[j] <= ds_cls[i] == OC_BRANCH;
-          serial_q[j] <= ds_serial[i];
-          store_q[j]  <= ds_cls[i] inside {OC_STORE, OC_STA, OC_STD, OC_AMO};
-          load_q[j]   <= ds_cls[i] inside {OC_LOAD, OC_AMO};
-        end
+    for (int j = 0; j < SEG_ENTRIES; j++) begin
+      if (written[j]) begin
+        seq_q[j]    <= write_word[j].seq;
+        adst_q[j]   <= write_word[j].adst;
+        pdst_q[j]   <= write_word[j].pdst;
+        pold_q[j]   <= write_word[j].pold;
+        br_tag_q[j] <= write_word[j].br_tag;
+        alloc_q[j]  <= write_word[j].alloc;
+        need2_q[j]  <= write_word[j].need2;
+        branch_q[j] <= write_word[j].branch;
+        serial_q[j] <= write_word[j].serial;
+        store_q[j]  <= write_word[j].store;
+        load_q[j]   <= write_word[j].load;
       end
     end
   end

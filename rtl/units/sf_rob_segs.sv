@@ -118,11 +118,20 @@ module sf_rob_segs
   seg_t  [  NUM_THREADS-1:0]           candidate;
   logic  [         SLOT_W:0]           pops;
 
+  // Ranks and runs are counted from the lane compares side by side, which
+  // keeps the dispatch pins off a chain through the lanes.
   always_comb begin
-    run = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      run[t] = '0;
+      for (int k = 0; k < WIDTH; k++) begin
+        run[t] = run[t] + (SLOT_W + 1)'(ds_valid[k] && ds_tid[k] == tid_t'(t));
+      end
+    end
     for (int i = 0; i < WIDTH; i++) begin
-      slot_rank[i] = run[ds_tid[i]];
-      if (ds_valid[i]) run[ds_tid[i]] = run[ds_tid[i]] + 1'b1;
+      slot_rank[i] = '0;
+      for (int k = 0; k < i; k++) begin
+        slot_rank[i] = slot_rank[i] + (SLOT_W + 1)'(ds_valid[k] && ds_tid[k] == ds_tid[i]);
+      end
     end
   end
 
