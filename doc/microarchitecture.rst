@@ -456,24 +456,49 @@ performed.
 2.15 Reorder Buffer Banks
 -------------------------
 
-Each ROB segment keeps its entries in its own instance of ``sf_rob_bank``.
-A bank decodes every write, completion and clear that names one of its
-eight entries, and it reports which clear lanes free a load or store credit.
-The segment number reaches a bank as a constant input, not a parameter, so
-the 40 banks (24 on the edge build) are instances of one module body. Every
-read across all entries (the RT1 window, the RT2 lanes and the walker
-window) is an instance of ``sf_rob_read``, and the committed alias table of
-each thread is an instance of ``sf_rob_cmt_table``.
+Each ROB segment keeps its eight entries in its own instance of
+``sf_rob_bank``. A bank decodes every write, completion and clear that names
+one of its entries. A dispatch lane writes an entry through a one-hot word
+select, because no two lanes name the same entry. The segment number reaches
+a bank as a constant input, not a parameter, so the 40 banks (24 on the edge
+build) are instances of one module body.
+
+The RT1 window of a thread and the walker window each hold up to six
+consecutive entries of one thread, which sit at six distinct offsets of at
+most two segments. Each of the eight offset columns is therefore read once
+across the segments, from the first or the second segment of the window, and
+every window slot takes its column. A column read is an instance of
+``sf_rob_read`` of segment depth. The RT2 lanes can name entries of several
+threads at the same offset, so each lane reads across all entries with an
+``sf_rob_read`` of full depth. RT2 reads only the fields that it reports or
+releases. The sequence number of a retired op is formed in RT1 from the next
+sequence number of its thread and the op's place in the window, not read. The
+committed alias table of each thread is an instance of ``sf_rob_cmt_table``.
+
+Entries retired in RT1 are cleared in the banks from the RT2 lane registers,
+one cycle after the pick. A retired entry therefore stays live for one more
+cycle, which is safe because retire stops short of every op that a kill of
+the next cycle can reach.
 
 The load and store counts of a thread move once per cycle by the number of
 their increments less the number of their decrements, so no lane of the
-update waits for the lane before it.
+update waits for the lane before it. The credits of retired ops are counted
+from the RT2 reads, in the cycle that clears their entries. The credits of
+walked entries pass through a register first and are counted one cycle after
+the walker clears the entries. Each count therefore falls one cycle later than
+the RT1 pick or the walker clear alone would allow. A count is high only for
+that cycle, which can hold a load or store at dispatch for one cycle but never
+admits one beyond its queue.
+
+The walker takes the offline release request from a register, so a release
+starts one cycle after ``release_req`` rises. This is safe because a
+releasing thread holds its request until ``release_done`` answers it.
 
 The synthesis front end elaborates every instance into a module of its own,
 whose body differs from its siblings' only in the numbering of internal
 names. Hierarchical synthesis therefore maps the identical banks, reads and
 tables once each only when the flow merges identical module bodies before
-mapping (15 distinct modules instead of 93 in the unit).
+mapping.
 
 3 Wakeup-Select Loop
 ====================
