@@ -496,9 +496,10 @@ releasing thread holds its request until ``release_done`` answers it.
 
 The synthesis front end elaborates every instance into a module of its own,
 whose body differs from its siblings' only in the numbering of internal
-names. Hierarchical synthesis therefore maps the identical banks, reads and
-tables once each only when the flow merges identical module bodies before
-mapping.
+names. Hierarchical synthesis therefore maps the identical banks and reads
+once each only when the flow merges identical module bodies before mapping.
+The four committed tables are not merged yet, because the indexed clear of a
+table leaves internal names that the merge step does not renumber.
 
 3 Wakeup-Select Loop
 ====================
