@@ -482,13 +482,14 @@ the next cycle can reach.
 
 The load and store counts of a thread move once per cycle by the number of
 their increments less the number of their decrements, so no lane of the
-update waits for the lane before it. The credits of retired ops are counted
-from the RT2 reads, in the cycle that clears their entries. The credits of
-walked entries pass through a register first and are counted one cycle after
-the walker clears the entries. Each count therefore falls one cycle later than
-the RT1 pick or the walker clear alone would allow. A count is high only for
-that cycle, which can hold a load or store at dispatch for one cycle but never
-admits one beyond its queue.
+update waits for the lane before it. The RT1 column reads also carry the load
+and store bits of each window slot, so the credits of retired ops are counted
+per thread over the slots that it takes, in the pick cycle. The
+credits of walked entries are counted in the cycle that the walker clears
+them. A count therefore falls in the same cycle as it would if the entries
+were cleared at the pick. Counting the credits later would hold a load or
+store at dispatch for a cycle whenever the credit check binds, which it often
+does on the edge build.
 
 The walker takes the offline release request from a register, so a release
 starts one cycle after ``release_req`` rises. This is safe because a

@@ -143,8 +143,8 @@ module sf_rob
   logic    [       WIDTH-1:0]                  rt_occ_valid;
   tid_t    [       WIDTH-1:0]                  rt_occ_tid;
   logic    [       WIDTH-1:0]                  rt_occ_fp;
-  logic    [       WIDTH-1:0]                  rt_ld_free;
-  logic    [       WIDTH-1:0]                  rt_st_free;
+  logic    [ NUM_THREADS-1:0][     SLOT_W:0]   rt_ld_free;
+  logic    [ NUM_THREADS-1:0][     SLOT_W:0]   rt_st_free;
 
   preg_t   [ NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map;
 
@@ -222,7 +222,6 @@ module sf_rob
       .wk_clr_rob       (wk_clr_rob),
       .rt_ld_free       (rt_ld_free),
       .rt_st_free       (rt_st_free),
-      .rt_free_tid      (cw_tid),
       .wk_ld_free       (wk_ld_free),
       .wk_st_free       (wk_st_free),
       .wk_free_tid      (wk_free_tid),

@@ -38,12 +38,11 @@ module sf_rob_entries
     input rob_id_t [      WIDTH-1:0] wk_clr_rob,
 
     // load and store credits given back by retire and the walker
-    input logic [WIDTH-1:0] rt_ld_free,
-    input logic [WIDTH-1:0] rt_st_free,
-    input tid_t [WIDTH-1:0] rt_free_tid,
-    input logic [WIDTH-1:0] wk_ld_free,
-    input logic [WIDTH-1:0] wk_st_free,
-    input tid_t             wk_free_tid,
+    input logic [NUM_THREADS-1:0][SLOT_W:0] rt_ld_free,
+    input logic [NUM_THREADS-1:0][SLOT_W:0] rt_st_free,
+    input logic [      WIDTH-1:0]           wk_ld_free,
+    input logic [      WIDTH-1:0]           wk_st_free,
+    input tid_t                             wk_free_tid,
 
     // completions
     input logic     [   NUM_PORTS-1:0] wb_valid,
@@ -241,27 +240,6 @@ module sf_rob_entries
   cnt_t [NUM_THREADS-1:0] ld_occ_d;
   cnt_t [NUM_THREADS-1:0] st_occ_d;
 
-  // The walker credits are taken into registers first, which keeps the walk
-  // path off the count adders. Both kinds of credit therefore come back a
-  // cycle after the entry is cleared, and the counts stay on the high side.
-  logic [WIDTH-1:0] wk_ld_q;
-  logic [WIDTH-1:0] wk_st_q;
-  tid_t             wk_tid_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wk_ld_q <= '0;
-      wk_st_q <= '0;
-    end else begin
-      wk_ld_q <= wk_ld_free;
-      wk_st_q <= wk_st_free;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    wk_tid_q <= wk_free_tid;
-  end
-
   // Each count moves by the number of its increments less its decrements,
   // so that no lane waits for the lane before it.
   typedef logic [SLOT_W+1:0] step_t;
@@ -276,8 +254,8 @@ module sf_rob_entries
       step_t st_down;
       ld_up   = '0;
       st_up   = '0;
-      ld_down = '0;
-      st_down = '0;
+      ld_down = step_t'(rt_ld_free[t]);
+      st_down = step_t'(rt_st_free[t]);
       // An atomic takes a load credit only, and keeps its store bit for the
       // retire report.
       for (int i = 0; i < WIDTH; i++) begin
@@ -287,13 +265,9 @@ module sf_rob_entries
           ld_up = ld_up + step_t'(is_load);
           st_up = st_up + step_t'(is_store);
         end
-        if (rt_free_tid[i] == tid_t'(t)) begin
-          ld_down = ld_down + step_t'(rt_ld_free[i]);
-          st_down = st_down + step_t'(rt_st_free[i]);
-        end
-        if (wk_tid_q == tid_t'(t)) begin
-          ld_down = ld_down + step_t'(wk_ld_q[i]);
-          st_down = st_down + step_t'(wk_st_q[i]);
+        if (wk_free_tid == tid_t'(t)) begin
+          ld_down = ld_down + step_t'(wk_ld_free[i]);
+          st_down = st_down + step_t'(wk_st_free[i]);
         end
       end
       ld_occ_d[t] = ld_occ_q[t] + cnt_t'(ld_up) - cnt_t'(ld_down);

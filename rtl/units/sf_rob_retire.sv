@@ -43,6 +43,8 @@ module sf_rob_retire
     output rob_id_t [      WIDTH-1:0]           rt_clr_rob,
     output seq_t    [NUM_THREADS-1:0]           next_seq,
     output seq_t    [NUM_THREADS-1:0]           next_seq_d,
+    output logic    [NUM_THREADS-1:0][SLOT_W:0] ld_free,
+    output logic    [NUM_THREADS-1:0][SLOT_W:0] st_free,
     output logic    [NUM_THREADS-1:0]           head_valid,
     output logic    [NUM_THREADS-1:0]           head_exc,
     output cause_t  [NUM_THREADS-1:0]           head_cause,
@@ -60,8 +62,6 @@ module sf_rob_retire
     output logic  [      WIDTH-1:0] occ_valid,
     output tid_t  [      WIDTH-1:0] occ_tid,
     output logic  [      WIDTH-1:0] occ_fp,
-    output logic  [      WIDTH-1:0] ld_free,
-    output logic  [      WIDTH-1:0] st_free,
 
     // retire report
     output logic    [      WIDTH-1:0]           rt_valid,
@@ -93,14 +93,16 @@ module sf_rob_retire
   // offset. Each offset column is read across the segments once, from the
   // head segment or the one after it, and every slot picks its column.
   localparam int FLAG_W = 4;
+  localparam int KIND_W = 2;
   localparam int HEAD_W = CAUSE_W + BRTAG_W;
-  localparam int COL_W  = FLAG_W + HEAD_W;
+  localparam int COL_W  = FLAG_W + KIND_W + HEAD_W;
 
   rob_id_t [NUM_THREADS-1:0][      WIDTH-1:0]             window;
   seg_t    [NUM_THREADS-1:0][SEG_ENTRIES-1:0]             col_seg;
   logic    [SEG_ENTRIES-1:0][   ROB_SEGS-1:0][ COL_W-1:0] col_data;
   logic    [NUM_THREADS-1:0][SEG_ENTRIES-1:0][ COL_W-1:0] col_value;
   logic    [NUM_THREADS-1:0][      WIDTH-1:0][FLAG_W-1:0] flags;
+  logic    [NUM_THREADS-1:0][      WIDTH-1:0][KIND_W-1:0] kinds;
   logic    [NUM_THREADS-1:0][     HEAD_W-1:0]             head_info;
 
   always_comb begin
@@ -124,7 +126,7 @@ module sf_rob_retire
         rob_id_t e;
         e = {seg_t'(s), OFF_W'(c)};
         col_data[c][s] = {ent_done[e], ent_exc[e], ent_serial[e], ent_mispredict[e],
-                          ent_cause[e], ent_br_tag[e]};
+                          ent_load[e], ent_store[e], ent_cause[e], ent_br_tag[e]};
       end
     end
   end
@@ -146,6 +148,7 @@ module sf_rob_retire
     for (int t = 0; t < NUM_THREADS; t++) begin
       for (int j = 0; j < WIDTH; j++) begin
         flags[t][j] = col_value[t][window[t][j][OFF_W-1:0]][COL_W-1-:FLAG_W];
+        kinds[t][j] = col_value[t][window[t][j][OFF_W-1:0]][HEAD_W+:KIND_W];
       end
       head_info[t] = col_value[t][window[t][0][OFF_W-1:0]][HEAD_W-1:0];
     end
@@ -247,6 +250,23 @@ module sf_rob_retire
     end
   end
 
+  // Credits of the picked ops, an atomic as a load
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic load;
+      logic store;
+      logic taken;
+      ld_free[t] = '0;
+      st_free[t] = '0;
+      for (int j = 0; j < WIDTH; j++) begin
+        {load, store} = kinds[t][j];
+        taken         = count_t'(j) < rt_take[t];
+        ld_free[t]    = ld_free[t] + count_t'(taken && load);
+        st_free[t]    = st_free[t] + count_t'(taken && store && !load);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_seq_q  <= '0;
@@ -343,10 +363,6 @@ module sf_rob_retire
       occ_valid[s] = rt2_valid_q[s] && word.alloc;
       occ_tid[s] = rt2_tid_q[s];
       occ_fp[s] = dst.fp;
-
-      // An atomic frees a load credit only.
-      ld_free[s] = rt2_valid_q[s] && word.load;
-      st_free[s] = rt2_valid_q[s] && word.store && !word.load;
 
       report_valid[s] = rt2_valid_q[s];
       report[s] = '{
