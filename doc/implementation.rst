@@ -202,6 +202,8 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_freelist``    7c7615a  88,171   6,454   1,561.2     553.1      814.0       370.9
 ``sf_thread_sel``  2d94069  150,704  11,636  657.6       84.9       495.8       702.7
 ``sf_thread_sel``  ddb876b  189,282  11,636  605.4       89.8       578.0       690.5
+``sf_rob``         4b53083  580,102  28,707  -630.7      -1,428.3   -79.5       -405.2
+``sf_rob``         2b6bc76  586,975  28,693  -1,063.5    -1,553.2   -105.2      -389.3
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 The table below names the target and the RTL revision of each figure above,
@@ -243,6 +245,8 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_freelist``    ``make synth-freelist``               7c7615a  427 s      81 s
 ``sf_thread_sel``  ``make synth-thread_sel``             2d94069  2,296 s    315 s
 ``sf_thread_sel``  ``make synth-thread_sel``             ddb876b  1,506 s    97 s
+``sf_rob``         ``make synth-rob``                    4b53083  3,192 s    210 s
+``sf_rob``         ``make synth-rob``                    2b6bc76  572 s      152 s
 =================  ====================================  =======  =========  ======
 
 The run of ``sf_thread_sel`` at d95966f used four cores (``SYN_CORES=4``)
@@ -287,6 +291,24 @@ Submodule                  Instances  d95966f   2d94069   ddb876b
 The figures of d95966f for the stage and the fit come from runs of each
 module alone (``make synth-unit``), and its top module is the remainder of
 the total.
+
+Revision 4b53083 of ``sf_rob`` reads the RT1 and walker windows by offset
+column, eight reads of 40 entries each instead of six reads of all 320,
+clears retired entries from the RT2 lane registers, forms the sequence
+number of a retired op in RT1, writes the banks through a one-hot word
+select and counts the dispatch ranks of the segment state in parallel. It
+falls from 884,051 to 580,102 cells and maps in 3,192 s at a load average
+near 40, inside the 60-minute bound. Revision 2b6bc76 counts the load and
+store credits again in the pick and clear cycle (Safi-SMT Engine
+Microarchitecture, section 2.15), because counts that fell a cycle late moved
+the schedule of the edge build, and was mapped in 572 s on a lightly loaded
+machine. Every group still misses. The worst in-to-reg path starts at
+``rob_ds_seq``, whose input drives 321 loads with no buffer (1,151 ps of
+slew at the pin), and the worst reg-to-reg path runs from the kill
+(``u_recov/kill_valid``) through the walker into the store count, 70 cells
+deep. The committed tables of the four threads are still mapped once each,
+because the indexed clear of a table leaves internal names that the merge
+step does not renumber.
 
 At revision adc27bd the worst path of ``sf_thread_sel`` starts at the
 allowance input (``allow_allow``), runs through the first and second slot
@@ -556,63 +578,99 @@ to ``sf_freelist`` in RN2) with its slack. A part stopped by its limit fails
 the target and gives no figure, and the report tells a stopped part from one
 that never ran. ``make synth-edge`` does the same for the edge build.
 
-Neither build has a whole-engine figure yet. The runs were made at revision
-cedff19 (the unit RTL of 92fbb6a) on a machine at a load average of 35 to
-44, three parts at a time, each with a limit of 3,600 s. The table below
-gives each part of the main build. Slack is in picoseconds, each unit alone.
+The flow's size-based hierarchy pass does not descend into a module that
+already carries the keep mark, so a part whose unit was marked before that
+pass mapped the whole unit as one flat module with one ``abc`` call. That is
+why the earlier engine runs did not finish. The hook now runs the size-based
+pass itself with the flow's threshold and marks the unit after it, so each
+part keeps the same submodules as a run of the unit alone.
 
-=================  ========  =======  ======  ==========  =========  ==========  =========  =========
-Part               State     Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis
-=================  ========  =======  ======  ==========  =========  ==========  =========  =========
-top                finished                                                                 420 s
-``sf_replay``      finished  3,726    248     1,257.6     585.8      1,084.7     427.9      505 s
-``sf_cfg``         finished  40,832   4,175   1,206.7     552.2      1,448.3     none       1,941 s
-``sf_ckpt``        finished  160,467  19,545  1,367.8     720.4      1,634.6     none       2,438 s
-``sf_dispatch``    stopped                                                                  3,600 s
-``sf_rat``         stopped                                                                  3,600 s
-``sf_freelist``    stopped                                                                  3,600 s
-=================  ========  =======  ======  ==========  =========  ==========  =========  =========
+Both builds now have a whole-engine figure, on the RTL of revision ffcd817
+(``make synth`` and ``make synth-edge`` at revision 563372f, with the
+hierarchy fix of the hook), three parts at a time on the main build and two
+on the edge build, each with a limit of 7,200 s. The machine was shared
+with the top-level suites and other synthesis runs, at a load average of 10
+to 40. The parts of ``sf_freelist`` on both builds and of ``sf_rob`` on the
+edge build were run again after the fix, because their units, whose own
+bodies are small, had been flattened into ``sf_engine`` and their timing step
+failed. The engine timing was run again after a fix of the report, which had
+called a run with no part missing partial. The table below gives each part of
+the main build. Slack is in picoseconds, each unit alone with the unit
+constraints.
 
-The parts of ``sf_dispatch``, ``sf_rat`` and ``sf_freelist`` reached their
-limit in ``abc`` on the unit body, which they entered after 1,103 s, 1,434 s
-and 1,572 s. The parts of ``sf_thread_sel``, ``sf_iq`` and ``sf_busy`` were
-stopped by hand without a result once the engine figure could no longer
-follow, and ``sf_rob`` was not started. A partial engine timing
-(``make eng-time ENG_PARTIAL=1``) linked the top, ``sf_replay``, ``sf_cfg``
-and ``sf_ckpt``, 205,095 cells in all, with a worst setup slack of
-+552.2 ps. The worst path from ``sf_cfg`` to ``sf_replay`` has +1,899.3 ps of
-slack and the worst path back +2,344.8 ps. This is not an engine figure.
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+Part               Cells    Flops    Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis  Timing
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+``sf_busy``        264,801  5,608    849.6       902.4      247.9       223.9      5,852 s    611 s
+``sf_iq``          407,392  21,318   679.9       206.0      434.3       252.3      3,477 s    1,773 s
+``sf_rob``         859,459  28,629   -2,507.2    -2,863.1   -123.9      -927.4     3,914 s    2,744 s
+``sf_thread_sel``  231,704  11,636   690.7       107.8      612.6       703.6      2,272 s    215 s
+``sf_freelist``    128,262  6,454    1,452.4     378.4      832.1       446.0      406 s      29 s
+``sf_rat``         163,744  5,388    988.8       403.6      828.8       329.7      674 s      61 s
+``sf_dispatch``    49,517   3,539    1,025.7     281.4      1,133.2     -52.4      259 s      41 s
+``sf_ckpt``        160,467  19,545   1,367.8     720.4      1,634.6     none       217 s      63 s
+``sf_cfg``         39,440   4,175    1,225.1     167.5      1,450.0     none       202 s      17 s
+``sf_replay``      3,726    248      1,257.6     585.8      1,084.7     427.9      91 s       7 s
+top                                                                                68 s
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
 
-The edge build is synthesized here for the first time, and every edge part
-that finished meets 400 MHz. The table below gives each part.
+The parts took 17,432 s of synthesis in all and ended 8,801 s after the
+start of the run. The long parts ran while the machine was most loaded. The
+part of ``sf_busy`` mapped its 25 modules in about 95 minutes at a load
+average near 40, where the same part of the edge build, which started later,
+took 2,955 s and the edge ``sf_rob`` took 205 s at a load near 10. The
+in-to-out path of ``sf_dispatch`` (``rn_tid`` through the DS lanes to the
+shadow of a queue source) misses by 52.4 ps in this part, against +70.5 ps
+in the unit run of revision 15570cc, which maps the same path through the
+wrapper.
 
-=================  ========  =======  ======  ==========  =========  ==========  =========  =========
-Part               State     Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis
-=================  ========  =======  ======  ==========  =========  ==========  =========  =========
-top                finished                                                                 257 s
-``sf_replay``      finished  2,213    208     1,359.8     704.4      1,111.8     453.7      300 s
-``sf_cfg``         finished  18,162   2,077   1,681.5     1,027.7    1,496.5     none       780 s
-``sf_ckpt``        finished  70,125   8,948   1,457.0     841.9      1,631.8     none       1,013 s
-``sf_dispatch``    finished  19,057   1,673   833.5       181.7      1,320.0     64.3       1,222 s
-``sf_rat``         finished  47,294   3,230   1,650.7     998.1      1,136.4     521.9      2,059 s
-``sf_thread_sel``  finished  42,344   3,405   774.3       826.4      831.8       694.3      1,998 s
-``sf_freelist``    stopped                                                                  3,600 s
-=================  ========  =======  ======  ==========  =========  ==========  =========  =========
+The table below gives the whole engine of each build, linked from the parts
+and timed with the engine constraints at the slow corner.
 
-The parts of ``sf_iq`` and ``sf_busy`` were stopped by hand, and ``sf_rob``
-was not started. A partial timing of the first five units gave 156,891
-cells and a worst setup slack of +833.5 ps, and the worst path leaving each
-unit has at least +1,272.8 ps.
+==================================  ===========  ===========
+Figure                              Main         Edge
+==================================  ===========  ===========
+Cells                               2,308,575    946,648
+Flops                               106,540      55,091
+Worst setup slack                   -2,507.2 ps  -1,467.9 ps
+Reg-to-reg                          -2,507.2 ps  -1,467.9 ps
+In-to-reg                           +107.8 ps    +382.0 ps
+Reg-to-out                          +568.0 ps    +834.2 ps
+Worst hold slack, ideal clocks      +73.8 ps     +73.8 ps
+Move-elimination count path         +740.6 ps    not present
+Engine timing                       834 s        347 s
+==================================  ===========  ===========
 
-Most of the time of a part goes to one ``abc`` call on the unit's own body,
-about 22 minutes for ``sf_cfg`` and more than 40 for ``sf_dispatch`` at this
-load, and only a split of the unit bodies will shorten it. Every part also
-elaborates the whole engine again, in 4 to 7 minutes and 1.2 GB.
+The worst path of each build lies inside ``sf_rob``. The table below gives
+the worst path that leaves each unit for another, with its slack in
+picoseconds.
 
-The paths between units are therefore timed only between the parts named
-above. The move-elimination count path has no figure. Its ``sf_rat`` legs,
-timed on the unit netlist of d753011, are 153 ps from the ``rc_tag`` flop to
-its port and 401 ps from ``rc_extra`` to ``alloc_valid``.
+=================  ========  ========  ==================================================
+Leaving            Main      Edge      End of the main path
+=================  ========  ========  ==================================================
+``sf_busy``        22.3      530.7     source shadow of a queue in ``sf_iq``
+``sf_cfg``         -2,232.6  -1,341.6  load count of ``sf_rob`` (thread phase to
+                                       ``thr.release_req``)
+``sf_ckpt``        1,524.7   1,620.0   checkpoint snapshot in ``sf_rat``
+``sf_dispatch``    817.9     1,396.3   source record of a queue
+``sf_freelist``    855.5     1,227.5   checkpoint snapshot in ``sf_rat``
+``sf_iq``          801.3     924.6     ready-table bank of ``sf_busy``
+``sf_rat``         -950.8    258.4     source shadow of a queue (``rn.elim``)
+``sf_replay``      647.7     1,120.9   divide count of a queue
+``sf_rob``         -356.0    689.9     source shadow of a queue (``trap_seq``)
+``sf_thread_sel``  241.7     616.9     partition of ``sf_dispatch``
+=================  ========  ========  ==================================================
+
+The path from ``sf_cfg`` enters ``sf_rob`` at the release request and ends
+at its load count, and the revision of ``sf_rob`` now on main takes that
+request into a register first. The paths from ``sf_rat`` and ``sf_rob`` end
+at the same source shadow of the first integer queue, 44 and 54 cells deep,
+and have not been analysed further. The
+move-elimination count path meets 400 MHz with 740.6 ps of slack on the
+main build, from ``rename.rc_tag`` of ``sf_rat`` through the count banks and
+the allocation into the free count of the integer file. The figures are of
+revision ffcd817, so the later revisions of ``sf_freelist``, ``sf_thread_sel``
+and ``sf_rob`` on main are timed only as units (section 5).
 
 8 Runs Without a Result
 =======================
@@ -735,13 +793,10 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 
 The items below have no figure from the flow described above.
 
-* The whole engine of either build (section 7), and so the paths between
-  units and the move-elimination count path.
-* ``sf_freelist`` with banked lists, the ``sf_rob`` revisions on main after
-  0015339, and the revisions of every unit on main later than the one timed.
-* ``sf_iq``, ``sf_busy``, ``sf_freelist`` and ``sf_rob`` of the edge build.
+* The whole engine on the revisions of ``sf_freelist``, ``sf_thread_sel``
+  and ``sf_rob`` now on main, which are timed as units only (section 7).
 * A layout of any unit of the main build but ``sf_replay``, and of the
-  reduced build but those of section 10.
+  reduced build at all (section 10).
 * A top-level test on the netlist of any unit but ``sf_replay`` and
   ``sf_cfg``, or on a whole-engine netlist (section 11).
 * Hold slack of the synthesis runs is reported with ideal clocks before
