@@ -36,10 +36,9 @@ groups the listed tests by cause.
        engine renames, a fence of an ALU port or a returning thread leaves
        the unnamed threads under 80% (section 2).
    * - ``reconf_rand_fence``, ``reconf_rand_fence_fp``, ``reconf_rand_park``,
-       ``reconf_rand_control``, ``reconf_rand_off_drain``,
-       ``reconf_rand_off_flush``
-     - main, edge (``reconf_rand_control`` main only, the two online tests
-       edge only)
+       ``reconf_rand_control``, ``reconf_rand_off_flush``
+     - main, edge (``reconf_rand_control`` main only, the online test
+       ``reconf_rand_off_flush`` edge only)
      - Under random traffic the unnamed threads keep under 80% after a fence,
        a park or unpark and (edge) an online (section 2). On the main build
        the run with no change at all (``reconf_rand_control``) itself falls
@@ -97,31 +96,42 @@ Engine Implementation Data Sheet with their revisions.
    * - Throughput kept by threads a change does not name, random traffic
      - at least 80%
      - main 77.3% (fence), 74.0% (park); edge 70.3% (fence), 76.8%
-       (unpark), 79.2% (online)
+       (unpark), 79.8% (online in flush policy)
      - ``make test-top-main``, ``make test-top-edge``, tests
        ``reconf_rand_*``, first window under 80%; apply, interrupt and mode
        pass on both builds
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
-     - -3,357 ps
-     - ``make synth-rob`` at 0015339, from the RT1 pick through the bank
-       clears into the load and store counts
-   * - Unit synthesis within 60 minutes
-     - 3,600 s
-     - ``sf_rob`` 5,207 s; ``sf_freelist`` stopped by hand short of the
-       limit it would have passed
-     - ``make synth-<unit>`` on a machine at a load average of 33 to 45
-   * - Whole engine, ``make synth``
-     - a timed netlist in three hours
-     - none
-     - ``make synth``: the parts of ``sf_dispatch``, ``sf_rat`` and
-       ``sf_freelist`` stopped at their 3,600 s limits on the loaded
-       machine; ``make synth-edge`` finished six of its ten parts
-   * - Move-elimination count path across ``sf_rat`` and ``sf_freelist``
-     - 2,500 ps
-     - not measured
-     - needs the whole-engine netlist; the ``sf_rat`` legs are 153 ps and
-       401 ps
+     - -1,553.2 ps (best -630.7 ps reg-to-reg and -1,428.3 ps in-to-reg
+       at 4b53083)
+     - ``make synth-rob`` at 2b6bc76, from ``rob_ds_seq`` (321 loads, no
+       buffer) into a bank, and from the kill through the walker into the
+       store count
+   * - Whole engine at 400 MHz, slow corner
+     - 0 ps or more
+     - main -2,507.2 ps, edge -1,467.9 ps
+     - ``make synth`` and ``make synth-edge`` on the RTL of ffcd817, worst
+       path inside ``sf_rob``; between units, ``sf_cfg`` to ``sf_rob``
+       -2,232.6 ps, ``sf_rat`` to ``sf_iq`` -950.8 ps and ``sf_rob`` to
+       ``sf_iq`` -356.0 ps on main
+   * - ``sf_dispatch`` in-to-out, engine part
+     - 0 ps or more
+     - -52.4 ps
+     - ``make synth`` (part ``sf_dispatch``), from ``rn_tid`` through the
+       DS lanes to a queue source shadow; +70.5 ps in ``make
+       synth-dispatch``
+   * - ``sf_thread_sel`` size
+     - well under 173,249 cells
+     - 189,282 cells
+     - ``make synth-thread_sel`` at ddb876b; 150,704 cells at 2d94069
+       failed ``mt_reserve``
+   * - Layout of ``sf_cfg``
+     - every net routed, no DRC, no negative slack
+     - no figure, stopped in detailed routing twice
+     - ``make pnr UNIT=sf_cfg`` (main, 10,800 s limit, 7,742 violations
+       80% into the first iteration) and ``make pnr UNIT=sf_cfg
+       SYN_BUILD=small`` (5,100 s limit, 4,835 violations after the first
+       iteration)
    * - Coverage cover points
      - every point hit
      - 56 of 63 hit
@@ -179,12 +189,27 @@ the same run of ``reconf_rand_control``, 1,024-cycle windows fall to 77.5%
 and 3,072-cycle windows to 90.2%, almost all of the spread coming from the
 tree-walk thread. The window of the share tests has not been changed.
 
-``sf_rob`` at 0015339 merged its identical module bodies before mapping (93
-modules to 15) and finished in 5,207 s on the loaded machine. It holds
-884,051 cells, and the worst path runs from the segment head through the RT1
-pick, the bank clears and the walker into the load and store counts. The
-next step is to register the retire and walker clears before the counts,
-which then lag a cycle on the safe side.
+``sf_rob`` now reads its retire and walker windows by offset column,
+clears retired entries from the RT2 lane registers and takes the offline
+release request into a register. It falls from 884,051 to 586,975 cells and
+maps in 572 s (``make synth-rob`` at 2b6bc76), inside the 60-minute bound
+that every unit now meets, but every path group still misses. Registering
+the load and store credits as well moved the edge schedule and made
+``mt_kill_mix`` learn a refill-to-trap delay of four cycles, so the credits
+are counted in the pick and clear cycle again. The remaining misses are an
+unbuffered input of 321 loads (``rob_ds_seq``) and the path from the kill
+through the walker into the store count, 70 cells deep. This is the first
+design attempt at the clock of ``sf_rob``.
+
+The whole engine of both builds now synthesizes bottom up and is timed as
+one netlist: 8,801 s for the parts of the main build on the shared machine
+and 834 s for the engine timing, inside the three-hour bound. Its worst paths
+lie in ``sf_rob`` and between ``sf_rob``, ``sf_cfg``, ``sf_rat`` and ``sf_iq``
+(section 2). The engine figure is of the RTL of ffcd817, before the
+restructure of ``sf_rob``. The move-elimination count path meets 400 MHz with
+740.6 ps of slack. The earlier runs had failed because the flow flattened
+every submodule of a part's unit into one module (Safi-SMT Engine
+Implementation Data Sheet, section 7).
 
 3 Not Built or Not Measured
 ===========================
@@ -192,17 +217,20 @@ which then lag a cycle on the safe side.
 The items below are part of the specification but are not built, not
 verified at the top level, or not measured:
 
-* the whole engine has no netlist and no timing (section 2). The partial
-  engine timing of the parts that finished (top, ``sf_replay``, ``sf_cfg``,
-  ``sf_ckpt`` on main, and those with ``sf_dispatch`` and ``sf_rat`` on
-  edge) meets 400 MHz, but it is not an engine figure;
-* ``sf_freelist`` has no figure on its banked RTL, and ``sf_iq``,
-  ``sf_busy`` and ``sf_rob`` of the edge build were not synthesized;
-* ``make pnr`` passes on ``sf_replay`` only. ``sf_cfg`` and the units of the
-  reduced layout build were not laid out;
-* no netlist has run a top-level test. The reset check from unknown values
-  (``make gl-reset``) passes on the netlists of ``sf_replay`` and ``sf_cfg``
-  (main and edge) and of ``sf_dispatch`` and ``sf_ckpt`` (edge);
+* the whole engine is timed on the RTL of ffcd817 only, so the current
+  ``sf_freelist``, ``sf_thread_sel`` and ``sf_rob`` are timed as units but
+  not in the engine;
+* ``make pnr`` passes on ``sf_replay`` only. The runs of ``sf_cfg`` (main
+  and reduced build) stopped in detailed routing, the reduced ``sf_ckpt``
+  at its hold repair and the reduced ``sf_dispatch`` at pin placement, and
+  the reduced ``sf_freelist``, ``sf_iq``, ``sf_busy`` and ``sf_rob`` were
+  not synthesized;
+* only the netlists of ``sf_replay`` and ``sf_cfg`` have run top-level
+  tests (``make gl-top``, four and nine tests, every log the same as on
+  RTL), without the checkers that read their internal signals. No
+  whole-engine netlist has run a test. The reset check from unknown values
+  passes on the unit netlists listed in the Safi-SMT Engine Implementation
+  Data Sheet, section 11;
 * formal proofs cover the free list, the age-matrix pick and the thread
   handshakes of ``sf_cfg``. Retire order is checked in simulation only, and
   recovery isolation and reissue once per cancel have no proof. The

@@ -65,7 +65,8 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run | `make mutants-ci`, `make mutants-check` |
 | Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
 | Unit synthesis through the stock OpenROAD flow's synthesis step with identical module bodies merged before mapping, timed with OpenSTA; bottom-up engine synthesis and timing of the linked unit netlists | `make synth-<unit>`, `make synth`, `make synth-edge` (outside CI) |
-| Layout of `sf_replay` at both corners, with a check that fails on a missing figure; reset from unknown values in Icarus on unit netlists | `make pnr`, `make pnr-check`, `make gl-reset` (outside CI) |
+| Layout of `sf_replay` at both corners, with a check that fails on a missing figure or names the stage of a stopped run; reset from unknown values in Icarus on unit netlists | `make pnr`, `make pnr-check`, `make gl-reset`, `make gl-reset-unit` (outside CI) |
+| Top-level tests with the netlist of `sf_replay` or `sf_cfg` in place of its RTL, with the ASAP7 cell models | `make gl-top UNIT=<module>` (outside CI) |
 
 ## Use
 
@@ -117,17 +118,17 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 427, 462, 49, 27, 11 | 229, 69, 39, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
 | Throughput kept by unnamed threads during a change, steady loop, lowest window: interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 80% or more in every window (every `reconf_steady_*` test passes) | same | same, tests `reconf_steady_*` |
 | Same, four rate kernels that together exceed the rename rate | at least 80% | first window under 80%: 77.2% (fence), 78.9% (unpark), 78.0% (online in two steps) (missed) | not run | `make test-top-main`, tests `reconf_share_*` |
-| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | apply, interrupt, offline and online and mode pass; first window under 80%: park 74.0%, fence 77.3% (missed); the no-change run itself falls to 77.5% | apply, interrupt and mode pass; first window under 80%: online 79.2%, unpark 76.8%, fence 70.3% (missed) | same, tests `reconf_rand_*` (no change: 80.4% to 119.3% main, 93.0% to 105.7% edge) |
+| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | apply, interrupt, offline and online and mode pass; first window under 80%: park 74.0%, fence 77.3% (missed); the no-change run itself falls to 77.5% | apply, interrupt, mode and online in drain policy pass; first window under 80%: online in flush policy 79.8%, unpark 76.8%, fence 70.3% (missed) | same, tests `reconf_rand_*` (no change: 80.4% to 119.3% main, 93.0% to 105.7% edge) |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.31 | 3.27 | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +957 ps | not run | `make synth-iq` |
-| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_iq`, `sf_dispatch`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +146, +191, +71, +330, +682, +424, +143 ps | `sf_dispatch` +64, `sf_rat` +522, `sf_ckpt` +842, `sf_replay` +454, `sf_cfg` +1,028, `sf_thread_sel` +694 ps | `make synth-<unit>`; edge from the parts of `make synth-edge` |
-| Worst setup slack of `sf_rob` alone | 0 ps or more | -3,357 ps (missed) | not run | `make synth-rob` |
-| Worst setup slack of `sf_thread_sel` alone | 0 ps or more | +61 ps (231,930 cells) | see above | `make synth-thread_sel` |
-| Worst setup slack of `sf_freelist` alone | 0 ps or more | no figure for the banked RTL (run stopped at its limit) | no figure | `make synth-freelist` |
-| Whole engine, linked unit netlists | a timed netlist | none (three parts stopped at their limits) | none (four parts missing) | `make synth`, `make synth-edge` |
-| Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB | not run | `make pnr UNIT=sf_replay`, `make pnr-check UNIT=sf_replay` |
+| Worst setup slack of each unit alone, 400 MHz, slow corner, RTL of ffcd817: `sf_busy`, `sf_iq`, `sf_dispatch`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +224, +206, -52 (in-to-out, missed; +71 in `make synth-dispatch`), +330, +720, +428, +168 ps | +279, +460, +475, +461, +842, +454, +610 ps | the parts of `make synth`, `make synth-edge` |
+| Worst setup slack of `sf_rob` alone | 0 ps or more | -1,553 ps (missed), 586,975 cells, 572 s | -1,965 ps on the RTL of ffcd817 (missed) | `make synth-rob` at 2b6bc76; edge from `make synth-edge` |
+| Worst setup slack of `sf_thread_sel` alone | 0 ps or more | +90 ps (189,282 cells, missing the size target of well under 173,249) | +382 ps on the RTL of ffcd817 | `make synth-thread_sel` at ddb876b; edge from `make synth-edge` |
+| Worst setup slack of `sf_freelist` alone | 0 ps or more | +371 ps (88,171 cells, 427 s) | +452 ps on the RTL of ffcd817 | `make synth-freelist` at 7c7615a; edge from `make synth-edge` |
+| Whole engine, linked unit netlists, RTL of ffcd817 | 0 ps or more, in three hours | -2,507 ps (missed), 2,308,575 cells; move-elimination count path +741 ps; parts 8,801 s and timing 834 s on a shared machine | -1,468 ps (missed), 946,648 cells | `make synth`, `make synth-edge` |
+| Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
 | Line and branch coverage of the RTL, both builds merged | 90% each | 98.3% of lines, 97.6% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 56 of 63 cover points hit, the other 7 listed | both builds merged | `make ci`, `make coverage` |
-| Mutants killed | every row, at most two waived | 42 rows: m29 waived as proved equivalent (`make formal`), m47 survives and is listed as a test gap (missed), 39 killed and one not yet finished when this was written | main build | `make mutants-ci` |
+| Mutants killed | every row, at most two waived | 42 rows: 40 killed, m29 waived as proved equivalent (`make formal`), m47 survives and is listed as a test gap (missed) | main build | `make mutants-ci` |
 
 The class mix of the ops renamed in each rate window, in percent, and the
 rate that the ALU ports allow are given below (`make class-mix-window`).
