@@ -51,7 +51,10 @@ groups the listed tests by cause.
        that releases no register still counts against the walker. A fix that
        gave such lanes back was built and then withdrawn, because it moved
        ``mt_kill_mix``, ``mt_reserve_fill`` and ``reconf_offline_to_park``
-       past their checks.
+       past their checks. A second fix, which packed the releasing retire
+       lanes onto the low release lanes, failed the ROB unit test, which
+       expects each retire lane's release on its own lane, and was not
+       kept. The unit test's rule and the fix have not been reconciled.
    * - ``mt_reserve``, ``mt_reserve_edge``
      - main, edge
      - The test expects thread 0 to come within a group of its
