@@ -55,13 +55,13 @@ groups the listed tests by cause.
        lanes onto the low release lanes, failed the ROB unit test, which
        expects each retire lane's release on its own lane, and was not
        kept. The unit test's rule and the fix have not been reconciled.
-   * - ``mt_reserve``, ``mt_reserve_edge``
-     - main, edge
+   * - ``mt_reserve_edge``
+     - edge
      - The test expects thread 0 to come within a group of its
        integer-register limit while the other threads hold their reserves.
-       On these kernels its issue-queue limits bind first (111 of 127 on
-       main and 89 of 117 on edge at the last failing run).
-       ``mt_reserve_fill`` and ``mt_reserve_edge_fill`` reach the full limit.
+       On these kernels its issue-queue limits bind first (89 of 117 at the
+       last failing run). ``mt_reserve_edge_fill`` reaches the full limit,
+       and ``mt_reserve`` passes on the main build.
 
 2 Missed Targets
 ================
