@@ -91,11 +91,12 @@ once. `make coverage` builds and runs the suites with coverage on its own.
 `make synth`, `make synth-edge`, `make synth-<unit>`, `make pnr` and
 `make gl-reset` run outside CI.
 
-On an otherwise idle 8-core machine, `bash .ci/run` on a clean clone
-reached the end of lint, elaboration, the proofs, the instrumented tests of
-both builds and the coverage report 19 minutes 54 seconds after it started,
-package installation included. The mutants follow and take about ten
-minutes, so the whole run takes about 30 minutes, at the aim.
+On an 8-core machine that was running one unit synthesis at its start,
+`bash .ci/run` on a clean clone of the current RTL passed in 27 minutes
+18 seconds, package installation, the instrumented tests of both builds,
+the coverage report and the mutants included, within the 30-minute aim.
+An earlier run of the same suite beside two synthesis runs and a layout run
+took 35 minutes 32 seconds.
 
 The test programs are built with gcc-riscv64-unknown-elf. Their commit logs
 come from QEMU's riscv64 user-mode emulator (Debian package qemu-user) with
