@@ -99,7 +99,7 @@ Engine Implementation Data Sheet with their revisions.
    * - Throughput kept by threads a change does not name, random traffic
      - at least 80%
      - main 77.3% (fence), 74.0% (park); edge 70.3% (fence), 76.8%
-       (unpark), 79.8% (online in flush policy)
+       (unpark), 79.2% (online in flush policy)
      - ``make test-top-main``, ``make test-top-edge``, tests
        ``reconf_rand_*``, first window under 80%; apply, interrupt and mode
        pass on both builds

@@ -119,7 +119,7 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 427, 462, 49, 27, 11 | 229, 69, 39, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
 | Throughput kept by unnamed threads during a change, steady loop, lowest window: interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 80% or more in every window (every `reconf_steady_*` test passes) | same | same, tests `reconf_steady_*` |
 | Same, four rate kernels that together exceed the rename rate | at least 80% | first window under 80%: 77.2% (fence), 78.9% (unpark), 78.0% (online in two steps) (missed) | not run | `make test-top-main`, tests `reconf_share_*` |
-| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | apply, interrupt, offline and online and mode pass; first window under 80%: park 74.0%, fence 77.3% (missed); the no-change run itself falls to 77.5% | apply, interrupt, mode and online in drain policy pass; first window under 80%: online in flush policy 79.8%, unpark 76.8%, fence 70.3% (missed) | same, tests `reconf_rand_*` (no change: 80.4% to 119.3% main, 93.0% to 105.7% edge) |
+| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | apply, interrupt, offline and online and mode pass; first window under 80%: park 74.0%, fence 77.3% (missed); the no-change run itself falls to 77.5% | apply, interrupt, mode and online in drain policy pass; first window under 80%: online in flush policy 79.2%, unpark 76.8%, fence 70.3% (missed) | same, tests `reconf_rand_*` (no change: 80.4% to 119.3% main, 93.0% to 105.7% edge) |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.31 | 3.27 | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +957 ps | not run | `make synth-iq` |
 | Worst setup slack of each unit alone, 400 MHz, slow corner, RTL of ffcd817: `sf_busy`, `sf_iq`, `sf_dispatch`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +224, +206, -52 (in-to-out, missed; +71 in `make synth-dispatch`), +330, +720, +428, +168 ps | +279, +460, +475, +461, +842, +454, +610 ps | the parts of `make synth`, `make synth-edge` |
