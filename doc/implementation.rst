@@ -1074,7 +1074,7 @@ the report. Every exclusion is listed with its reason in
 report is listed with its cause in ``dv/cov/known_shortfalls.list``.
 
 The table below gives the figures of the coverage report of ``make ci`` at
-revision eb13150, over both builds.
+revision 2b6bc76, over both builds.
 
 =================  ================  ==================  ========
 Unit               Lines             Branches            Excluded
@@ -1084,14 +1084,14 @@ Unit               Lines             Branches            Excluded
 ``sf_ckpt``        63/66, 95.5%      34/34, 100%         0+0
 ``sf_dispatch``    269/269, 100%     67/70, 95.7%        2+6
 ``sf_engine``      5/5, 100%         none                0+0
-``sf_freelist``    77/77, 100%       28/28, 100%         0+0
+``sf_freelist``    114/114, 100%     26/26, 100%         0+0
 ``sf_iq``          316/327, 96.6%    91/94, 96.8%        29+24
 ``sf_rat``         239/239, 100%     57/58, 98.3%        0+0
 ``sf_replay``      47/47, 100%       32/34, 94.1%        0+0
-``sf_rob``         610/610, 100%     195/196, 99.5%      0+0
-``sf_thread_sel``  498/502, 99.2%    146/154, 94.8%      0+0
-Overall            2,430/2,472,      851/872, 97.6%      31+30
-                   98.3%
+``sf_rob``         650/650, 100%     199/200, 99.5%      0+0
+``sf_thread_sel``  517/521, 99.2%    160/168, 95.2%      0+0
+Overall            2,526/2,568,      867/888, 97.6%      31+30
+                   98.4%
 =================  ================  ==================  ========
 
 The excluded lines and branches are constant functions that run only at

@@ -128,7 +128,7 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Worst setup slack of `sf_freelist` alone | 0 ps or more | +371 ps (88,171 cells, 427 s) | +452 ps on the RTL of ffcd817 | `make synth-freelist` at 7c7615a; edge from `make synth-edge` |
 | Whole engine, linked unit netlists, RTL of ffcd817 | 0 ps or more, in three hours | -2,507 ps (missed), 2,308,575 cells; move-elimination count path +741 ps; parts 8,801 s and timing 834 s on a shared machine | -1,468 ps (missed), 946,648 cells | `make synth`, `make synth-edge` |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
-| Line and branch coverage of the RTL, both builds merged | 90% each | 98.3% of lines, 97.6% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 56 of 63 cover points hit, the other 7 listed | both builds merged | `make ci`, `make coverage` |
+| Line and branch coverage of the RTL, both builds merged | 90% each | 98.4% of lines, 97.6% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 56 of 63 cover points hit, the other 7 listed | both builds merged | `make ci`, `make coverage` |
 | Mutants killed | every row, at most two waived | 42 rows: 40 killed, m29 waived as proved equivalent (`make formal`), m47 survives and is listed as a test gap (missed) | main build | `make mutants-ci` |
 
 The class mix of the ops renamed in each rate window, in percent, and the
