@@ -69,6 +69,54 @@ module sf_iq_loop_syn_top
   // own grants feed back, as in the unit
   assign alu_grant = {other_grant, grant};
 
+  // dispatch group held for the entry writes, as in the unit
+  logic      [WIDTH-1:0][NSRC-1:0] slot_ok;
+  shadow_t   [WIDTH-1:0][NSRC-1:0] slot_mask;
+  port_t     [WIDTH-1:0]           held_port_q;
+  tid_t      [WIDTH-1:0]           held_tid_q;
+  seq_t      [WIDTH-1:0]           held_seq_q;
+  rob_id_t   [WIDTH-1:0]           held_rob_q;
+  op_class_e [WIDTH-1:0]           held_cls_q;
+  func_t     [WIDTH-1:0]           held_func_q;
+  psrc_t     [WIDTH-1:0][NSRC-1:0] held_src_q;
+  logic      [WIDTH-1:0][NSRC-1:0] held_ok_q;
+  shadow_t   [WIDTH-1:0][NSRC-1:0] held_mask_q;
+  logic      [WIDTH-1:0][NSRC-1:0] held_prod_valid_q;
+  logic      [WIDTH-1:0][NSRC-1:0] held_prod_b_q;
+  iq_idx_t   [WIDTH-1:0][NSRC-1:0] held_prod_idx_q;
+  psrc_t     [WIDTH-1:0]           held_dst_q;
+  logic      [WIDTH-1:0]           held_ckpt_valid_q;
+  ckpt_id_t  [WIDTH-1:0]           held_ckpt_q;
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      for (int i = 0; i < NSRC; i++) begin
+        slot_ok[s][i]   = !ds_src[s][i].valid ||
+                          (ds_src_ready[s][i] && !(|(ds_src_shadow[s][i] & cancel_mask)));
+        slot_mask[s][i] = (ds_src[s][i].valid && slot_ok[s][i]) ?
+                          (ds_src_shadow[s][i] & ~clear_mask) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_port_q       <= ds_port;
+    held_tid_q        <= ds_tid;
+    held_seq_q        <= ds_seq;
+    held_rob_q        <= ds_rob;
+    held_cls_q        <= ds_cls;
+    held_func_q       <= ds_func;
+    held_src_q        <= ds_src;
+    held_ok_q         <= slot_ok;
+    held_mask_q       <= slot_mask;
+    held_prod_valid_q <= ds_src_prod_valid;
+    held_prod_b_q     <= ds_src_prod_b;
+    held_prod_idx_q   <= ds_src_prod_idx;
+    held_dst_q        <= ds_dst;
+    held_ckpt_valid_q <= ds_ckpt_valid;
+    held_ckpt_q       <= ds_ckpt;
+  end
+
   sf_iq_queue #(
     .Q        (Q),
     .NUM_ALU  (NUM_ALU),
@@ -77,24 +125,28 @@ module sf_iq_loop_syn_top
     .clk               (clk),
     .rst_n             (rst_n),
     .ds_valid          (ds_valid),
-    .ds_port           (ds_port),
     .ds_tid            (ds_tid),
-    .ds_seq            (ds_seq),
-    .ds_rob            (ds_rob),
-    .ds_cls            (ds_cls),
-    .ds_func           (ds_func),
-    .ds_src            (ds_src),
-    .ds_src_ready      (ds_src_ready),
-    .ds_src_shadow     (ds_src_shadow),
-    .ds_src_prod_valid (ds_src_prod_valid),
-    .ds_src_prod_b     (ds_src_prod_b),
-    .ds_src_prod_idx   (ds_src_prod_idx),
-    .ds_dst            (ds_dst),
-    .ds_ckpt_valid     (ds_ckpt_valid),
-    .ds_ckpt           (ds_ckpt),
     .ds_killed         (ds_killed),
+    .ds_port           (ds_port),
+    .ds_cls            (ds_cls),
+    .ds_src            (ds_src),
     .slot_before       (slot_before),
     .ds_idx            (ds_idx),
+    .held_port         (held_port_q),
+    .held_tid          (held_tid_q),
+    .held_seq          (held_seq_q),
+    .held_rob          (held_rob_q),
+    .held_cls          (held_cls_q),
+    .held_func         (held_func_q),
+    .held_src          (held_src_q),
+    .held_ok           (held_ok_q),
+    .held_mask         (held_mask_q),
+    .held_prod_valid   (held_prod_valid_q),
+    .held_prod_b       (held_prod_b_q),
+    .held_prod_idx     (held_prod_idx_q),
+    .held_dst          (held_dst_q),
+    .held_ckpt_valid   (held_ckpt_valid_q),
+    .held_ckpt         (held_ckpt_q),
     .alu_grant         (alu_grant),
     .alu_shadow        (alu_shadow),
     .alu_drop          (alu_drop),

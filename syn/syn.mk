@@ -30,11 +30,14 @@ SYN_LOOP_TO_sf_iq        := u_src[./]ready_q\[
 SYN_LOOP_FROM_sf_iq      := u_src[./]ready_q\[
 SYN_LOOP_TO_sf_iq_loop   := u_src[./]ready_q\[
 SYN_LOOP_FROM_sf_iq_loop := u_src[./]ready_q\[
-SYN_LOOP_SIDE_sf_iq      := u_queue[./](issued_q|valid_q)\[
-SYN_LOOP_SIDE_sf_iq_loop := u_queue[./](issued_q|valid_q)\[
+SYN_LOOP_SIDE_sf_iq      := u_queue[./](issued_r|valid_r)\[
+SYN_LOOP_SIDE_sf_iq_loop := u_queue[./](issued_r|valid_r)\[
 
-# Layout utilization of a unit whose die is set by its port count
-PNR_UTIL_sf_replay := 20
+# Layout utilization of a unit whose die is set by its port count. The pin
+# slots grow with the die edge, so the 3,264 ports of the reduced dispatch
+# unit need about 24%, and 20% leaves the margin that the replay unit places at.
+PNR_UTIL_sf_replay   := 20
+PNR_UTIL_sf_dispatch := 20
 
 # Hierarchical mapping everywhere, because flat mapping of the larger units
 # does not finish in reasonable time

@@ -31,10 +31,15 @@ module sf_dispatch_ds
   op_dec_t [WIDTH-1:0]           dec;
   logic    [WIDTH-1:0]           killed;
   logic    [WIDTH-1:0]           prim;
+  logic    [WIDTH-1:0]           sent;
+  logic    [WIDTH-1:0]           own_lane;
   logic    [WIDTH-1:0]           half;
   logic    [WIDTH-1:0]           one_cycle;
   psrc_t   [WIDTH-1:0][NSRC-1:0] src;
 
+  // The queue lanes are placed and sent before the kill compare. A killed
+  // slot is dropped by the queues' own compare, which keeps the kill off the
+  // lane placement and the queue writes.
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
       dec[i] = op_decode(rn.uop[i]);
@@ -42,7 +47,9 @@ module sf_dispatch_ds
           seq_at_or_after(rn.seq[i], kill_seq[rn.tid[i]]);
       live[i] = rn.valid[i] && !killed[i];
       prim[i] = live[i] && !rn.elim[i] && !rn.zero[i];
-      half[i] = live[i] && dec[i].split;
+      sent[i] = rn.valid[i] && !rn.elim[i] && !rn.zero[i];
+      own_lane[i] = rn.valid[i] && !rn.zero[i];
+      half[i] = rn.valid[i] && dec[i].split;
       src[i][0] = rn.src1[i];
       src[i][1] = rn.src2[i];
       src[i][2] = rn.src3[i];
@@ -123,8 +130,10 @@ module sf_dispatch_ds
   // Queue lanes
   // ===========================================================================
   // Lane i carries slot i's first entry. The STD halves of the main build's
-  // stores and atomics take the lanes left empty, in slot order. Thread
-  // select keeps the group's entries within the lanes.
+  // stores and atomics take the lanes of slots that need none, in slot
+  // order. Thread select keeps the group's entries within the lanes. An
+  // eliminated move keeps the lane that thread select counted for it, so
+  // that the placement does not wait for the elimination.
   logic [WIDTH-1:0][WIDTH-1:0] half_of;
 
   always_comb begin
@@ -138,11 +147,11 @@ module sf_dispatch_ds
       half_rank[i]  = n_half;
       spare_rank[i] = n_spare;
       n_half        = n_half + num_t'(half[i]);
-      n_spare       = n_spare + num_t'(!prim[i]);
+      n_spare       = n_spare + num_t'(!own_lane[i]);
     end
     for (int l = 0; l < WIDTH; l++) begin
       for (int i = 0; i < WIDTH; i++) begin
-        half_of[l][i] = !prim[l] && half[i] && (half_rank[i] == spare_rank[l]);
+        half_of[l][i] = !own_lane[l] && half[i] && (half_rank[i] == spare_rank[l]);
       end
     end
   end
@@ -153,7 +162,7 @@ module sf_dispatch_ds
       cls = rn.uop[l].cls;
       if (cls_is_store(cls)) cls = HAS_STD ? OC_STA : OC_STORE;
 
-      iq_ds.valid[l]      = prim[l];
+      iq_ds.valid[l]      = sent[l];
       iq_ds.queue[l]      = queue[l];
       iq_ds.port[l]       = port[l];
       iq_ds.tid[l]        = rn.tid[l];

@@ -95,6 +95,62 @@ module sf_iq
   end
 
   // ---------------------------------------------------------------------------
+  // Dispatch group held for the entry writes
+  // ---------------------------------------------------------------------------
+  // The queues write their new entries from this copy in the next cycle. The
+  // sources take the cancel and hit clear of the dispatch cycle here, because
+  // the ready tables leave them out.
+  localparam int NSRC = 3;
+
+  logic      [WIDTH-1:0][NSRC-1:0] slot_ok;
+  shadow_t   [WIDTH-1:0][NSRC-1:0] slot_mask;
+
+  port_t     [WIDTH-1:0]           held_port_q;
+  tid_t      [WIDTH-1:0]           held_tid_q;
+  seq_t      [WIDTH-1:0]           held_seq_q;
+  rob_id_t   [WIDTH-1:0]           held_rob_q;
+  op_class_e [WIDTH-1:0]           held_cls_q;
+  func_t     [WIDTH-1:0]           held_func_q;
+  psrc_t     [WIDTH-1:0][NSRC-1:0] held_src_q;
+  logic      [WIDTH-1:0][NSRC-1:0] held_ok_q;
+  shadow_t   [WIDTH-1:0][NSRC-1:0] held_mask_q;
+  logic      [WIDTH-1:0][NSRC-1:0] held_prod_valid_q;
+  logic      [WIDTH-1:0][NSRC-1:0] held_prod_b_q;
+  iq_idx_t   [WIDTH-1:0][NSRC-1:0] held_prod_idx_q;
+  psrc_t     [WIDTH-1:0]           held_dst_q;
+  logic      [WIDTH-1:0]           held_ckpt_valid_q;
+  ckpt_id_t  [WIDTH-1:0]           held_ckpt_q;
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      for (int i = 0; i < NSRC; i++) begin
+        slot_ok[s][i]   = !iq_ds.src[s][i].valid ||
+                          (iq_ds.src_ready[s][i] && !(|(iq_ds.src_shadow[s][i] & sched.cancel_mask)));
+        slot_mask[s][i] = (iq_ds.src[s][i].valid && slot_ok[s][i]) ?
+                          (iq_ds.src_shadow[s][i] & ~sched.clear_mask) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_port_q       <= iq_ds.port;
+    held_tid_q        <= iq_ds.tid;
+    held_seq_q        <= iq_ds.seq;
+    held_rob_q        <= iq_ds.rob;
+    held_cls_q        <= iq_ds.cls;
+    held_func_q       <= iq_ds.func;
+    held_src_q        <= iq_ds.src;
+    held_ok_q         <= slot_ok;
+    held_mask_q       <= slot_mask;
+    held_prod_valid_q <= iq_ds.src_prod_valid;
+    held_prod_b_q     <= iq_ds.src_prod_b;
+    held_prod_idx_q   <= iq_ds.src_prod_idx;
+    held_dst_q        <= iq_ds.dst;
+    held_ckpt_valid_q <= iq_ds.ckpt_valid;
+    held_ckpt_q       <= iq_ds.ckpt;
+  end
+
+  // ---------------------------------------------------------------------------
   // Issue registers
   // ---------------------------------------------------------------------------
   logic    [NUM_PORTS-1:0]             iss_valid_q;
@@ -183,22 +239,26 @@ module sf_iq
         .ds_valid         (ds_valid),
         .ds_port          (iq_ds.port),
         .ds_tid           (iq_ds.tid),
-        .ds_seq           (iq_ds.seq),
-        .ds_rob           (iq_ds.rob),
         .ds_cls           (iq_ds.cls),
-        .ds_func          (iq_ds.func),
         .ds_src           (iq_ds.src),
-        .ds_src_ready     (iq_ds.src_ready),
-        .ds_src_shadow    (iq_ds.src_shadow),
-        .ds_src_prod_valid(iq_ds.src_prod_valid),
-        .ds_src_prod_b    (iq_ds.src_prod_b),
-        .ds_src_prod_idx  (iq_ds.src_prod_idx),
-        .ds_dst           (iq_ds.dst),
-        .ds_ckpt_valid    (iq_ds.ckpt_valid),
-        .ds_ckpt          (iq_ds.ckpt),
         .ds_killed        (slot_killed),
         .slot_before      (slot_before),
         .ds_idx           (queue_idx[q]),
+        .held_port        (held_port_q),
+        .held_tid         (held_tid_q),
+        .held_seq         (held_seq_q),
+        .held_rob         (held_rob_q),
+        .held_cls         (held_cls_q),
+        .held_func        (held_func_q),
+        .held_src         (held_src_q),
+        .held_ok          (held_ok_q),
+        .held_mask        (held_mask_q),
+        .held_prod_valid  (held_prod_valid_q),
+        .held_prod_b      (held_prod_b_q),
+        .held_prod_idx    (held_prod_idx_q),
+        .held_dst         (held_dst_q),
+        .held_ckpt_valid  (held_ckpt_valid_q),
+        .held_ckpt        (held_ckpt_q),
         .alu_grant        (alu_grant),
         .alu_shadow       (alu_shadow),
         .alu_drop         (alu_drop_q),

@@ -16,8 +16,10 @@ module sf_iq_age
     input logic [LANES-1:0][ENTRIES-1:0] lane_onehot,
     input logic [LANES-1:0][  LANES-1:0] lane_before,
 
-    // elder[i][j]: entry j is older than entry i
-    output logic [ENTRIES-1:0][ENTRIES-1:0] elder
+    // elder[i][j]: entry j is older than entry i, as registered and with
+    // this cycle's writes applied
+    output logic [ENTRIES-1:0][ENTRIES-1:0] elder,
+    output logic [ENTRIES-1:0][ENTRIES-1:0] elder_new
 );
 
   // ---------------------------------------------------------------------------
@@ -59,14 +61,18 @@ module sf_iq_age
   // entries may stay marked older, they are cleared when written.
   logic [ENTRIES-1:0][ENTRIES-1:0] elder_q;
 
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (written[i]) elder_new[i] = ~written | ahead[i];
+      else elder_new[i] = elder_q[i] & ~written;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       elder_q <= '0;
     end else begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (written[i]) elder_q[i] <= ~written | ahead[i];
-        else elder_q[i] <= elder_q[i] & ~written;
-      end
+      elder_q <= elder_new;
     end
   end
 

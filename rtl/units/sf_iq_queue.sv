@@ -18,24 +18,35 @@ module sf_iq_queue
     // Dispatch writes
     // ---------------------------------------------------------------------------
     input  logic      [WIDTH-1:0]            ds_valid,
-    input  port_t     [WIDTH-1:0]            ds_port,
     input  tid_t      [WIDTH-1:0]            ds_tid,
-    input  seq_t      [WIDTH-1:0]            ds_seq,
-    input  rob_id_t   [WIDTH-1:0]            ds_rob,
-    input  op_class_e [WIDTH-1:0]            ds_cls,
-    input  func_t     [WIDTH-1:0]            ds_func,
-    input  psrc_t     [WIDTH-1:0][ NSRC-1:0] ds_src,
-    input  logic      [WIDTH-1:0][ NSRC-1:0] ds_src_ready,
-    input  shadow_t   [WIDTH-1:0][ NSRC-1:0] ds_src_shadow,
-    input  logic      [WIDTH-1:0][ NSRC-1:0] ds_src_prod_valid,
-    input  logic      [WIDTH-1:0][ NSRC-1:0] ds_src_prod_b,
-    input  iq_idx_t   [WIDTH-1:0][ NSRC-1:0] ds_src_prod_idx,
-    input  psrc_t     [WIDTH-1:0]            ds_dst,
-    input  logic      [WIDTH-1:0]            ds_ckpt_valid,
-    input  ckpt_id_t  [WIDTH-1:0]            ds_ckpt,
     input  logic      [WIDTH-1:0]            ds_killed,
+    // read by the bound checker
+    // verilator lint_off UNUSEDSIGNAL
+    input  port_t     [WIDTH-1:0]            ds_port,
+    input  op_class_e [WIDTH-1:0]            ds_cls,
+    input  psrc_t     [WIDTH-1:0][ NSRC-1:0] ds_src,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic      [WIDTH-1:0][WIDTH-1:0] slot_before,
     output iq_idx_t   [WIDTH-1:0]            ds_idx,
+
+    // ---------------------------------------------------------------------------
+    // Dispatch group of the previous cycle, written now
+    // ---------------------------------------------------------------------------
+    input port_t     [WIDTH-1:0]           held_port,
+    input tid_t      [WIDTH-1:0]           held_tid,
+    input seq_t      [WIDTH-1:0]           held_seq,
+    input rob_id_t   [WIDTH-1:0]           held_rob,
+    input op_class_e [WIDTH-1:0]           held_cls,
+    input func_t     [WIDTH-1:0]           held_func,
+    input psrc_t     [WIDTH-1:0][NSRC-1:0] held_src,
+    input logic      [WIDTH-1:0][NSRC-1:0] held_ok,
+    input shadow_t   [WIDTH-1:0][NSRC-1:0] held_mask,
+    input logic      [WIDTH-1:0][NSRC-1:0] held_prod_valid,
+    input logic      [WIDTH-1:0][NSRC-1:0] held_prod_b,
+    input iq_idx_t   [WIDTH-1:0][NSRC-1:0] held_prod_idx,
+    input psrc_t     [WIDTH-1:0]           held_dst,
+    input logic      [WIDTH-1:0]           held_ckpt_valid,
+    input ckpt_id_t  [WIDTH-1:0]           held_ckpt,
 
     // ---------------------------------------------------------------------------
     // Wakeup, replay and divider
@@ -169,104 +180,227 @@ module sf_iq_queue
   localparam bit HAS_FDIV = queue_has(OC_FDIV);
 
   // ---------------------------------------------------------------------------
+  // Dispatch lanes
+  // ---------------------------------------------------------------------------
+  logic [LANES-1:0]              lane_we;
+  logic [LANES-1:0][  WIDTH-1:0] lane_slot;
+  logic [LANES-1:0][  LANES-1:0] lane_before;
+  logic [LANES-1:0][ENTRIES-1:0] free_onehot;
+  logic [ENTRIES-1:0]            valid_q;
+  logic [ENTRIES-1:0]            valid_r;
+  logic [ENTRIES-1:0]            write;
+  logic [ENTRIES-1:0]            fresh;
+
+  sf_iq_lane #(
+      .ENTRIES(ENTRIES),
+      .LANES  (LANES)
+  ) u_lane (
+      .ds_valid   (ds_valid),
+      .ds_killed  (ds_killed),
+      .slot_before(slot_before),
+      .free       (~(valid_r | fresh)),
+      .ds_idx     (ds_idx),
+      .lane_we    (lane_we),
+      .lane_slot  (lane_slot),
+      .lane_before(lane_before),
+      .free_onehot(free_onehot),
+      .write      (write)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Entry writes
+  // ---------------------------------------------------------------------------
+  // The lanes of a dispatch cycle are registered, and their entries take the
+  // held group in the next cycle, where they read as written at the dispatch
+  // edge. No path from rename or the kill bus reaches the entry registers.
+  // Each entry registers its own write and lane, so that its select and the
+  // free-entry search start at a local flop and not at the lane enables.
+  logic [LANES-1:0]              lane_we_q;
+  logic [LANES-1:0][  WIDTH-1:0] lane_slot_q;
+  logic [LANES-1:0][  LANES-1:0] lane_before_q;
+  logic [LANES-1:0][ENTRIES-1:0] onehot_q;
+  lane_t [ENTRIES-1:0]           write_lane;
+  lane_t [ENTRIES-1:0]           fresh_lane;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      write_lane[e] = '0;
+      for (int k = 0; k < LANES; k++) begin
+        if (free_onehot[k][e]) write_lane[e] |= lane_t'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_we_q <= '0;
+      fresh     <= '0;
+    end else begin
+      lane_we_q <= lane_we;
+      fresh     <= write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_slot_q   <= lane_slot;
+    lane_before_q <= lane_before;
+    onehot_q      <= free_onehot;
+    fresh_lane    <= write_lane;
+  end
+
+  typedef struct packed {
+    bind_t              port;
+    tid_t               tid;
+    seq_t               seq;
+    rob_id_t            rob;
+    op_class_e          cls;
+    func_t              func;
+    psrc_t              dst;
+    logic               ckpt_valid;
+    ckpt_id_t           ckpt;
+    psrc_t [SRCS-1:0]   src;
+    logic [SRCS-1:0]    ok;
+    shadow_t [SRCS-1:0] mask;
+    logic [SRCS-1:0]    prod_valid;
+    logic [SRCS-1:0]    prod_b;
+    iq_idx_t [SRCS-1:0] prod_idx;
+  } lane_data_t;
+
+  lane_data_t [WIDTH-1:0] slot_data;
+  lane_data_t [LANES-1:0] lane;
+
+  always_comb begin
+    for (int s = 0; s < WIDTH; s++) begin
+      slot_data[s].port       = bind_t'(held_port[s] - port_t'(PORT0));
+      slot_data[s].tid        = held_tid[s];
+      slot_data[s].seq        = held_seq[s];
+      slot_data[s].rob        = held_rob[s];
+      slot_data[s].cls        = held_cls[s];
+      slot_data[s].func       = held_func[s];
+      slot_data[s].dst        = held_dst[s];
+      slot_data[s].ckpt_valid = held_ckpt_valid[s];
+      slot_data[s].ckpt       = held_ckpt[s];
+      for (int i = 0; i < SRCS; i++) begin
+        slot_data[s].src[i]        = held_src[s][i];
+        slot_data[s].ok[i]         = held_ok[s][i];
+        slot_data[s].mask[i]       = held_mask[s][i];
+        slot_data[s].prod_valid[i] = held_prod_valid[s][i];
+        slot_data[s].prod_b[i]     = held_prod_b[s][i];
+        slot_data[s].prod_idx[i]   = held_prod_idx[s][i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      lane[k] = '0;
+      for (int s = 0; s < WIDTH; s++) begin
+        lane[k] |= slot_data[s] & {$bits(lane_data_t) {lane_slot_q[k][s]}};
+      end
+    end
+  end
+
+  psrc_t   [LANES-1:0][SRCS-1:0] lane_src;
+  logic    [LANES-1:0][SRCS-1:0] lane_ok;
+  shadow_t [LANES-1:0][SRCS-1:0] lane_mask;
+  logic    [LANES-1:0][SRCS-1:0] lane_prod_valid;
+  logic    [LANES-1:0][SRCS-1:0] lane_prod_b;
+  iq_idx_t [LANES-1:0][SRCS-1:0] lane_prod_idx;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      lane_src[k]        = lane[k].src;
+      lane_ok[k]         = lane[k].ok;
+      lane_mask[k]       = lane[k].mask;
+      lane_prod_valid[k] = lane[k].prod_valid;
+      lane_prod_b[k]     = lane[k].prod_b;
+      lane_prod_idx[k]   = lane[k].prod_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
-  logic      [ENTRIES-1:0]              valid_q;
-  logic      [ENTRIES-1:0]              issued_q;
-  logic      [ENTRIES-1:0]              sent_q;
-  logic      [ENTRIES-1:0]              resp_q;
-  logic      [ENTRIES-1:0]              acc_q;
-  div_cnt_t  [ENTRIES-1:0]              div_cnt_q;
-  own_t      [ENTRIES-1:0]              own_q;
-  logic      [ENTRIES-1:0]              own_new_q;
-  bind_t     [ENTRIES-1:0]              port_q;
-  bind_t     [ENTRIES-1:0]              bind_q;
-  tid_t      [ENTRIES-1:0]              tid_q;
-  seq_t      [ENTRIES-1:0]              seq_q;
-  rob_id_t   [ENTRIES-1:0]              rob_q;
-  op_class_e [ENTRIES-1:0]              cls_q;
-  func_t     [ENTRIES-1:0]              func_q;
-  psrc_t     [ENTRIES-1:0]              dst_q;
-  logic      [ENTRIES-1:0]              ckpt_valid_q;
-  ckpt_id_t  [ENTRIES-1:0]              ckpt_q;
+  // The registers end in _r. The names ending in _q are the state of this
+  // cycle, with the entries written from the held group in place.
+  logic      [ENTRIES-1:0] issued_r;
+  logic      [ENTRIES-1:0] sent_r;
+  logic      [ENTRIES-1:0] resp_r;
+  logic      [ENTRIES-1:0] acc_r;
+  div_cnt_t  [ENTRIES-1:0] div_cnt_r;
+  logic      [ENTRIES-1:0] own_new_r;
+  bind_t     [ENTRIES-1:0] bind_r;
+  tid_t      [ENTRIES-1:0] tid_r;
+  seq_t      [ENTRIES-1:0] seq_r;
+  rob_id_t   [ENTRIES-1:0] rob_r;
+  op_class_e [ENTRIES-1:0] cls_r;
+  func_t     [ENTRIES-1:0] func_r;
+  psrc_t     [ENTRIES-1:0] dst_r;
+  logic      [ENTRIES-1:0] ckpt_valid_r;
+  ckpt_id_t  [ENTRIES-1:0] ckpt_r;
+
+  logic      [ENTRIES-1:0] issued_q;
+  logic      [ENTRIES-1:0] sent_q;
+  logic      [ENTRIES-1:0] resp_q;
+  logic      [ENTRIES-1:0] acc_q;
+  div_cnt_t  [ENTRIES-1:0] div_cnt_q;
+  own_t      [ENTRIES-1:0] own_q;
+  logic      [ENTRIES-1:0] own_new_q;
+  bind_t     [ENTRIES-1:0] port_q;
+  bind_t     [ENTRIES-1:0] bind_q;
+  tid_t      [ENTRIES-1:0] tid_q;
+  seq_t      [ENTRIES-1:0] seq_q;
+  rob_id_t   [ENTRIES-1:0] rob_q;
+  op_class_e [ENTRIES-1:0] cls_q;
+  func_t     [ENTRIES-1:0] func_q;
+  psrc_t     [ENTRIES-1:0] dst_q;
+  logic      [ENTRIES-1:0] ckpt_valid_q;
+  ckpt_id_t  [ENTRIES-1:0] ckpt_q;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (fresh[e]) begin
+        valid_q[e]      = 1'b1;
+        issued_q[e]     = 1'b0;
+        sent_q[e]       = 1'b0;
+        resp_q[e]       = 1'b0;
+        acc_q[e]        = 1'b0;
+        div_cnt_q[e]    = '0;
+        own_new_q[e]    = 1'b0;
+        bind_q[e]       = lane[fresh_lane[e]].port;
+        tid_q[e]        = lane[fresh_lane[e]].tid;
+        seq_q[e]        = lane[fresh_lane[e]].seq;
+        rob_q[e]        = lane[fresh_lane[e]].rob;
+        cls_q[e]        = lane[fresh_lane[e]].cls;
+        func_q[e]       = lane[fresh_lane[e]].func;
+        dst_q[e]        = lane[fresh_lane[e]].dst;
+        ckpt_valid_q[e] = lane[fresh_lane[e]].ckpt_valid;
+        ckpt_q[e]       = lane[fresh_lane[e]].ckpt;
+      end else begin
+        valid_q[e]      = valid_r[e];
+        issued_q[e]     = issued_r[e];
+        sent_q[e]       = sent_r[e];
+        resp_q[e]       = resp_r[e];
+        acc_q[e]        = acc_r[e];
+        div_cnt_q[e]    = div_cnt_r[e];
+        own_new_q[e]    = own_new_r[e];
+        bind_q[e]       = bind_r[e];
+        tid_q[e]        = tid_r[e];
+        seq_q[e]        = seq_r[e];
+        rob_q[e]        = rob_r[e];
+        cls_q[e]        = cls_r[e];
+        func_q[e]       = func_r[e];
+        dst_q[e]        = dst_r[e];
+        ckpt_valid_q[e] = ckpt_valid_r[e];
+        ckpt_q[e]       = ckpt_r[e];
+      end
+    end
+  end
 
   psrc_t     [ENTRIES-1:0][   SRCS-1:0] src_tag;
   logic      [ENTRIES-1:0][   SRCS-1:0] src_ready;
   shadow_t   [ENTRIES-1:0][   SRCS-1:0] src_shadow;
   logic      [ENTRIES-1:0][   SRCS-1:0] src_cancel;
-
-  // ---------------------------------------------------------------------------
-  // Dispatch lanes
-  // ---------------------------------------------------------------------------
-  logic      [  LANES-1:0]              lane_we;
-  logic      [  LANES-1:0][  LANES-1:0] lane_before;
-  logic      [  LANES-1:0][ENTRIES-1:0] free_onehot;
-  logic      [ENTRIES-1:0]              write;
-  lane_t     [ENTRIES-1:0]              write_lane;
-  bind_t     [  LANES-1:0]              lane_bind;
-  tid_t      [  LANES-1:0]              lane_tid;
-  seq_t      [  LANES-1:0]              lane_seq;
-  rob_id_t   [  LANES-1:0]              lane_rob;
-  op_class_e [  LANES-1:0]              lane_cls;
-  func_t     [  LANES-1:0]              lane_func;
-  psrc_t     [  LANES-1:0]              lane_dst;
-  logic      [  LANES-1:0]              lane_ckpt_valid;
-  ckpt_id_t  [  LANES-1:0]              lane_ckpt;
-  psrc_t     [  LANES-1:0][   SRCS-1:0] lane_src;
-  logic      [  LANES-1:0][   SRCS-1:0] lane_ready;
-  shadow_t   [  LANES-1:0][   SRCS-1:0] lane_shadow;
-  logic      [  LANES-1:0][   SRCS-1:0] lane_prod_valid;
-  logic      [  LANES-1:0][   SRCS-1:0] lane_prod_b;
-  iq_idx_t   [  LANES-1:0][   SRCS-1:0] lane_prod_idx;
-
-  sf_iq_lane #(
-      .ENTRIES(ENTRIES),
-      .SRCS   (SRCS),
-      .LANES  (LANES),
-      .PORT0  (PORT0),
-      .BIND_W (BIND_W)
-  ) u_lane (
-      .ds_valid         (ds_valid),
-      .ds_port          (ds_port),
-      .ds_tid           (ds_tid),
-      .ds_seq           (ds_seq),
-      .ds_rob           (ds_rob),
-      .ds_cls           (ds_cls),
-      .ds_func          (ds_func),
-      .ds_src           (ds_src),
-      .ds_src_ready     (ds_src_ready),
-      .ds_src_shadow    (ds_src_shadow),
-      .ds_src_prod_valid(ds_src_prod_valid),
-      .ds_src_prod_b    (ds_src_prod_b),
-      .ds_src_prod_idx  (ds_src_prod_idx),
-      .ds_dst           (ds_dst),
-      .ds_ckpt_valid    (ds_ckpt_valid),
-      .ds_ckpt          (ds_ckpt),
-      .ds_killed        (ds_killed),
-      .slot_before      (slot_before),
-      .free             (~valid_q),
-      .ds_idx           (ds_idx),
-      .lane_we          (lane_we),
-      .lane_before      (lane_before),
-      .free_onehot      (free_onehot),
-      .write            (write),
-      .write_lane       (write_lane),
-      .lane_bind        (lane_bind),
-      .lane_tid         (lane_tid),
-      .lane_seq         (lane_seq),
-      .lane_rob         (lane_rob),
-      .lane_cls         (lane_cls),
-      .lane_func        (lane_func),
-      .lane_dst         (lane_dst),
-      .lane_ckpt_valid  (lane_ckpt_valid),
-      .lane_ckpt        (lane_ckpt),
-      .lane_src         (lane_src),
-      .lane_ready       (lane_ready),
-      .lane_shadow      (lane_shadow),
-      .lane_prod_valid  (lane_prod_valid),
-      .lane_prod_b      (lane_prod_b),
-      .lane_prod_idx    (lane_prod_idx)
-  );
 
   // ---------------------------------------------------------------------------
   // Sources
@@ -296,11 +430,11 @@ module sf_iq_queue
     ) u_src (
         .clk            (clk),
         .rst_n          (rst_n),
-        .write          (write[BASE+:SRC_BANK]),
-        .write_lane     (write_lane[BASE+:SRC_BANK]),
+        .fresh          (fresh[BASE+:SRC_BANK]),
+        .fresh_lane     (fresh_lane[BASE+:SRC_BANK]),
         .lane_src       (lane_src),
-        .lane_ready     (lane_ready),
-        .lane_shadow    (lane_shadow),
+        .lane_ok        (lane_ok),
+        .lane_mask      (lane_mask),
         .lane_prod_valid(lane_prod_valid),
         .lane_prod_b    (lane_prod_b),
         .lane_prod_idx  (lane_prod_idx),
@@ -396,16 +530,23 @@ module sf_iq_queue
     end
   end
 
+  // The matrix takes the held lanes, and the pickers see it with their
+  // writes applied.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ENTRIES-1:0][ENTRIES-1:0] elder_held;
+  // verilator lint_on UNUSEDSIGNAL
+
   sf_iq_age #(
       .ENTRIES(ENTRIES),
       .LANES  (LANES)
   ) u_age (
       .clk        (clk),
       .rst_n      (rst_n),
-      .lane_we    (lane_we),
-      .lane_onehot(free_onehot),
-      .lane_before(lane_before),
-      .elder      (elder)
+      .lane_we    (lane_we_q),
+      .lane_onehot(onehot_q),
+      .lane_before(lane_before_q),
+      .elder      (elder_held),
+      .elder_new  (elder)
   );
 
   for (genvar l = 0; l < PORTS; l++) begin : g_port
@@ -539,14 +680,7 @@ module sf_iq_queue
       rearm = cancel_any[e] || (is_load[e] && !own_new_q[e] && ld_replay[own_q[e]]) || rej_now;
       shadow_clear = (entry_shadow[e] == '0);
 
-      if (write[e]) begin
-        valid_d[e]   = 1'b1;
-        issued_d[e]  = 1'b0;
-        sent_d[e]    = 1'b0;
-        resp_d[e]    = 1'b0;
-        acc_d[e]     = 1'b0;
-        div_cnt_d[e] = '0;
-      end else if (kill_hit[e]) begin
+      if (kill_hit[e]) begin
         valid_d[e]  = 1'b0;
         issued_d[e] = 1'b0;
       end else if (valid_q[e] && !issued_q[e]) begin
@@ -586,43 +720,39 @@ module sf_iq_queue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q   <= '0;
-      issued_q  <= '0;
-      sent_q    <= '0;
-      resp_q    <= '0;
-      acc_q     <= '0;
-      div_cnt_q <= '0;
+      valid_r   <= '0;
+      issued_r  <= '0;
+      sent_r    <= '0;
+      resp_r    <= '0;
+      acc_r     <= '0;
+      div_cnt_r <= '0;
       own_q     <= '0;
-      own_new_q <= '0;
+      own_new_r <= '0;
       port_q    <= '0;
     end else begin
-      valid_q   <= valid_d;
-      issued_q  <= issued_d;
-      sent_q    <= sent_d;
-      resp_q    <= resp_d;
-      acc_q     <= acc_d;
-      div_cnt_q <= div_cnt_d;
+      valid_r   <= valid_d;
+      issued_r  <= issued_d;
+      sent_r    <= sent_d;
+      resp_r    <= resp_d;
+      acc_r     <= acc_d;
+      div_cnt_r <= div_cnt_d;
       own_q     <= own_d;
-      own_new_q <= own_new_d;
+      own_new_r <= own_new_d;
       port_q    <= port_d;
     end
   end
 
   // Payload needs no reset, an entry is written before it is valid
   always_ff @(posedge clk) begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (write[e]) begin
-        bind_q[e]       <= lane_bind[write_lane[e]];
-        tid_q[e]        <= lane_tid[write_lane[e]];
-        seq_q[e]        <= lane_seq[write_lane[e]];
-        rob_q[e]        <= lane_rob[write_lane[e]];
-        cls_q[e]        <= lane_cls[write_lane[e]];
-        func_q[e]       <= lane_func[write_lane[e]];
-        dst_q[e]        <= lane_dst[write_lane[e]];
-        ckpt_valid_q[e] <= lane_ckpt_valid[write_lane[e]];
-        ckpt_q[e]       <= lane_ckpt[write_lane[e]];
-      end
-    end
+    bind_r       <= bind_q;
+    tid_r        <= tid_q;
+    seq_r        <= seq_q;
+    rob_r        <= rob_q;
+    cls_r        <= cls_q;
+    func_r       <= func_q;
+    dst_r        <= dst_q;
+    ckpt_valid_r <= ckpt_valid_q;
+    ckpt_r       <= ckpt_q;
   end
 
   // ---------------------------------------------------------------------------

@@ -23,12 +23,12 @@ module sf_iq_src
     input logic clk,
     input logic rst_n,
 
-    // dispatch write, one lane per written entry
-    input logic    [ENTRIES-1:0]             write,
-    input logic    [ENTRIES-1:0][LANE_W-1:0] write_lane,
+    // entries written from the held dispatch group, one lane each
+    input logic    [ENTRIES-1:0]             fresh,
+    input logic    [ENTRIES-1:0][LANE_W-1:0] fresh_lane,
     input psrc_t   [  LANES-1:0][  SRCS-1:0] lane_src,
-    input logic    [  LANES-1:0][  SRCS-1:0] lane_ready,
-    input shadow_t [  LANES-1:0][  SRCS-1:0] lane_shadow,
+    input logic    [  LANES-1:0][  SRCS-1:0] lane_ok,
+    input shadow_t [  LANES-1:0][  SRCS-1:0] lane_mask,
     input logic    [  LANES-1:0][  SRCS-1:0] lane_prod_valid,
     input logic    [  LANES-1:0][  SRCS-1:0] lane_prod_b,
     input iq_idx_t [  LANES-1:0][  SRCS-1:0] lane_prod_idx,
@@ -59,20 +59,39 @@ module sf_iq_src
   logic    [ENTRIES-1:0][SRCS-1:0][NUM_ALU-1:0] link_q;
 
   // ---------------------------------------------------------------------------
-  // Write data
+  // Entries written this cycle
   // ---------------------------------------------------------------------------
-  // A source that is ready with a mask cancelled in the write cycle is written
-  // not ready, and bits cleared in the write cycle are dropped.
-  logic    [  LANES-1:0][SRCS-1:0]              lane_ok;
-  shadow_t [  LANES-1:0][SRCS-1:0]              lane_mask;
+  // A new entry shows its lane in place of its registers. The lane already
+  // carries the cancel and clear of the dispatch cycle.
+  psrc_t   [ENTRIES-1:0][SRCS-1:0]              src_cur;
+  logic    [ENTRIES-1:0][SRCS-1:0]              ready_cur;
+  shadow_t [ENTRIES-1:0][SRCS-1:0]              shadow_cur;
+  logic    [ENTRIES-1:0][SRCS-1:0]              prod_valid_cur;
+  logic    [ENTRIES-1:0][SRCS-1:0]              prod_b_cur;
+  iq_idx_t [ENTRIES-1:0][SRCS-1:0]              prod_idx_cur;
+  logic    [ENTRIES-1:0][SRCS-1:0][NUM_ALU-1:0] link_cur;
 
   always_comb begin
-    for (int k = 0; k < LANES; k++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       for (int i = 0; i < SRCS; i++) begin
-        lane_ok[k][i]   = !lane_src[k][i].valid ||
-                          (lane_ready[k][i] && !(|(lane_shadow[k][i] & cancel_mask)));
-        lane_mask[k][i] = (lane_src[k][i].valid && lane_ok[k][i]) ?
-                          (lane_shadow[k][i] & ~clear_mask) : '0;
+        if (fresh[e]) begin
+          src_cur[e][i]        = lane_src[fresh_lane[e]][i];
+          ready_cur[e][i]      = lane_ok[fresh_lane[e]][i];
+          shadow_cur[e][i]     = lane_mask[fresh_lane[e]][i];
+          prod_valid_cur[e][i] = SRC_INT[i] && lane_src[fresh_lane[e]][i].valid &&
+              lane_prod_valid[fresh_lane[e]][i];
+          prod_b_cur[e][i]     = lane_prod_b[fresh_lane[e]][i];
+          prod_idx_cur[e][i]   = lane_prod_idx[fresh_lane[e]][i];
+          link_cur[e][i]       = '0;
+        end else begin
+          src_cur[e][i]        = src_q[e][i];
+          ready_cur[e][i]      = ready_q[e][i];
+          shadow_cur[e][i]     = shadow_q[e][i];
+          prod_valid_cur[e][i] = prod_valid_q[e][i];
+          prod_b_cur[e][i]     = prod_b_q[e][i];
+          prod_idx_cur[e][i]   = prod_idx_q[e][i];
+          link_cur[e][i]       = link_q[e][i];
+        end
       end
     end
   end
@@ -92,12 +111,12 @@ module sf_iq_src
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       for (int i = 0; i < SRCS; i++) begin
-        mask_now[e][i] = shadow_q[e][i];
+        mask_now[e][i] = shadow_cur[e][i];
         for (int k = 0; k < NUM_ALU; k++) begin
-          if (link_q[e][i][k]) mask_now[e][i] |= alu_shadow[k];
+          if (link_cur[e][i][k]) mask_now[e][i] |= alu_shadow[k];
         end
         cancel_now[e][i] = |(mask_now[e][i] & cancel_mask);
-        ready_now[e][i]  = ready_q[e][i] && !(|(link_q[e][i] & alu_drop));
+        ready_now[e][i]  = ready_cur[e][i] && !(|(link_cur[e][i] & alu_drop));
       end
     end
   end
@@ -112,7 +131,7 @@ module sf_iq_src
     end
   end
 
-  assign src = src_q;
+  assign src = src_cur;
 
   // ---------------------------------------------------------------------------
   // Producer-entry wakeup
@@ -127,9 +146,9 @@ module sf_iq_src
     for (int e = 0; e < ENTRIES; e++) begin
       for (int i = 0; i < SRCS; i++) begin
         logic [IQ_MAX-1:0] prod_onehot;
-        prod_onehot = IQ_MAX'(prod_valid_q[e][i]) << prod_idx_q[e][i];
+        prod_onehot = IQ_MAX'(prod_valid_cur[e][i]) << prod_idx_cur[e][i];
         for (int k = 0; k < NUM_ALU; k++) begin
-          prod_grant[e][i][k] = SRC_INT[i] && (ALU_IN_B[k] == prod_b_q[e][i]) &&
+          prod_grant[e][i][k] = SRC_INT[i] && (ALU_IN_B[k] == prod_b_cur[e][i]) &&
               |(alu_grant[k] & prod_onehot);
         end
       end
@@ -153,7 +172,7 @@ module sf_iq_src
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      for (int i = 0; i < SRCS; i++) src_now[e][i] = src_q[e][i];
+      for (int i = 0; i < SRCS; i++) src_now[e][i] = src_cur[e][i];
     end
   end
 
@@ -190,16 +209,12 @@ module sf_iq_src
     end else begin
       for (int e = 0; e < ENTRIES; e++) begin
         for (int i = 0; i < SRCS; i++) begin
-          if (write[e]) begin
-            src_q[e][i] <= lane_src[write_lane[e]][i];
-            ready_q[e][i] <= lane_ok[write_lane[e]][i];
-            shadow_q[e][i] <= lane_mask[write_lane[e]][i];
-            prod_valid_q[e][i] <= SRC_INT[i] && lane_src[write_lane[e]][i].valid &&
-                lane_prod_valid[write_lane[e]][i];
-            prod_b_q[e][i] <= lane_prod_b[write_lane[e]][i];
-            prod_idx_q[e][i] <= lane_prod_idx[write_lane[e]][i];
-            link_q[e][i] <= '0;
-          end else if (ready_now[e][i] && !cancel_now[e][i]) begin
+          src_q[e][i]        <= src_cur[e][i];
+          prod_valid_q[e][i] <= prod_valid_cur[e][i];
+          prod_b_q[e][i]     <= prod_b_cur[e][i];
+          prod_idx_q[e][i]   <= prod_idx_cur[e][i];
+          if (ready_now[e][i] && !cancel_now[e][i]) begin
+            ready_q[e][i]  <= 1'b1;
             shadow_q[e][i] <= mask_now[e][i] & ~clear_mask;
             link_q[e][i]   <= '0;
           end else begin
