@@ -395,48 +395,87 @@ module sf_thread_sel
   // ===========================================================================
   // The rank 1 thread takes its fit as far as the slots, lanes, checkpoints,
   // queue inserts, pools and ROB segments that the rank 0 thread's fit
-  // leaves. These are formed for every pair of threads from registers, and
-  // the rank selects one. A serializing op goes alone.
-  logic [NUM_THREADS-1:0][NUM_THREADS-1:0][WIDTH-1:0] after;
-  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take1;
-  logic [NUM_THREADS-1:0][      WIDTH-1:0]            take2;
+  // leaves. What each thread's fit would leave is formed from registers as a
+  // thermometer over the rank 1 use, and rank 0 selects one before every
+  // prefix reads its bit. A serializing op goes alone.
+
+  // rank 0 select, AND-OR over the one-hot rank
+  localparam int USE_SPAN = 1 << NUM_W;
+  localparam int LANE_SPAN = ROOM_MAX + 1;
+
+  typedef logic [USE_SPAN-1:0] use_span_t;
+  typedef logic [LANE_SPAN-1:0] lane_span_t;
+
+  // bit j set while j more fit within the cap
+  function automatic use_span_t left_of(int used, int cap);
+    use_span_t fits;
+    for (int j = 0; j < USE_SPAN; j++) fits[j] = used + j <= cap;
+    return fits;
+  endfunction
+
+  use_span_t  [NUM_THREADS-1:0][NUM_RES-1:0] left_d;
+  lane_span_t [NUM_THREADS-1:0]              lanes_left_d;
+  logic       [NUM_THREADS-1:0][WIDTH-1:0]   slots_left_d;
+  logic       [NUM_THREADS-1:0]              seg_short_d;
+  use_span_t  [    NUM_RES-1:0]              left;
+  lane_span_t                                lanes_left;
+  logic       [      WIDTH-1:0]              slots_left;
+  logic                                      seg_short;
+  logic                                      first_serial;
 
   always_comb begin
     for (int u = 0; u < NUM_THREADS; u++) begin
       num_t [NUM_RES-1:0] first_used;
-      logic               first_seg;
-      first_used = fit_pre_used[u][fit_count[u]];
-      first_seg  = room_t'(fit_count[u]) > tail[u];
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        for (int k = 0; k < WIDTH; k++) begin
-          logic ok;
-          ok = (u != t) && !win_dec[u][0].serial && !win_dec[t][0].serial &&
-               (int'(fit_count[u]) + k < WIDTH) &&
-               (int'(fit_pre_lanes[u][fit_count[u]]) + int'(fit_pre_lanes[t][k+1]) <= WIDTH) &&
-               (int'(first_used[RES_CKPT]) + int'(fit_pre_used[t][k+1][RES_CKPT]) <= CKPT_GROUP);
-          for (int q = 0; q < NUM_QUEUES; q++) begin
-            if (int'(first_used[RES_Q0+q]) + int'(fit_pre_used[t][k+1][RES_Q0+q]) > INS_MAX) begin
-              ok = 1'b0;
-            end
-          end
-          for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
-            if (!holds(pool_room[r], int'(first_used[r]) + int'(fit_pre_used[t][k+1][r]))) begin
-              ok = 1'b0;
-            end
-          end
-          if (k >= int'(tail[t]) && first_seg && !segs_room[1]) ok = 1'b0;
-          after[u][t][k] = ok;
-        end
+      int                 first_lanes;
+      first_used  = fit_pre_used[u][fit_count[u]];
+      first_lanes = int'(fit_pre_lanes[u][fit_count[u]]);
+      left_d[u]   = '0;
+      for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
+        logic [GAP_SPAN:0] above;
+        above = {pool_room[r], 1'b1};
+        left_d[u][r] = use_span_t'(above >> first_used[r]);
       end
+      left_d[u][RES_CKPT] = left_d[u][RES_CKPT] & left_of(int'(first_used[RES_CKPT]), CKPT_GROUP);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        left_d[u][RES_Q0+q] = left_d[u][RES_Q0+q] & left_of(int'(first_used[RES_Q0+q]), INS_MAX);
+      end
+      for (int j = 0; j < LANE_SPAN; j++) lanes_left_d[u][j] = first_lanes + j <= WIDTH;
+      for (int k = 0; k < WIDTH; k++) slots_left_d[u][k] = int'(fit_count[u]) + k < WIDTH;
+      seg_short_d[u] = room_t'(fit_count[u]) > tail[u] && !segs_room[1];
     end
+  end
 
+  always_comb begin
+    left         = '0;
+    lanes_left   = '0;
+    slots_left   = '0;
+    seg_short    = 1'b0;
+    first_serial = 1'b0;
+    for (int u = 0; u < NUM_THREADS; u++) begin
+      left         = left | (left_d[u] & {$bits(left){rank0[u]}});
+      lanes_left   = lanes_left | (lanes_left_d[u] & {LANE_SPAN{rank0[u]}});
+      slots_left   = slots_left | (slots_left_d[u] & {WIDTH{rank0[u]}});
+      seg_short    = seg_short | (seg_short_d[u] && rank0[u]);
+      first_serial = first_serial | (win_dec[u][0].serial && rank0[u]);
+    end
+  end
+
+  logic [NUM_THREADS-1:0][WIDTH-1:0] take1;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] take2;
+
+  always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       take1[t] = fit[t] & shared_ok[t];
-      take2[t] = '0;
-      for (int u = 0; u < NUM_THREADS; u++) begin
-        if (rank0[u]) take2[t] = take2[t] | after[u][t];
+      for (int k = 0; k < WIDTH; k++) begin
+        logic ok;
+        ok = !first_serial && !win_dec[t][0].serial && slots_left[k] &&
+             lanes_left[fit_pre_lanes[t][k+1]];
+        for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
+          if (!left[r][fit_pre_used[t][k+1][r]]) ok = 1'b0;
+        end
+        if (k >= int'(tail[t]) && seg_short) ok = 1'b0;
+        take2[t][k] = ok && take1[t][k];
       end
-      take2[t] = take2[t] & take1[t];
     end
   end
 

@@ -870,7 +870,21 @@ module tb_thread_sel;
         release_take(o, RES_LDC);
         release_take(o, RES_STC);
         for (int q = 0; q < NUM_QUEUES; q++) release_take(o, RES_Q0 + q);
-        if (iq_i.valid[i] && !lane_is_half(i)) tb_error($sformatf("killed slot %0d written into a queue", i));
+
+        // A slot killed in DS may still be sent on its lanes, because the
+        // queues drop it by their own compare of the same kill. It must carry
+        // its own thread and sequence number so that the compare finds it.
+        if (iq_i.valid[i] && !lane_is_half(i)) begin
+          if (int'(iq_i.tid[i]) != o.tid || int'(iq_i.seq[i]) != o.seq)
+            tb_error($sformatf("killed slot %0d sent without its own thread and sequence", i));
+          lane_seen[i] = 1'b1;
+        end
+        if (splits(o.uop.cls)) begin
+          for (int l = 0; l < W; l++) begin
+            if (iq_i.valid[l] && lane_is_half(l) && int'(iq_i.seq[l]) == o.seq &&
+                int'(iq_i.tid[l]) == o.tid && !lane_seen[l]) lane_seen[l] = 1'b1;
+          end
+        end
         continue;
       end
 
