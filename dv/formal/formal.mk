@@ -13,17 +13,21 @@ FORMAL_LIMIT  ?= 300
 # -----------------------------------------------------------------------------
 # Each proof reads rtl/sf_formal.f, which holds every unit file at the sizes of
 # the formal build package, and its own files.f of checkers and harness. The
-# mutant proof reads rtl/sf_main.f instead, because its row runs on the main
-# build.
+# m29 proof reads rtl/sf_main.f instead, because its row runs on the main
+# build. The m47 proofs stay at the formal and reduced sizes, where the segment
+# numbers fill their width, because at the main sizes the induction stops on
+# numbers past the last segment.
 FORMAL_TASKS  := freelist:heads freelist:counts freelist:free freelist:occ freelist:cover \
                  iq_pick:prove iq_pick:cover \
-                 cfg:bmc cfg:cover replay_m29:prove
+                 cfg:bmc cfg:cover replay_m29:prove rob_m47:prove rob_m47:retire \
+                 rob_segs:bmc rob_segs:cover
 
 # The counts task of CI assumes the heads property, because a pop leaves the
 # count alone and so holds only for a free head. Unbounded proofs of the heads,
 # the free totals and the counts without that assumption run outside CI with a
-# longer limit.
-FORMAL_FULL_TASKS := freelist:heads_pdr freelist:free_pdr freelist:counts_pdr
+# longer limit, and so do the m47 proofs at the sizes of the reduced build.
+FORMAL_FULL_TASKS := freelist:heads_pdr freelist:free_pdr freelist:counts_pdr \
+                     rob_m47:prove_small rob_m47:retire_small
 FORMAL_FULL_LIMIT ?= 1200
 
 FORMAL_TARGETS      := $(addprefix formal-,$(subst :,-,$(FORMAL_TASKS)))
@@ -40,7 +44,8 @@ formal-full: $(FORMAL_FULL_TARGETS)
 # A task passes only on sby's PASS. A bounded task names its depth, read from
 # its own .sby file, so the log says how far it holds. A proof named after a
 # mutant row (replay_m29) runs on a copy of the sources that also holds the
-# mutated module, renamed with the suffix _mutant.
+# mutated module, renamed with the suffix _mutant. The module is the one of
+# the row's file, a submodule of the row's unit when the fault sits there.
 $(FORMAL_TARGETS) $(FORMAL_FULL_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@proof=$$(echo $* | sed 's/-.*$$//'); task=$$(echo $* | sed "s/^$$proof-//"); \
@@ -50,7 +55,7 @@ $(FORMAL_TARGETS) $(FORMAL_FULL_TARGETS): formal-%:
 	  case $$proof in *_m[0-9]*) \
 	    src=$(FORMAL_DIR)/$*-src; rm -rf $$src; mkdir -p $$src/dv $$src/mutant; \
 	    cp -r rtl $$src/; cp -r dv/formal $$src/dv/; \
-	    python3 scripts/mutants_ops.py copy dv/mutants/mutants.tsv $${proof##*_} $$src/mutant || exit 1;; \
+	    python3 dv/formal/mutant_copy.py dv/mutants/mutants.tsv $${proof##*_} $$src/mutant || exit 1;; \
 	  esac; \
 	  (cd $$src && TMPDIR=/tmp timeout $(FORMAL_LIMIT) $(SBY) -f -d $(abspath $(FORMAL_DIR))/$* \
 	    $$sby_file $$task) > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \

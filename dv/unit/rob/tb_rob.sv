@@ -165,6 +165,7 @@ module tb_rob;
   int          n_table_checks;
   int          n_commit_checks;
   int          n_reuse;
+  int          n_branch_kills;
 
   function automatic void fail(string msg);
     errors++;
@@ -1317,6 +1318,16 @@ module tb_rob;
       end
     end
 
+    // A branch kill starts behind a branch that has not retired, so its
+    // thread still holds a segment. The head offset of a thread without one
+    // is never read, which the equivalence proof of row m47 relies on.
+    for (int t = 0; t < T_N; t++) begin
+      if (kill.valid[t] && dut.kill_branch[t]) begin
+        n_branch_kills++;
+        if (!dut.has_seg[t]) fail($sformatf("branch kill of t%0d, which holds no segment", t));
+      end
+    end
+
     // progress bound on hold
     for (int t = 0; t < T_N; t++) begin
       if (recov.hold[t]) hold_len[t]++;
@@ -2152,6 +2163,7 @@ module tb_rob;
       if (n_stale == 0) fail("no stale completion was sent");
       if (n_wide_in_walk == 0) fail("no retire wider than the reserved width during a walk");
       if (n_table_checks == 0 || n_commit_checks == 0) fail("no recovery was checked");
+      if (n_branch_kills == 0) fail("no branch kill was checked");
     end
     if (test_name == "r4" && n_kill_in_walk == 0) fail("R4: the second kill missed the walk");
     if (test_name == "r10" && n_kill_in_undo == 0)
