@@ -52,6 +52,10 @@ class sf_tb_cfg;
   bit     steer_miss     = 1'b0;            // loads flushed in the next cycle miss
   int     expect_miss_flush = 0;
   int     expect_move_ckpt  = 0;
+  bit     resp_in_kill   = 1'b0;            // a load killed in its response cycle is still answered
+  int     expect_resp_in_kill = 0;
+  int     div_reject     = 0;               // permille of divider reports rejected by an idle divider
+  int     expect_div_rejects  = 0;          // rejects each divider must give
   bit     retire_walk    = 1'b0;            // threads 0 and 1 hold loads for retire walk rounds
   int     expect_rounds  = 0;
   int     wait_trace     = -1;              // thread whose rename wait cycles are printed
@@ -121,6 +125,10 @@ class sf_tb_cfg;
     steer_miss     = $test$plusargs("steer_miss");
     void'($value$plusargs("expect_miss_flush=%d", expect_miss_flush));
     void'($value$plusargs("expect_move_ckpt=%d", expect_move_ckpt));
+    resp_in_kill   = $test$plusargs("resp_in_kill");
+    void'($value$plusargs("expect_resp_in_kill=%d", expect_resp_in_kill));
+    void'($value$plusargs("div_reject=%d", div_reject));
+    void'($value$plusargs("expect_div_rejects=%d", expect_div_rejects));
     retire_walk    = $test$plusargs("retire_walk");
     void'($value$plusargs("expect_rounds=%d", expect_rounds));
     void'($value$plusargs("wait_trace=%d", wait_trace));

@@ -187,7 +187,9 @@ class sf_tb_env;
 
   // Limits in force for the wait monitor. The reconfiguration class starts
   // from the even shares and does not see the set-up partition, so the lower
-  // limit and the higher reserve of the two are taken.
+  // limit and the higher reserve of the two are taken. While a lowered limit
+  // leaves the integer free list short of the limits in force, rename may
+  // wait for a free register, so no integer room is judged then.
   function void follow_limits();
     if (!reconfig.enabled) return;
     for (int t = 0; t < NUM_THREADS; t++)
@@ -196,6 +198,7 @@ class sf_tb_env;
                           reconfig.live_limit[t][r] : limit[t][r];
         int reserve_now = (reconfig.live_reserve[t][r] > reserve[t][r]) ?
                           reconfig.live_reserve[t][r] : reserve[t][r];
+        if (reconfig.pool_short && r == 1) limit_now = 0;
         if (starve.limit[t][r] != limit_now) starve.set_limit(t, r, limit_now);
         if (starve.reserve[t][r] != reserve_now) starve.set_reserve(t, r, reserve_now);
       end
@@ -629,6 +632,17 @@ class sf_tb_env;
              units.miss_flush_cycles);
     for (int t = 0; t < NUM_THREADS; t++) moves += sfm_moves_across_mispredict(t);
     $display("MEASURE %s %s moves_across_mispredict %0d", cfg.test_name, build, moves);
+    $display("MEASURE %s %s killed_load_responses %0d", cfg.test_name, build,
+             units.kill_responses);
+    $display("MEASURE %s %s divider_rejects int %0d fp %0d reissued %0d", cfg.test_name, build,
+             units.rejects_of[0], units.rejects_of[1], units.div_reissues);
+    if (units.kill_responses < cfg.expect_resp_in_kill)
+      tb_error($sformatf("a load was answered in the cycle of its kill %0d times, %0d needed",
+                         units.kill_responses, cfg.expect_resp_in_kill));
+    for (int k = 0; k < 2; k++)
+      if (units.rejects_of[k] < cfg.expect_div_rejects)
+        tb_error($sformatf("the %s divider rejected %0d divides, %0d needed", k ? "FP" : "integer",
+                           units.rejects_of[k], cfg.expect_div_rejects));
     if (units.miss_flush_cycles < cfg.expect_miss_flush)
       tb_error($sformatf("a load miss met its own flush %0d times, %0d needed",
                          units.miss_flush_cycles, cfg.expect_miss_flush));

@@ -49,6 +49,11 @@ class sf_tb_exec;
   longint          bank_conflicts;
   longint          div_accepts;
   longint          div_rejects;
+  longint          rejects_of [2];
+  longint          div_reissues;
+  longint          div_taken_until [2];
+  longint          div_owed [int];
+  longint          kill_responses;
   longint          excs_planted;
 
   // Kill steering
@@ -90,6 +95,11 @@ class sf_tb_exec;
     bank_conflicts = 0;
     div_accepts    = 0;
     div_rejects    = 0;
+    rejects_of     = '{0, 0};
+    div_reissues   = 0;
+    div_taken_until = '{-1, -1};
+    div_owed.delete();
+    kill_responses = 0;
     excs_planted   = 0;
     steer_delay        = -1;
     probe_tid          = -1;
@@ -194,6 +204,10 @@ class sf_tb_exec;
 
         // The load's shadow kill and its own kill meet in this cycle
         if (op.missed && op.miss_cycle == tb_cycle - 1) miss_flush_cycles++;
+
+        if (cfg.resp_in_kill && op.cls inside {OC_LOAD, OC_AMO} && !op.missed &&
+            tb_cycle == op.issued + 3)
+          respond_in_kill(op);
       end else begin
         if (shadow_killed(op)) stale_shadow++;
         keep.push_back(op);
@@ -202,6 +216,7 @@ class sf_tb_exec;
     ops = keep;
 
     count_kills();
+    follow_rejects();
 
     // New packets
     new_branches.delete();
@@ -233,7 +248,7 @@ class sf_tb_exec;
       if (!done && op.cls inside {OC_LOAD, OC_AMO} && !op.missed && tb_cycle == op.issued + 3)
         load_response(op, done);
       if (!done && op.missed && !op.held && op.refill_at <= tb_cycle &&
-          refills < NUM_LD_PORTS) begin
+          refills < NUM_LD_PORTS && !cfg.state.refill_hold[op.tid]) begin
         refill(op, refills);
         refills++;
         done = 1'b1;
@@ -281,6 +296,10 @@ class sf_tb_exec;
     end
 
     issues++;
+    if (op.cls inside {OC_DIV, OC_FDIV} && div_owed.exists(sf_tb_lsq::key(op.tid, int'(op.seq)))) begin
+      div_owed.delete(sf_tb_lsq::key(op.tid, int'(op.seq)));
+      div_reissues++;
+    end
     if (cfg.verbose)
       $display("[tb] cycle %0d: port %0d issues thread %0d seq %0d class %s dst %0d shadow %b",
                tb_cycle, p, op.tid, op.seq, op.cls.name(), k.dst.tag.preg, op.shadow);
@@ -490,6 +509,9 @@ class sf_tb_exec;
 
   // Reached the divider in S+1 and reports in S+2. A divide accepted in S
   // holds the divider until S+L.
+  //
+  // With +div_reject an idle divider is now and then taken by another user
+  // for a few cycles, which the engine cannot see, and rejects meanwhile.
   function void divider_report(sf_tb_op op, output bit done);
     bit fp   = (op.cls == OC_FDIV);
     bit busy = fp ? (fdiv_busy != null && op.issued < fdiv_free_at)
@@ -497,13 +519,20 @@ class sf_tb_exec;
     int lat;
 
     done = 1'b0;
+    if (!busy && cfg.div_reject > 0) begin
+      if (div_taken_until[fp] < tb_cycle && chance(cfg.div_reject))
+        div_taken_until[fp] = tb_cycle + $urandom_range(8, 1);
+      busy = div_taken_until[fp] >= tb_cycle;
+    end
     if (cfg.verbose)
       $display("[tb] cycle %0d: divider %s seq %0d", tb_cycle, busy ? "rejects" : "accepts",
                op.seq);
     if (busy) begin
       div_rejects++;
+      rejects_of[fp]++;
       if (fp) vif.fdiv_rej = 1'b1;
       else vif.div_rej = 1'b1;
+      div_owed[sf_tb_lsq::key(op.tid, int'(op.seq))] = tb_cycle;
       sfm_cancel(op.id);
       done = 1'b1;
       return;
@@ -527,9 +556,43 @@ class sf_tb_exec;
     op.done_at  = op.issued + lat;
   endfunction
 
+  // A rejected divide is issued again unless a kill removes it
+  localparam int REISSUE_BOUND = 2048;
+
+  function void follow_rejects();
+    int keys [$];
+    foreach (div_owed[k]) begin
+      int   tid = k / 1024;
+      seq_t seq = seq_t'(k % 1024);
+      if (vif.kill_valid[tid] && seq_at_or_after(seq, vif.kill_seq[tid])) keys.push_back(k);
+      else if (tb_cycle - div_owed[k] > REISSUE_BOUND) begin
+        tb_error($sformatf("divide thread %0d seq %0d rejected in cycle %0d was not issued again",
+                           tid, seq, div_owed[k]));
+        keys.push_back(k);
+      end
+    end
+    foreach (keys[i]) div_owed.delete(keys[i]);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Loads
   // ---------------------------------------------------------------------------
+  // A load killed in the cycle of its response is answered as a miss, as a
+  // load-store queue that sees the kill only afterwards would. The engine
+  // must ignore the response and replay nothing.
+  function void respond_in_kill(sf_tb_op op);
+    int lane = ld_lane(op.port);
+    if (lane < 0) return;
+    kill_responses++;
+    vif.ld_resp_valid[lane] = 1'b1;
+    vif.ld_resp_kind[lane]  = LR_MISS;
+    vif.ld_resp_tid[lane]   = tid_t'(op.tid);
+    vif.ld_resp_rob[lane]   = op.rob;
+    if (cfg.verbose)
+      $display("[tb] cycle %0d: killed load seq %0d answered as a miss on lane %0d", tb_cycle,
+               op.seq, lane);
+  endfunction
+
   function void load_response(sf_tb_op op, output bit done);
     int lane = ld_lane(op.port);
     int roll = $urandom_range(999, 0);

@@ -47,8 +47,9 @@ class sf_tb_reconfig;
   localparam int          REQ_OFFLINE     = 16;
   localparam int          REQ_OFFLINE_ACK = 24;
 
-  localparam int RES_ROB  = 0;
-  localparam int RES_IREG = 1;
+  localparam int RES_ROB   = 0;
+  localparam int RES_IREG  = 1;
+  localparam int RES_QUEUE = 6;
 
   localparam int REPORT_NONE     = 0;
   localparam int REPORT_REQUIRED = 1;
@@ -187,6 +188,13 @@ class sf_tb_reconfig;
   int              stops_offline;
   int              status_reads;
   int              busy_seen;
+  int              park_thread = 1;
+  int              park_bound  = 400;
+  longint          kill_seen_at;
+  int              fill_target;
+  int              fill_peak;
+  int              sweep_order [NUM_THREADS];
+  bit              pool_short;
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_apb apb);
     this.vif   = vif;
@@ -204,6 +212,9 @@ class sf_tb_reconfig;
     void'($value$plusargs("return_weight=%d", return_weight));
     void'($value$plusargs("return_steps=%d", return_steps));
     void'($value$plusargs("mix_exact_min=%d", mix_exact_min));
+    void'($value$plusargs("park_thread=%d", park_thread));
+    void'($value$plusargs("park_bound=%d", park_bound));
+    void'($value$plusargs("fill_target=%d", fill_target));
     foreach (worst[k]) begin
       worst[k]       = -1;
       worst_share[k] = 1.0e9;
@@ -230,6 +241,9 @@ class sf_tb_reconfig;
     mode_effect = -1;
     mode_write  = null;
     mode_stops  = '0;
+    kill_seen_at = -1;
+    fill_peak    = 0;
+    pool_short   = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       park_level[t]    = 1'b0;
       offline_level[t] = 1'b0;
@@ -1328,6 +1342,196 @@ class sf_tb_reconfig;
     endcase
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Park with ops staged
+  // ---------------------------------------------------------------------------
+  // One park in drain mode for the thread-state stall reason. The request
+  // goes out in a cycle in which in_ready is low, and in_ready must still be
+  // low in the cycle after, with no kill of the thread in between. Staging
+  // then holds more than a group when the last ACTIVE cycle begins, rename
+  // takes at most a group in it, and a STOPPING thread takes none, so ops
+  // stay staged up to the flush kill.
+  function void run_stall_park();
+    int t = park_thread;
+
+    if (vif.kill_valid[t] && phase == 0) kill_seen_at = tb_cycle;
+    case (phase)
+      0: begin
+        if (step_count == 0) begin
+          apb.push(1'b1, CTRL_ADDR, 32'h0);
+          apb.push(1'b1, BOUND_ADDR, 32'(park_bound));
+          step_count = 1;
+        end
+        if (tb_cycle < wait_until || !apb.idle() || vif.in_ready[t] || vif.kill_valid[t] ||
+            (kill_seen_at >= 0 && tb_cycle - kill_seen_at < 4))
+          return;
+        request_park(t);
+        state.stop_at[t] = tb_cycle;
+        phase = 1;
+      end
+      1: begin
+        if (tb_cycle == state.stop_at[t] + 1)
+          state.stop_staged[t] = !vif.in_ready[t] && !vif.kill_valid[t];
+        if (vif.kill_valid[t] && state.stop_kill_at[t] < 0) begin
+          state.stop_kill_at[t] = tb_cycle;
+          state.stop_report[t]  = vif.trap_valid[t] && vif.trap_kind[t] == TRAP_PARK;
+        end
+        if (vif.kill_valid[t] && tb_cycle == state.stop_kill_at[t])
+          $display("MEASURE %s %s thread%0d_stop request %0d kill %0d resume_seq %0d in_flight %0d",
+                   cfg.test_name, EDGE_BUILD ? "edge" : "main", t, state.stop_at[t], tb_cycle,
+                   vif.kill_seq[t], state.accepted[t] - state.retired[t]);
+        if (!vif.park_ack[t]) return;
+        end_change(current);
+        if (sfm_ctl_stop_pending(t))
+          tb_error($sformatf("thread %0d parked without its park trap report", t));
+        wait_until = tb_cycle + 300;
+        phase      = 2;
+      end
+      2: begin
+        if (vif.in_ready[t]) tb_error($sformatf("in_ready[%0d] high while parked", t));
+        if (tb_cycle < wait_until) return;
+        request_unpark(t);
+        current = begin_change(CH_UNPARK, NUM_THREADS'(1) << t);
+        phase   = 3;
+      end
+      3: begin
+        if (vif.park_ack[t]) return;
+        end_change(current);
+        finished = 1'b1;
+        phase    = 9;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Integer pool run empty while a thread is parked
+  // ---------------------------------------------------------------------------
+  // The limits in force always fit the pools, and a parked thread holds no
+  // speculative register. Thread 0 first fills a wide integer limit, and an
+  // apply then gives most of that limit to threads 1 and 2 while thread 0
+  // still holds its registers beyond its lowered limit. Its refills are held
+  // back meanwhile, as by a slow memory, so it keeps them. The two threads
+  // then rename until the free list is empty. Thread 0 gets a wide share of
+  // the integer registers and queues only, and keeps an even share of the
+  // ROB and the credits, so that the other two find room for their ops. The
+  // hold stays well inside the replay checker's bound of 2,048 cycles for
+  // the reissue of a cancelled op.
+  localparam int POOL_SWEEP = 1200;
+  localparam int FILL_WAIT  = 6000;
+
+  function void write_share(int r, int wide, int narrow);
+    for (int t = 0; t < NUM_THREADS; t++) write_limit(t, r, (t == wide) ? pool(r) - 3 * narrow : narrow);
+  endfunction
+
+  function void run_pool_empty();
+    int parked = NUM_THREADS - 1;
+
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (NUM_THREADS < 4 || cfg.mode < 4) begin
+          tb_error("the pool scenario needs four threads");
+          finished = 1'b1;
+          return;
+        end
+        request_park(parked);
+        phase = 1;
+      end
+      1: begin
+        if (!vif.park_ack[parked]) return;
+        end_change(current);
+
+        // Thread 0 takes nearly all integer registers and queue entries
+        for (int r = 0; r < NUM_RES; r++)
+          if (r == RES_IREG || r >= RES_QUEUE) write_share(r, 0, FLOOR[r]);
+        apply_and_check();
+        if (fill_target == 0) fill_target = pool(RES_IREG) * 2 / 5;
+        wait_until = tb_cycle + FILL_WAIT;
+        phase      = 2;
+      end
+      2: begin
+        // Thread 0 fills its integer limit
+        if (poll == null) begin
+          if (!apb.idle()) return;
+          poll = apb.read(OCC_BASE + 4 * RES_IREG);
+          return;
+        end
+        if (!poll.done) return;
+        if (int'(poll.rdata) > fill_peak) fill_peak = int'(poll.rdata);
+        poll = null;
+        if (fill_peak < fill_target) begin
+          if (tb_cycle < wait_until) return;
+          tb_error($sformatf("thread 0 held at most %0d integer registers, %0d needed", fill_peak,
+                             fill_target));
+          finished = 1'b1;
+          return;
+        end
+
+        // Most of the room moves to the threads between 0 and the parked one
+        for (int r = 0; r < NUM_RES; r++) begin
+          int narrow = FLOOR[r] > 0 ? FLOOR[r] : 2;
+          int takers = NUM_THREADS - 2;
+          int left   = pool(r) - 2 * narrow;
+          for (int t = 0; t < NUM_THREADS; t++) begin
+            if (t == 0 || t == parked) begin
+              write_limit(t, r, narrow);
+            end else begin
+              write_limit(t, r, left / takers);
+              left   -= left / takers;
+              takers -= 1;
+            end
+          end
+        end
+        apply_and_check();
+        pool_short = 1'b1;
+        state.refill_hold[0] = 1'b1;
+        for (int i = 0; i < NUM_THREADS; i++) sweep_order[i] = (i + 1) % NUM_THREADS;
+        occ_prev     = 0;
+        occ_samples  = 0;
+        wait_until   = tb_cycle + POOL_SWEEP;
+        phase        = 3;
+      end
+      3: begin
+        if (vif.in_ready[parked]) tb_error("in_ready of the parked thread is high");
+
+        // One sweep reads thread 0 last, because it only shrinks
+        if (poll == null) begin
+          if (last != null && !last.done) return;
+          poll = apb.read(OCC_BASE + THREAD_STRIDE * sweep_order[occ_prev] + 4 * RES_IREG);
+        end else if (poll.done) begin
+          int t = sweep_order[occ_prev];
+          occ_samples += int'(poll.rdata);
+          if (t == parked && poll.rdata != 0)
+            tb_error($sformatf("parked thread holds %0d speculative integer registers", poll.rdata));
+          if (t != 0 && t != parked && int'(poll.rdata) > live_limit[t][RES_IREG])
+            tb_error($sformatf("thread %0d holds %0d integer registers, its limit is %0d", t,
+                               poll.rdata, live_limit[t][RES_IREG]));
+          occ_prev++;
+          poll = null;
+          if (occ_prev == NUM_THREADS) begin
+            if (occ_samples > occ_max_sum) occ_max_sum = occ_samples;
+            occ_samples = 0;
+            occ_prev    = 0;
+          end
+        end
+        if (tb_cycle < wait_until || poll != null) return;
+        state.refill_hold[0] = 1'b0;
+        request_unpark(parked);
+        current = begin_change(CH_UNPARK, NUM_THREADS'(1) << parked);
+        phase   = 4;
+      end
+      4: begin
+        if (vif.park_ack[parked]) return;
+        end_change(current);
+        pool_short = 1'b0;
+        finished   = 1'b1;
+        phase      = 9;
+      end
+      default: ;
+    endcase
+  endfunction
+
   // The first counterexample of the model: a thread asked offline and then
   // to park instead, while its stop is under way. Depending on how fast the
   // stop goes, the thread parks with its registers or goes fully offline and
@@ -1719,6 +1923,8 @@ class sf_tb_reconfig;
       "offline_park":   run_offline_to_park();
       "offline_hold_park": run_offline_hold_park();
       "status":         run_status();
+      "stall_park":     run_stall_park();
+      "pool_empty":     run_pool_empty();
       default: begin
         tb_error($sformatf("unknown reconfiguration scenario '%s'", scenario));
         finished = 1'b1;
@@ -1806,6 +2012,13 @@ class sf_tb_reconfig;
     if (scenario == "pool")
       $display("MEASURE %s %s active_int_occupancy_max %0d of %0d", cfg.test_name, build,
                occ_max_sum, pool(RES_IREG));
+    if (scenario == "pool_empty") begin
+      $display("MEASURE %s %s donor_int_occupancy_max %0d int_occupancy_sweep_max %0d of %0d",
+               cfg.test_name, build, fill_peak, occ_max_sum, pool(RES_IREG));
+      if (finished && occ_max_sum < pool(RES_IREG))
+        tb_error($sformatf("the integer occupancy summed to at most %0d of %0d, so the free list never ran empty",
+                           occ_max_sum, pool(RES_IREG)));
+    end
     if (scenario == "fence" && ports_fenced == 0) tb_error("no port was fenced");
     if (scenario == "offline_park")
       $display("MEASURE %s %s stops_parked_with_registers %0d stops_through_offline %0d thread_state_samples %0d",

@@ -16,6 +16,9 @@
 //                    every cycle
 //   every thread     no recovery reason without a kill, no thread-state
 //                    reason while the thread stays ACTIVE
+//   parked thread    parked with ops staged, so the thread-state reason
+//                    counts in every cycle from its first STOPPING cycle up
+//                    to its flush kill
 class sf_tb_stall;
 
   localparam logic [11:0] COUNTER_BASE  = 12'h800;
@@ -44,6 +47,11 @@ class sf_tb_stall;
 
   // Cycles after the set-up before the first read, so lowered limits hold
   localparam int          LIMIT_SETTLE  = 200;
+
+  // A request acts in the second cycle after it, and the ends of a stop are
+  // judged within this many cycles
+  localparam int          STOP_DELAY    = 2;
+  localparam int          STOP_SLACK    = 2;
 
   virtual sf_tb_if vif;
   sf_tb_cfg        cfg;
@@ -180,7 +188,8 @@ class sf_tb_stall;
       if (kills_at_second == 0 && count[R_RECOVERY] != 0)
         tb_error($sformatf("thread %0d counted %0d recovery stalls with no kill since reset",
                            t, count[R_RECOVERY]));
-      if (count[R_STATE] != 0)
+      if (cfg.state.stop_at[t] >= 0) check_stop(t, count);
+      else if (count[R_STATE] != 0)
         tb_error($sformatf("thread %0d counted %0d thread-state stalls while ACTIVE", t,
                            count[R_STATE]));
 
@@ -199,6 +208,32 @@ class sf_tb_stall;
         default:     check_held(t, expect_reason[t], count, span);
       endcase
     end
+  endfunction
+
+  function void check_stop(int t, longint count [REASONS+1]);
+    longint stop_at  = cfg.state.stop_at[t];
+    longint kill_at  = cfg.state.stop_kill_at[t];
+    longint expected = kill_at - (stop_at + STOP_DELAY) + 1;
+
+    if (kill_at < 0 || !cfg.state.stop_report[t]) begin
+      tb_error($sformatf("the stop of thread %0d did not end in a park flush", t));
+      return;
+    end
+    if (!cfg.state.stop_staged[t]) begin
+      tb_error($sformatf("in_ready[%0d] was high in the last ACTIVE cycle, so staging may have been empty",
+                         t));
+      return;
+    end
+    if (stop_at <= first[t][R_STATE].done_cycle ||
+        kill_at + 2 > second[t][R_STATE].done_cycle - 1) begin
+      tb_error($sformatf("the stop of thread %0d does not lie between its counter reads", t));
+      return;
+    end
+    $display("MEASURE %s %s thread%0d_stop_cycles %0d thread_state_stalls %0d", cfg.test_name,
+             EDGE_BUILD ? "edge" : "main", t, expected, count[R_STATE]);
+    if (count[R_STATE] < expected - STOP_SLACK || count[R_STATE] > expected + STOP_SLACK)
+      tb_error($sformatf("thread %0d counted %0d thread-state stalls in a stop of %0d cycles with ops staged",
+                         t, count[R_STATE], expected));
   endfunction
 
   // Nothing staged, so the thread never had more ops than slots

@@ -20,6 +20,12 @@
 //                its branch resolution two cycles ahead
 //   mix_at       last cycle with a mispredict kill and an exception kill
 //                of another thread
+//   stop_at      cycle in which a park request of the thread went out, -1
+//                for none
+//   stop_kill_at cycle of the first kill of the thread after it
+//   stop_staged  staging held ops in the thread's last ACTIVE cycle
+//   stop_report  that kill came with the park trap report
+//   refill_hold  refills of the thread's load misses are held back
 //
 // restart() starts a thread's program again from its first op with every
 // register zero, as the engine does when the thread comes online. Call it
@@ -39,6 +45,11 @@ class sf_tb_state;
   longint steer_kill_at;
   longint mix_at;
   longint mispredict_due [NUM_THREADS];
+  longint stop_at        [NUM_THREADS];
+  longint stop_kill_at   [NUM_THREADS];
+  bit     stop_staged    [NUM_THREADS];
+  bit     stop_report    [NUM_THREADS];
+  bit     refill_hold    [NUM_THREADS];
 
   function void reset();
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -49,6 +60,11 @@ class sf_tb_state;
       hold[t]        = 1'b0;
       may_accept[t]  = (t == 0);
       mispredict_due[t] = -1;
+      stop_at[t]        = -1;
+      stop_kill_at[t]   = -1;
+      stop_staged[t]    = 1'b0;
+      stop_report[t]    = 1'b0;
+      refill_hold[t]    = 1'b0;
     end
     config_done   = 1'b0;
     steer_kill_at = -1;
