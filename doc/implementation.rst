@@ -204,6 +204,9 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_thread_sel``  ddb876b  189,282  11,636  605.4       89.8       578.0       690.5
 ``sf_rob``         4b53083  580,102  28,707  -630.7      -1,428.3   -79.5       -405.2
 ``sf_rob``         2b6bc76  586,975  28,693  -1,063.5    -1,553.2   -105.2      -389.3
+``sf_thread_sel``  1dd070d  153,226  11,636  478.7       97.5       623.8       724.4
+``sf_iq``          937a3f2  448,419  22,911  -14.2       218.9      -49.5       274.9
+``sf_iq``          2292503  459,997  23,343  403.8       237.1      374.3       257.2
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 The table below names the target and the RTL revision of each figure above,
@@ -247,6 +250,9 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_thread_sel``  ``make synth-thread_sel``             ddb876b  1,506 s    97 s
 ``sf_rob``         ``make synth-rob``                    4b53083  3,192 s    210 s
 ``sf_rob``         ``make synth-rob``                    2b6bc76  572 s      152 s
+``sf_thread_sel``  ``make synth-thread_sel``             1dd070d  1,874 s    109 s
+``sf_iq``          ``make synth-iq``                     937a3f2  1,238 s    207 s
+``sf_iq``          ``make synth-iq``                     2292503  495 s      197 s
 =================  ====================================  =======  =========  ======
 
 The run of ``sf_thread_sel`` at d95966f used four cores (``SYN_CORES=4``)
@@ -276,17 +282,22 @@ by the pools with room for two whole groups, which failed the top-level test
 Revision ddb876b puts the pool sums of the pair back into the rank 1 limits
 and keeps the two other changes, which leave the unit's behaviour unchanged
 in every unit test. The sums of the pair take 77,284 cells in the top module
-against 39,486 without them. The table below gives the cells of each
-submodule.
+against 39,486 without them. Revision 1dd070d gives the same limits without
+a sum for each pair. What the whole fit of each thread would leave in every
+pool, queue and slot count is formed from registers as a thermometer, rank
+0 selects one set of thermometers, and each prefix of the second thread
+reads one bit per resource. The unit falls to 153,226 cells, with every
+group positive, and its unit tests give the same counts as ddb876b, log for
+log. The table below gives the cells of each submodule.
 
-=========================  =========  ========  ========  ========
-Submodule                  Instances  d95966f   2d94069   ddb876b
-=========================  =========  ========  ========  ========
-``sf_thread_sel``          1          91,000    39,486    77,284
-``sf_thread_sel_stage``    4          90,092    56,569    57,349
-``sf_thread_sel_fit``      4          50,380    51,204    51,204
-``sf_thread_sel_prio``     1          in top    3,445     3,445
-=========================  =========  ========  ========  ========
+=========================  =========  ========  ========  ========  ========
+Submodule                  Instances  d95966f   2d94069   ddb876b   1dd070d
+=========================  =========  ========  ========  ========  ========
+``sf_thread_sel``          1          91,000    39,486    77,284    42,136
+``sf_thread_sel_stage``    4          90,092    56,569    57,349    56,441
+``sf_thread_sel_fit``      4          50,380    51,204    51,204    51,204
+``sf_thread_sel_prio``     1          in top    3,445     3,445     3,445
+=========================  =========  ========  ========  ========  ========
 
 The figures of d95966f for the stage and the fit come from runs of each
 module alone (``make synth-unit``), and its top module is the remainder of
@@ -309,6 +320,31 @@ slew at the pin), and the worst reg-to-reg path runs from the kill
 deep. The committed tables of the four threads are still mapped once each,
 because the indexed clear of a table leaves internal names that the merge
 step does not renumber.
+
+Revision 937a3f2 holds the dispatch group of the queues for a cycle
+(section 7.1). Its queues took the current-state select of every entry
+from the registered lane write enables, which fan out through six buffer
+levels to each entry and into the free-entry search, so ``sf_iq`` missed by
+14.2 ps reg-to-reg and 49.5 ps reg-to-out. Revision 2292503 registers the
+write and the lane of each entry in DS, so each select is driven by a flop
+of its own entry, and every group meets again. The timing of both runs
+names the flops of the entry state by their new names (``valid_r`` and
+``issued_r``), and the run of 2292503 was timed again with those names
+after its first timing step had stopped on the old ones.
+
+A second restructure of ``sf_rob`` was built and not kept. It marked the
+ops that dispatch in a kill cycle killed one cycle later inside each bank,
+decoded the bank selects once, formed the walker's tail room and hold from
+registers, counted the walker's load and store credits a cycle late and
+cleared the committed tables by per-row compares, which lets the four tables
+merge. ``make synth-rob`` gave 570,297 cells and -315.7 ps reg-to-reg,
+-52.4 ps in-to-reg, -676.4 ps reg-to-out and -12.5 ps in-to-out. The
+change put one more cycle between a refill and its trap, which moved
+``mt_kill_mix``, ``mt_reserve``, ``reconf_rand_off_flush``, ``reconf_mix``
+and ``reconf_rand_off_drain`` past their checks, so ``sf_rob`` stays at
+revision 2b6bc76. Its worst reg-to-out path then ran from the segment
+owners through the branch-entry read into ``recov_res_valid``, because each
+bank gated its branch select with ``br_cpl_valid`` (401 loads).
 
 At revision adc27bd the worst path of ``sf_thread_sel`` starts at the
 allowance input (``allow_allow``), runs through the first and second slot
@@ -531,8 +567,15 @@ and the rank 1 limits are formed for every pair of threads.
 6 Wakeup-Select Loop
 ====================
 
-The wakeup-select loop of ``sf_iq`` closes at 400 MHz with 957.1 ps of
-slack at revision 7bfafa4 (``make synth-iq``), from a ready flop of INT_A to
+The wakeup-select loop of ``sf_iq`` closes at 400 MHz with 911.7 ps of
+slack at revision 2292503 (``make synth-iq``), into the ready flops of the
+first two integer queues (941.1 ps into the third). Holding the dispatch
+group for a cycle puts one multiplexer ahead of the first step of the loop,
+selected by a flop of the entry. At revision 937a3f2, with the select
+formed from the lane write enables, the loop itself closed with 934.6 ps,
+but the path from those enables into the ready flops missed by 14.2 ps.
+The loop closed with 957.1 ps of
+slack at revision 7bfafa4, from a ready flop of INT_A to
 a ready flop of INT_A, after the split into source banks and issue modules.
 At revision 040c6f6 it closed with 1,255.8 ps of slack. Its worst path starts at a ready
 flop of the first integer queue, goes through the picker of its first port
@@ -585,7 +628,79 @@ why the earlier engine runs did not finish. The hook now runs the size-based
 pass itself with the flow's threshold and marks the unit after it, so each
 part keeps the same submodules as a run of the unit alone.
 
-Both builds now have a whole-engine figure, on the RTL of revision ffcd817
+The latest run of both builds is of revision f837670, whose RTL is that of
+2b6bc76 (``make synth`` and ``make synth-edge``, two parts at a time, a limit
+of 3,600 s each, at a load average of 10 to 22). The edge build meets 400
+MHz in every group. The main build misses by 1,049.1 ps, and its worst path
+leaves ``sf_rat``. The table below gives the whole engine of each build.
+
+==================================  ===========  ===========
+Figure                              Main         Edge
+==================================  ===========  ===========
+Cells                               1,956,020    844,298
+Flops                               106,892      55,311
+Worst setup slack                   -1,049.1 ps  +66.4 ps
+Reg-to-reg                          -1,049.1 ps  +66.4 ps
+In-to-reg                           +45.3 ps     +221.9 ps
+Reg-to-out                          +606.2 ps    +830.1 ps
+Worst hold slack, ideal clocks      +73.8 ps     +73.8 ps
+Move-elimination count path         +626.3 ps    not present
+Synthesis of the parts, summed      6,930 s      2,532 s
+Engine timing                       858 s        418 s
+==================================  ===========  ===========
+
+The parts of the main build ended 4,490 s after the start. The engine
+timing of the main build was started by hand 33 minutes later, when the
+machine had the memory for it, because a layout run held 10 GB, so the
+wall-clock time of 7,418 s in its report overstates the run. The edge build
+took 2,119 s in all. The table below gives each part of the main build,
+timed alone with the unit constraints. Slack is in picoseconds.
+
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+Part               Cells    Flops    Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis  Timing
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+``sf_busy``        265,596  5,896    850.0       954.5       248.4       225.8      960 s      214 s
+``sf_iq``          405,117  21,318   703.7       216.6       420.2       252.3      417 s      246 s
+``sf_rob``         585,459  28,693   -876.1      -1,321.0    -130.6      -477.8     1,004 s    616 s
+``sf_thread_sel``  188,217  11,636   517.5       45.3        618.7       724.2      2,092 s    381 s
+``sf_freelist``    91,776   6,454    1,563.0     585.1       844.4       372.4      382 s      49 s
+``sf_rat``         166,074  5,388    989.2       404.0       828.8       329.7      952 s      124 s
+``sf_dispatch``    50,085   3,539    963.0       256.1       1,133.2     -52.4      265 s      102 s
+``sf_ckpt``        160,467  19,545   1,367.8     720.4       1,634.6     none       424 s      77 s
+``sf_cfg``         39,440   4,175    1,225.1     167.5       1,450.0     none       265 s      23 s
+``sf_replay``      3,726    248      1,257.6     585.8       1,084.7     427.9      107 s      12 s
+top                                                                                 62 s
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+
+The part of ``sf_rob`` misses in every group with the unit constraints, but
+inside the engine, where its inputs come from the flops of the other
+units, no path of ``sf_rob`` is worse than the one from ``sf_rat``. On the
+edge build every part meets but ``sf_rob`` in-to-reg (-96.6 ps alone), and
+the engine meets. The table below gives the worst path that leaves each
+unit for another.
+
+=================  ========  ========  ==================================================
+Leaving            Main      Edge      End of the main path
+=================  ========  ========  ==================================================
+``sf_busy``        -17.8     449.2     source shadow of a queue in ``sf_iq``
+``sf_cfg``         23.3      727.2     load count of ``sf_rob``
+``sf_ckpt``        1,552.4   1,620.8   checkpoint snapshot in ``sf_rat``
+``sf_dispatch``    820.5     1,422.3   producer record of a queue source
+``sf_freelist``    897.2     1,278.6   rename table of ``sf_rat``
+``sf_iq``          793.6     910.3     ready-table bank of ``sf_busy``
+``sf_rat``         -1,049.1  523.9     source shadow of a queue (``rn.elim``)
+``sf_replay``      659.5     942.7     divide count of a queue
+``sf_rob``         -292.2    685.1     source shadow of a queue (``trap_seq``)
+``sf_thread_sel``  208.3     657.6     partition of ``sf_dispatch``
+=================  ========  ========  ==================================================
+
+The registered release request of ``sf_rob`` takes the path from ``sf_cfg``
+from -2,232.6 ps to +23.3 ps. The three misses between units end at the
+source shadow of a queue, because the whole dispatch write ran in one
+cycle from the rename registers to the queue entry flops. Revision 13b5aaf
+moves the queue write a cycle later (section 7.1).
+
+The first whole-engine figures were of the RTL of revision ffcd817
 (``make synth`` and ``make synth-edge`` at revision 563372f, with the
 hierarchy fix of the hook), three parts at a time on the main build and two
 on the edge build, each with a limit of 7,200 s. The machine was shared
@@ -664,13 +779,75 @@ Leaving            Main      Edge      End of the main path
 The path from ``sf_cfg`` enters ``sf_rob`` at the release request and ends
 at its load count, and the revision of ``sf_rob`` now on main takes that
 request into a register first. The paths from ``sf_rat`` and ``sf_rob`` end
-at the same source shadow of the first integer queue, 44 and 54 cells deep,
-and have not been analysed further. The
-move-elimination count path meets 400 MHz with 740.6 ps of slack on the
+at the same source shadow of the first integer queue, 44 and 54 cells deep.
+The move-elimination count path met 400 MHz with 740.6 ps of slack on the
 main build, from ``rename.rc_tag`` of ``sf_rat`` through the count banks and
-the allocation into the free count of the integer file. The figures are of
-revision ffcd817, so the later revisions of ``sf_freelist``, ``sf_thread_sel``
-and ``sf_rob`` on main are timed only as units (section 5).
+the allocation into the free count of the integer file.
+
+7.1 Queue Write a Cycle Later
+-----------------------------
+
+Up to revision 2b6bc76 the dispatch write ran in DS from the rename
+registers of ``sf_rat`` to the entry flops of the queues. The lanes of
+``sf_dispatch`` waited for the kill compare and the move elimination, and
+each queue then ranked its slots, applied the cancels and clears of the
+cycle and wrote every entry. Revision 13b5aaf places the lanes from the
+valid and zero bits alone, lets each queue rank its slots and find its free
+entries in DS, holds the group with the cancels and clears applied, and
+writes the entries in the next cycle (Safi-SMT Engine Microarchitecture,
+sections 2.7 and 2.8). The ports of ``sf_iq`` behave exactly as before.
+
+The parts of ``sf_iq`` and ``sf_dispatch`` of revision 13b5aaf and the part
+of ``sf_thread_sel`` of revision 1dd070d were synthesized with ``make
+eng-part`` and linked with the other parts of the run of f837670, whose RTL
+has not changed since, and the engine was timed with ``make eng-time`` and
+``make eng-report``. The part of ``sf_thread_sel`` was timed again after
+its first timing step had stopped on missing timing libraries. The table
+below compares the two engines. Slack is in picoseconds.
+
+==================================  ===========  ============================
+Figure                              f837670      Parts of 13b5aaf and 1dd070d
+==================================  ===========  ============================
+Cells                               1,956,020    1,965,282
+Flops                               106,892      108,484
+Worst setup slack                   -1,049.1     -948.2
+In-to-reg                           +45.3        +16.4
+Reg-to-out                          +606.2       +646.5
+Move-elimination count path         +626.3       +626.3
+Leaving ``sf_busy``                 -17.8        +267.8
+Leaving ``sf_dispatch``             +820.5       +1,247.5
+Leaving ``sf_iq``                   +793.6       +312.9
+Leaving ``sf_rat``                  -1,049.1     -705.1
+Leaving ``sf_rob``                  -292.2       +238.9
+Leaving ``sf_thread_sel``           +208.3       +236.8
+Engine timing                       858 s        689 s
+==================================  ===========  ============================
+
+The part of ``sf_iq`` of revision 0fbcc6c, which holds the per-entry write
+flops, was then linked in its place (``make eng-part PART=sf_iq``, 2,525 s
+at a load average near 12, 465,067 cells and +232.5 ps alone). Every unit
+of that main engine is the RTL now on main. It misses by 941.2 ps inside
+``sf_rob`` (1,980,946 cells, 108,918 flops, in-to-reg +16.4 ps, reg-to-out
++652.4 ps, engine timing 850 s), the worst path leaving ``sf_iq`` has
++718.8 ps, and the other paths between units are those of the table above.
+
+The edge build was timed the same way, with its parts of ``sf_iq``,
+``sf_dispatch`` and ``sf_thread_sel`` synthesized from revision 0fbcc6c
+(``make eng-part SYN_BUILD=edge``), which holds the per-entry write flops,
+and its other parts from the run of f837670, whose units have not changed
+since. Every unit of that engine is therefore the RTL now on main. It meets
+400 MHz with +59.1 ps in every group (867,904 cells, 56,509 flops), its
+``sf_iq`` part grows from 209,388 to 234,074 cells, and no path between
+units is under +525.8 ps.
+
+No path between units ends in a queue any more. The worst path of the
+engine now lies inside ``sf_rob``, from the kill (``u_recov/kill_valid``)
+into the store count of its entry state, and the worst path leaving
+``sf_rat`` ends at the same count (``rn.seq``). The dispatch part meets in
+every group (in-to-out +308.8 ps, against -52.4 ps before). Its sf_iq part
+still took the entry selects from the lane write enables and missed by 39.6
+ps reg-to-reg and 65.0 ps reg-to-out alone. Revision 2292503, which
+registers the write of each entry, meets in ``make synth-iq`` (section 5).
 
 8 Runs Without a Result
 =======================
@@ -793,10 +970,13 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 
 The items below have no figure from the flow described above.
 
-* The whole engine on the revisions of ``sf_freelist``, ``sf_thread_sel``
-  and ``sf_rob`` now on main, which are timed as units only (section 7).
+* A whole-engine run of ``make synth`` in one go on the current revision.
+  The engines of section 7.1 link parts of several revisions whose units
+  are those now on main.
 * A layout of any unit of the main build but ``sf_replay``, and of the
-  reduced build at all (section 10).
+  reduced build but ``sf_dispatch`` (section 10). The reduced ``sf_rat``,
+  ``sf_thread_sel``, ``sf_busy``, ``sf_iq`` and ``sf_rob`` have not been
+  laid out, and the reduced ``sf_freelist`` has one stopped run.
 * A top-level test on the netlist of any unit but ``sf_replay`` and
   ``sf_cfg``, or on a whole-engine netlist (section 11).
 * Hold slack of the synthesis runs is reported with ideal clocks before
@@ -834,21 +1014,33 @@ constraints are the same with or without it.
 The reduced layout build keeps the two threads and four lanes of the edge
 build and reduces its register files to 96 integer and 96 floating-point
 registers, its reorder buffer to 64 entries, its checkpoints to 8 and each
-issue queue to 8 entries. The table below gives the units synthesized at those sizes
-(``make synth-<unit> SYN_BUILD=small``, RTL of ffcd817) at a load average of
-20 to 40. ``sf_freelist``, ``sf_iq``, ``sf_busy`` and ``sf_rob`` were not
-synthesized at these sizes.
+issue queue to 8 entries. The table below gives every unit synthesized at
+those sizes (``make synth-<unit> SYN_BUILD=small``). The first six were run on
+the RTL of ffcd817 at a load average of 20 to 40, and the last four at
+revision f837670 with a limit of 1,800 s (``SYN_TIME_LIMIT=1800``), one at a
+time beside a layout run, at a load average of 7 to 20. The pins are the port
+bits of the synthesis wrapper.
 
-=================  =======  ======  =====  ============  =========
-Unit               Cells    Flops   Pins   Worst setup   Synthesis
-=================  =======  ======  =====  ============  =========
-``sf_replay``      2,286    208     1,040  +458.9 ps     87 s
-``sf_cfg``         17,303   2,077   783    +621.9 ps     443 s
-``sf_dispatch``    20,525   1,811   3,264  +501.8 ps     311 s
-``sf_ckpt``        30,457   4,176   2,312  +961.3 ps     150 s
-``sf_rat``         48,957   2,946   2,992  +448.3 ps     1,161 s
-``sf_thread_sel``  59,615   4,104   2,044  +335.7 ps     1,077 s
-=================  =======  ======  =====  ============  =========
+=================  =======  =======  ======  =====  ============  =========
+Unit               Commit   Cells    Flops   Pins   Worst setup   Synthesis
+=================  =======  =======  ======  =====  ============  =========
+``sf_replay``      ffcd817  2,286    208     1,040  +458.9 ps     87 s
+``sf_cfg``         ffcd817  17,303   2,077   783    +621.9 ps     443 s
+``sf_dispatch``    ffcd817  20,525   1,811   3,264  +501.8 ps     311 s
+``sf_ckpt``        ffcd817  30,457   4,176   2,312  +961.3 ps     150 s
+``sf_rat``         ffcd817  48,957   2,946   2,992  +448.3 ps     1,161 s
+``sf_thread_sel``  ffcd817  59,615   4,104   2,044  +335.7 ps     1,077 s
+``sf_freelist``    f837670  26,538   2,086   701    +501.5 ps     24 s
+``sf_busy``        f837670  75,356   2,515   1,308  +283.1 ps     435 s
+``sf_iq``          f837670  78,216   4,329   2,004  +479.0 ps     446 s
+``sf_rob``         f837670  97,393   6,451   1,799  +160.1 ps     382 s
+=================  =======  =======  ======  =====  ============  =========
+
+Each of the last four meets 400 MHz with no negative path group. The worst
+path of ``sf_rob`` runs from the thread state input (``ctl_state``) into the
+store occupancy of the entry store (``u_entries``), 38 cells deep. The
+wakeup-select loop of ``sf_iq`` closes with 1,442.6 ps of slack at these
+sizes.
 
 The table below gives each layout run.
 
@@ -869,6 +1061,20 @@ Unit             Commit   Result       Note
                                        iteration 0
 ``sf_cfg``       ffcd817  stopped      main build, 10,800 s limit in detailed
                                        routing, 80% of iteration 0, 7,742 violations
+``sf_ckpt``      f837670  stopped      reduced build, ``PNR_HOLD_BUFFERS=40``, killed
+                                       by the kernel out of memory at 7,215 s in
+                                       detailed routing, iteration 2, 778 violations
+                                       after iteration 1, router at 9.9 GB
+``sf_dispatch``  0ee2110  stopped      reduced build, 20% utilization, 732 s limit in
+                                       detailed routing, 20% of iteration 0
+``sf_dispatch``  2ce2c51  pass         reduced build, RTL of f837670, 1,290 s, peak
+                                       memory 5.39 GB, figures below
+``sf_dispatch``  937a3f2  pass         reduced build, RTL now on main, 1,294 s, peak
+                                       memory 5.69 GB, figures below
+``sf_freelist``  937a3f2  stopped      reduced build, three cores, 3,300 s limit in
+                                       detailed routing, iteration 2, 9,546
+                                       violations after iteration 0 and 2,456 after
+                                       iteration 1, router at 8.5 GB
 ===============  =======  ===========  ==================================================
 
 The checkpoint store of ``sf_ckpt`` writes each snapshot from an input
@@ -876,10 +1082,63 @@ through a mux (``map_q`` from ``snap_map``, and ``rs_map_q`` from
 ``cm_map``), so nearly every flop captures an input a few gates behind the
 125 ps minimum input delay. Once the clock tree was built for its 4,176 flops,
 4,116 flop ends failed hold, the worst by 63.3 ps at ``rs_map_q``. The repair
-inserted 6,438 buffers, reached the flow's cap and stopped the run. The
-constraints stay as they are, and a run with ``PNR_HOLD_BUFFERS=40`` has not
-been made. ``sf_dispatch`` has 3,264 ports and needs a core utilization of
-about 24% to place them, and no utilization of its own has been set or run.
+inserted 6,438 buffers, reached the flow's cap and stopped the run.
+
+The second run (``make pnr UNIT=sf_ckpt SYN_BUILD=small PNR_HOLD_BUFFERS=40
+PNR_TIME_LIMIT=8071``) had the same constraints and got through the clock
+tree step in 142 s, 453 s after its start, at a load average of 10 to 24.
+The clock reached the flops 268 ps to 302 ps after the clock port (WC), and
+4,116 flop ends failed hold, the worst by 139.1 ps. The repair inserted
+6,657 hold buffers (``BUFx2_ASAP7_75t_R``) in 67 s, 21.5% of the 30,908
+cells placed, so the run needed only a little more than the flow's own cap.
+It left no hold violation, and the utilization rose from 40% to 47%. Global
+routing used 16.6% of the routing resources with no overflow and found no
+setup or hold violation. Its worst setup slack was +886.8 ps and its worst
+hold slack +42.0 ps, which are not layout figures.
+
+The router log shows where the time of detailed routing went. The pin
+access of the 38,835 cells (21,761 instance groups) ran twice, in the global
+routing step (1,084 s) and again in detailed routing (989 s), with about one
+core of the two at that load. Iteration 0 then took 1,943 s and iteration 1
+took 1,933 s. Of the violations after iteration 0, 93% lay on M2 and M3,
+where the cell pins are reached, and almost no wire went above M4 (149,714 um
+in all, of which 5,029 um on M5 and above). The violations therefore come
+from the dense cell rows and not from congestion. The table below gives the
+violations after each iteration by type, summed over the layers.
+
+==================  ===========  ===========
+Violation type      Iteration 0  Iteration 1
+==================  ===========  ===========
+End-of-line keep    3,084        371
+Metal spacing       765          232
+Short               578          61
+End-of-line         514          91
+Recheck             1,014        5
+Cut spacing         34           18
+Corner spacing      1            0
+Total               5,990        778
+==================  ===========  ===========
+
+The router held 9.2 GB after iteration 0 and 9.9 GB at its peak, against
+5.7 GB for the reduced ``sf_cfg``. The kernel stopped it for lack of memory
+30% into iteration 2, with 714 violations left, while the machine was shared
+with other jobs. The run had not reached its limit and gave no layout
+figure, and ``make pnr-check`` fails on it with the last stage named
+(``5_2_route``).
+
+``sf_dispatch`` has 3,264 ports, and at 41% utilization its die edge held
+2,496 pin slots. The slots grow with the die edge, so the unit needs about
+24%, and its utilization is set to 20% (``PNR_UTIL_sf_dispatch``), the
+margin at which ``sf_replay`` places its pins. Its run (``make pnr
+UNIT=sf_dispatch SYN_BUILD=small PNR_TIME_LIMIT=732``) was started late and
+had a limit of 732 s. The die edge held 3,484 slots for
+the 3,264 pins, and pin placement passed. The floorplan step removed 10,429
+of the 20,525 cells of the netlist, which drive nothing. The clock
+tree step found 160 flop ends failing hold, the worst by 101.0 ps, and
+inserted 283 hold buffers, and the utilization after it was 23%. Global
+routing took 219 s, of which 164 s was pin access, and the limit stopped the
+run 20% into the first iteration of detailed routing, with no violation so
+far and the router at 3.5 GB.
 
 The run of ``sf_cfg`` (``make pnr UNIT=sf_cfg SYN_BUILD=small
 PNR_TIME_LIMIT=5100 PNR_HOLD_BUFFERS=40``) was placed at 42% utilization. Its
@@ -901,7 +1160,31 @@ with 7,742 violations, when the limit stopped it. The router then held
 8.7 GB. Neither run of ``sf_cfg`` reached a layout figure, so ``sf_cfg`` is
 listed as a miss in the Safi-SMT Known Issues.
 
-The table below gives the figures of the passing run
+The two passing runs of the reduced ``sf_dispatch`` (``make pnr
+UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3``, with limits of 6,600 s and
+3,600 s) ran on three cores. The first is of the RTL before the lanes were
+placed ahead of the kill compare, the second of the RTL now on main. The
+floorplan step of the second removed 10,238 cells that drive nothing, of
+20,525 in the netlist, and the clock tree step inserted 282 hold buffers.
+Why the synthesized netlist holds that much dead logic has not been
+examined. The table below gives the figures of both runs (``make
+pnr-check``).
+
+=================================  ======================  ======================
+Figure                             2ce2c51                 937a3f2
+=================================  ======================  ======================
+Cells, without fill and tap cells  12,056                  12,155
+Area                               1,521 um2               1,530 um2
+Utilization                        23%                     23%
+Setup and hold slack, WC           +300.4 ps, +20.0 ps     +313.3 ps, +22.8 ps
+Setup and hold slack, BC           +678.3 ps, +28.3 ps     +687.7 ps, +31.2 ps
+Nets not routed                    0 of 13,297             0 of 13,401
+Router DRC violations              0                       0
+Run time                           1,290 s                 1,294 s
+Peak memory                        5.39 GB                 5.69 GB
+=================================  ======================  ======================
+
+The table below gives the figures of the passing run of ``sf_replay``
 (``make pnr UNIT=sf_replay PNR_TIME_LIMIT=7500``, then ``make pnr-check``).
 
 =================================  ======================
@@ -1033,7 +1316,8 @@ bound checker (``rtl/chk/sf_*_prop_chk.sv``), which runs in every unit and
 top-level test. The input contract is assumed in the proof and asserted in
 simulation. Each task has a wall-clock limit of 300 s, and a task that
 reaches it fails the target as undecided. The table below gives each task
-of ``make formal``, measured at a load average of about 40.
+of ``make formal``, measured at a load average of about 40, and the four
+tasks of the reorder buffer at about 20.
 
 ==================  ==================  ======================  =====
 Task                Unit                Kind                    Time
@@ -1050,16 +1334,60 @@ iq_pick cover       same                cover                   14 s
 cfg bmc             ``sf_cfg``          bounded, depth 14       52 s
 cfg cover           ``sf_cfg``          cover                   22 s
 replay_m29 prove    ``sf_replay``       unbounded               61 s
+rob_m47 prove       ``sf_rob_segs``     unbounded               23 s
+rob_m47 retire      ``sf_rob_retire``,  unbounded               15 s
+                    ``sf_rob_recov``
+rob_segs bmc        ``sf_rob_segs``     bounded, depth 12       46 s
+rob_segs cover      ``sf_rob_segs``     cover, depth 12         2 s
 ==================  ==================  ======================  =====
 
 The m29 task proves by induction from reset that the mutated ``sf_replay``
 of mutant row m29 behaves exactly as the unchanged unit at the main sizes.
 ``eqy`` cannot show it, because its partitions start from arbitrary register
-values and the mutant differs only in a reset value. ``make formal-full``
-runs the unbounded proofs outside CI with a limit of 1,200 s. The heads
-proof passes alone in 1,139 s, and the proofs of the free totals and of the
-counts without the heads assumption were undecided at the limit on the
-banked free list.
+values and the mutant differs only in a reset value.
+
+Mutant row m47 inverts the hold of the head offset in ``sf_rob_segs``. The
+m47 prove task compares the mutated module with the unchanged one from
+reset, and proves by induction that every output is equal, except the head
+offset of a thread that holds no segment. It assumes that a branch kill
+names a thread that holds a segment. This holds because a branch completes
+only through its resolution, which is sent once (Interface Specification,
+section 5.8), so a resolution that passes the live check names a branch that
+has not retired. The ROB unit test checks the assumption in every cycle. Within ``sf_rob`` only retire
+reads the head offset. The m47 retire task proves that two copies of
+``sf_rob_retire`` and ``sf_rob_recov``, whose head offsets differ only for
+threads without a segment, give the same outputs. Retire takes its kill bus
+and block from free inputs there, which covers the values recovery gives it
+in ``sf_rob``. Both tasks run at the formal sizes (four segments) in ``make
+formal``, and at the sizes of the reduced build (two threads, four lanes,
+eight segments) in ``make formal-full``, where they take 46 s and 287 s. At
+the main sizes the segment numbers do not fill their six bits, and the
+induction fails on states that name a segment past the last one.
+
+The rob_segs tasks check the segment pool and lists of ``sf_rob_segs``
+without the walker. The environment takes no more new segments than are
+free, retires only written entries, and kills from the head. A shadow of the
+segments that threads hold gives these properties:
+
+* a segment is handed out only when no thread holds it, and never to two
+  threads in one cycle;
+* a segment is given back only by the thread that holds it, and only once;
+* the pool holds no held segment and no segment twice;
+* every segment is held, on its way back to the pool or in it, and the
+  counts per thread plus the free count equal the pool size;
+* the head and tail segments of a list are held by the list's thread, and
+  both offsets are at most the segment size.
+
+The cover task reaches an empty pool, a thread that gives back its last
+segment and takes a new one, and a kill of a thread that spans two segments,
+all within eight cycles. These properties have no bound checker of their
+own. In simulation, ``sf_rob_chk`` asserts the segment totals and a pool
+without repeats.
+
+``make formal-full`` runs the unbounded proofs outside CI with a limit of
+1,200 s. The heads proof passes alone in 1,139 s, and the proofs of the free
+totals and of the counts without the heads assumption were undecided at the
+limit on the banked free list.
 
 13 Coverage
 ===========
@@ -1074,7 +1402,7 @@ the report. Every exclusion is listed with its reason in
 report is listed with its cause in ``dv/cov/known_shortfalls.list``.
 
 The table below gives the figures of the coverage report of ``make ci`` at
-revision 2b6bc76, over both builds.
+revision a45c3d6, over both builds.
 
 =================  ================  ==================  ========
 Unit               Lines             Branches            Excluded
@@ -1082,19 +1410,19 @@ Unit               Lines             Branches            Excluded
 ``sf_busy``        103/108, 95.4%    89/90, 98.9%        0+0
 ``sf_cfg``         203/222, 91.4%    112/114, 98.2%      0+0
 ``sf_ckpt``        63/66, 95.5%      34/34, 100%         0+0
-``sf_dispatch``    269/269, 100%     67/70, 95.7%        2+6
+``sf_dispatch``    271/271, 100%     67/70, 95.7%        2+6
 ``sf_engine``      5/5, 100%         none                0+0
 ``sf_freelist``    114/114, 100%     26/26, 100%         0+0
-``sf_iq``          316/327, 96.6%    91/94, 96.8%        29+24
+``sf_iq``          328/339, 96.8%    99/102, 97.1%       29+24
 ``sf_rat``         239/239, 100%     57/58, 98.3%        0+0
 ``sf_replay``      47/47, 100%       32/34, 94.1%        0+0
-``sf_rob``         650/650, 100%     199/200, 99.5%      0+0
-``sf_thread_sel``  517/521, 99.2%    160/168, 95.2%      0+0
-Overall            2,526/2,568,      867/888, 97.6%      31+30
+``sf_rob``         650/650, 100%     200/200, 100%       0+0
+``sf_thread_sel``  539/543, 99.3%    156/164, 95.1%      0+0
+Overall            2,562/2,604,      872/892, 97.8%      31+30
                    98.4%
 =================  ================  ==================  ========
 
 The excluded lines and branches are constant functions that run only at
 elaboration and one guard against a class code that dispatch never writes.
-56 of the 63 cover points were hit. The seven others are listed with their
+60 of the 63 cover points were hit. The three others are listed with their
 causes in the Safi-SMT Known Issues.

@@ -36,14 +36,14 @@ groups the listed tests by cause.
        engine renames, a fence of an ALU port or a returning thread leaves
        the unnamed threads under 80% (section 2).
    * - ``reconf_rand_fence``, ``reconf_rand_fence_fp``, ``reconf_rand_park``,
-       ``reconf_rand_control``, ``reconf_rand_off_flush``
-     - main, edge (``reconf_rand_control`` main only, the online test
+       ``reconf_rand_off_flush``
+     - main, edge (``reconf_rand_park`` and the online test
        ``reconf_rand_off_flush`` edge only)
-     - Under random traffic the unnamed threads keep under 80% after a fence,
-       a park or unpark and (edge) an online (section 2). On the main build
-       the run with no change at all (``reconf_rand_control``) itself falls
-       to 77.5% in one window, so the target lies inside the spread of the
-       measure there.
+     - Under random traffic the unnamed threads keep under 80% after a fence
+       and (edge) an unpark or an online (section 2). ``reconf_rand_park``
+       and the no-change run ``reconf_rand_control`` of the main build pass
+       since the queue write was moved a cycle later, which changed the
+       schedule under random traffic.
    * - ``mt_retire_walk``, ``mt_retire_walk_edge``
      - main, edge
      - While another thread walks after a mispredict without a checkpoint,
@@ -55,13 +55,26 @@ groups the listed tests by cause.
        lanes onto the low release lanes, failed the ROB unit test, which
        expects each retire lane's release on its own lane, and was not
        kept. The unit test's rule and the fix have not been reconciled.
-   * - ``mt_reserve_edge``
-     - edge
-     - The test expects thread 0 to come within a group of its
-       integer-register limit while the other threads hold their reserves.
-       On these kernels its issue-queue limits bind first (89 of 117 at the
-       last failing run). ``mt_reserve_edge_fill`` reaches the full limit,
-       and ``mt_reserve`` passes on the main build.
+   * - ``mt_stall_park``
+     - main, edge
+     - A thread parked in drain mode with its staging full counts the
+       thread-state stall reason in one of the 12 (edge) or 15 (main)
+       cycles from its first STOPPING cycle to its flush kill, and no
+       reason in the others. The configuration registers count the reason
+       in every cycle in which a thread that is not ACTIVE has ops staged.
+       On the edge build 8 accepted ops were still unretired at the kill,
+       which came 13 cycles after the request, once the drain had ended.
+       Thread select drops the staged ops of a thread in the cycle after it
+       leaves ACTIVE, so its staged count is zero from then on, and a
+       thread that is not ACTIVE with nothing staged counts no reason,
+       where the rules give reason 1.
+   * - ``reconf_pool_empty``
+     - main
+     - With thread 3 parked and the integer room moved from thread 0 to
+       threads 1 and 2, the integer occupancy of the active threads sums
+       to at most 150 to 157 of the 163 registers over five seeds, so the
+       free list never runs empty. Why the takers stop short of the pool
+       has not been analysed (section 3).
 
 2 Missed Targets
 ================
@@ -98,36 +111,30 @@ Engine Implementation Data Sheet with their revisions.
        on both builds (``reconf_steady_*``)
    * - Throughput kept by threads a change does not name, random traffic
      - at least 80%
-     - main 77.3% (fence), 74.0% (park); edge 70.3% (fence), 76.8%
-       (unpark), 79.2% (online in flush policy)
+     - main 77.3% (fence); edge 70.3% (fence), 76.9% (unpark), 79.2%
+       (online in flush policy)
      - ``make test-top-main``, ``make test-top-edge``, tests
        ``reconf_rand_*``, first window under 80%; apply, interrupt and mode
-       pass on both builds
+       pass on both builds, and park and unpark on main
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
-     - -1,553.2 ps (best -630.7 ps reg-to-reg and -1,428.3 ps in-to-reg
+     - -1,553.2 ps (best kept -630.7 ps reg-to-reg and -1,428.3 ps in-to-reg
        at 4b53083)
      - ``make synth-rob`` at 2b6bc76, from ``rob_ds_seq`` (321 loads, no
        buffer) into a bank, and from the kill through the walker into the
-       store count
-   * - Whole engine at 400 MHz, slow corner
+       store count. A second restructure reached -676.4 ps (reg-to-out)
+       but added a cycle between a refill and its trap, which failed five
+       top-level tests, so it was not kept (Data Sheet, section 5)
+   * - Whole engine at 400 MHz, slow corner, main build
      - 0 ps or more
-     - main -2,507.2 ps, edge -1,467.9 ps
-     - ``make synth`` and ``make synth-edge`` on the RTL of ffcd817, worst
-       path inside ``sf_rob``; between units, ``sf_cfg`` to ``sf_rob``
-       -2,232.6 ps, ``sf_rat`` to ``sf_iq`` -950.8 ps and ``sf_rob`` to
-       ``sf_iq`` -356.0 ps on main
-   * - ``sf_dispatch`` in-to-out, engine part
-     - 0 ps or more
-     - -52.4 ps
-     - ``make synth`` (part ``sf_dispatch``), from ``rn_tid`` through the
-       DS lanes to a queue source shadow; +70.5 ps in ``make
-       synth-dispatch``
-   * - ``sf_thread_sel`` size
-     - well under 173,249 cells
-     - 189,282 cells
-     - ``make synth-thread_sel`` at ddb876b; 150,704 cells at 2d94069
-       failed ``mt_reserve``
+     - -941.2 ps (-2,507.2 ps on the RTL of ffcd817)
+     - ``make synth`` at f837670 (-1,049.1 ps) with the parts of the units
+       changed since linked in (``sf_iq`` of 0fbcc6c, ``sf_dispatch`` of
+       13b5aaf, ``sf_thread_sel`` of 1dd070d); worst path inside
+       ``sf_rob``, from the kill
+       into the store count, and -705.1 ps from ``sf_rat`` into the same
+       count. The edge build meets (+59.1 ps with every part of the RTL
+       now on main, +66.4 ps in ``make synth-edge`` at f837670)
    * - Layout of ``sf_cfg``
      - every net routed, no DRC, no negative slack
      - no figure, stopped in detailed routing twice
@@ -135,9 +142,18 @@ Engine Implementation Data Sheet with their revisions.
        80% into the first iteration) and ``make pnr UNIT=sf_cfg
        SYN_BUILD=small`` (5,100 s limit, 4,835 violations after the first
        iteration)
+   * - Layout of ``sf_ckpt``, reduced build
+     - every net routed, no DRC, no negative slack
+     - no figure, stopped twice; the second run passed the clock tree step
+       and was 30% into the third iteration of detailed routing with 714
+       violations left
+     - ``make pnr UNIT=sf_ckpt SYN_BUILD=small`` (hold repair at the
+       flow's 20% buffer cap) and the same with ``PNR_HOLD_BUFFERS=40``
+       (router stopped by the kernel for lack of memory at 7,215 s, at
+       9.9 GB, on a machine shared with other runs)
    * - Coverage cover points
      - every point hit
-     - 56 of 63 hit
+     - 60 of 63 hit
      - ``make coverage`` and ``make ci``, listed in
        ``dv/cov/known_shortfalls.list`` (section 3)
 
@@ -185,11 +201,12 @@ the packets that four issued, and three fully busy ports would give at most
 81%. An unpark or an online brings back a thread that competes for the same
 rename slots and ALU ports, so three threads that go back to sharing with a
 fourth keep about three quarters of their rate. Under random traffic the
-windows of a run with no change already spread from 80.4% to 119.3% on the
-main build, so a longer window is needed to judge the target there. Over
-the same run of ``reconf_rand_control``, 1,024-cycle windows fall to 77.5%
-(standard deviation 5.3 points), 2,048-cycle windows to 88.4% (3.2 points)
-and 3,072-cycle windows to 90.2%, almost all of the spread coming from the
+windows of a run with no change spread from 84.9% to 120.4% on the main
+build since the queue write moved a cycle later (80.4% to 119.3% before), so
+a longer window is needed to judge the target there. Before that change the
+1,024-cycle windows of ``reconf_rand_control`` fell to 77.5% (standard
+deviation 5.3 points), its 2,048-cycle windows to 88.4% (3.2 points) and its
+3,072-cycle windows to 90.2%, almost all of the spread coming from the
 tree-walk thread. The window of the share tests has not been changed.
 
 ``sf_rob`` now reads its retire and walker windows by offset column,
@@ -244,19 +261,36 @@ verified at the top level, or not measured:
   ``make formal-freelist-heads_pdr``. The unbounded proofs of the free
   totals and of the counts without that assumption (``make formal-full``)
   were undecided after 1,200 s;
-* seven cover points are not hit: free lists empty while a thread is
-  parked, a load response in the cycle of its own kill (the corner case of a
-  load-miss cancel meeting its producer's flush), the two divider-busy
-  replay causes, the stall reasons of FP registers and of the thread state,
-  and a kill meeting a cancel in the replay unit.
-  The limits of the active threads fit each pool and a parked thread counts
-  as active, so no test runs the free list empty;
+* three cover points are not hit by a passing test: the integer free list
+  empty while a thread is parked, the stall reason of the thread state and a
+  kill meeting a cancel in the replay unit. ``mt_stall_park`` reaches the
+  thread-state reason but fails (section 1). A mispredict kill has never
+  met a cancel in the replay unit, also in a trial that made every load
+  answered in the cycle before its thread's kill miss and forced
+  mispredicts on branches one cycle behind a younger load. Exception and
+  stop kills, whose cycle the testbench can aim, have not been tried;
+* the limits in force always fit the pools and a parked thread holds no
+  speculative register, so the integer free list can run empty beside a
+  parked thread only after an apply lowers the limit of a thread that holds
+  more. The reconfiguration scenario ``pool_empty`` does this with the
+  donor's refills held back for 1,200 cycles, and its occupancy sweeps
+  reach 150 to 157 of the 163 registers. Its test, ``reconf_pool_empty``,
+  fails for that reason and is listed in section 1;
+* a divider that rejects only a divide arriving while it holds an accepted
+  one never rejects, because the engine holds the divide class from a
+  divide's packet until its latency has run out, also after a kill. ``mt_div_reject`` and ``mt_div_reject_kill`` let
+  an idle divider be taken now and then for one to eight cycles by a user
+  that the engine cannot see (``+div_reject``), and check that every
+  rejected divide is issued again within 2,048 cycles unless it is killed;
 * the renamed counter and the replay and fallback counters are checked by
   value only for threads with no kills (``regs_count_exact``). Occupancy is
   checked by value for offline and parked threads and at the end of a test,
   but not across a mode change;
 * raised and lowered reserves are not shown by their effect, and
   ``reconf_pool`` does not run the free list empty, for the reason above;
+* a load killed in the cycle of its response is answered only as a miss
+  (``mt_kill_response``). Its check is that the engine replays nothing and
+  every retired op matches the model;
 * the release of a thread's committed registers is shown by the model's
   count of released registers that other threads take again. The order of
   reuse is not specified, so a return of all 63 at once is not shown;
@@ -313,12 +347,14 @@ are not yet removed:
   ``sf_replay`` were written by the designers of those units, so they are not
   independent of the RTL;
 * mutant row m47 (an inverted hold of the segment head offset in
-  ``sf_rob_segs``) survives ``make test-rob`` and is listed in the mutant
-  table as a test gap. The unit test now holds the heads of every thread
-  across idle, parked and offline cycles (scenario ``head_hold``), and every
-  output of the unit stays the same with the fault. The fault reaches only
-  a thread that holds no segment, whose offset is set to zero when it takes
-  its first one, so the row is probably equivalent, but no proof was made;
+  ``sf_rob_segs``) is waived on proofs at the sizes of the formal and the
+  reduced builds (four and eight segments) only. At the main sizes the induction
+  fails on states whose segment numbers lie past the 40 segments, and no
+  strengthening for them was written. The proof of the segment lists assumes
+  that a branch kill names a thread that holds a segment. The unit test
+  checks this in every cycle on both builds, but it is not proved;
+* the bounded check of the segment pool and lists runs to a depth of twelve
+  cycles, without the walker and without branch kills;
 * ``mt_kill_mix`` and ``mt_reserve_fill`` depend on exact timing, and a
   change to retire alone moved them past their checks. ``mt_kill_mix``
   aims its kills from a refill-to-trap delay that it learns, and it cannot

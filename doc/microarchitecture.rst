@@ -254,6 +254,28 @@ allocates is mapped only in its own thread's table, and the dispatch checker
 asserts that every match is of one thread. The thread number of the DS group
 therefore reaches the lane outputs only as data.
 
+Lane ``i`` carries the first entry of slot ``i``, and the STD halves of the
+main build take the lanes of slots that need no entry (invalid slots and
+zeroing idioms), in slot order. The lanes are placed without the kill
+compare and the move elimination. An eliminated move leaves its lane empty,
+as thread select counted it, and a slot killed in DS is still sent. Each
+queue drops a killed slot with its own kill compare, so the kill bus reaches
+neither the lane placement nor the lane data.
+
+A queue finds its free entries and assigns its lanes in DS, and returns
+``idx`` in that cycle. The lane choices are registered, each entry registers
+whether it is written and from which lane, and ``sf_iq`` holds the group in
+registers with the cancel and hit clear of DS already applied to the sources.
+In the next cycle an entry taken by a lane reads the held lane in place of
+its own registers, which take the lane at the end of that cycle. The
+free-entry search of that cycle reads the valid and written flops of the
+entries.
+The entry is therefore seen exactly as if it had been written at the DS edge,
+and it can be woken and picked in the first cycle after DS. No path from
+rename, the ready tables or the kill bus reaches an entry register. The age
+matrix applies the rows of a write in the same way, on its output in the
+cycle after DS.
+
 Each queue registers ``occ`` and ``free_cnt`` at the end of the cycle from
 its valid entries and the slots of the DS group sent to it. A slot counts
 whether or not it is killed in DS, and an entry freed in a cycle is dropped
@@ -290,8 +312,8 @@ The ready tables of ``sf_busy`` take ``cancel_mask`` and ``clear_mask`` from
 a register, one cycle after ``sf_replay`` drives them. A DS lookup in cycle
 ``T`` returns the table as registered, with the cancels and hit clears of
 ``T-1`` applied and the wakeup lanes of ``T`` bypassed, and it never sees the
-cancel or hit clear of ``T``. The queue applies those to the entry it writes
-in ``T``. A source that is ready with a cancelled bit is written not ready,
+cancel or hit clear of ``T``. The queue applies those to the group it holds
+from ``T``. A source that is ready with a cancelled bit is held not ready,
 and cleared bits are dropped. A consumer in DS in the cycle its load's hit or
 miss acts (finding R5 of the Safi-SMT Engine Design Review) therefore keeps
 no dead bit and does not escape the cancel, and no cancel crosses
@@ -631,9 +653,16 @@ Step   Logic                                       Module
 6      next ready state                            ``sf_iq_src``
 =====  ==========================================  =========================
 
+In the cycle after DS, step 1 of an entry taken by a lane reads the held
+lane of the dispatch group in place of the ready flop (section 2.7). The
+select adds one multiplexer ahead of step 1, driven by the entry's own
+written flop, so its fanout stays inside the entry. When the select was
+formed from the registered lane write enables, which fan out to every entry
+of the queue, the loop missed 400 MHz by 39.6 ps in the unit's own timing
+(part ``sf_iq`` of ``make synth``, revision 13b5aaf).
+
 The same grant also clears the request of the granted entry through its
-issued flop (``issued_q``) and selects the issue packet, both in parallel
-with step 5. The sources of a queue sit in banks of eight entries, each an
+issued flop and selects the issue packet, both in parallel with step 5. The sources of a queue sit in banks of eight entries, each an
 instance of ``sf_iq_src``, so the grant fanout of step 4 reaches every bank.
 
 The table below gives the loop slack measured at 2,500 ps at the slow corner
@@ -642,13 +671,14 @@ after synthesis, with ideal clocks and no wire load.
 ====================================  ===========  ===========================
 View                                  Loop slack   Make target
 ====================================  ===========  ===========================
-Whole unit, worst of the five queues  +957 ps      ``make synth-iq``
+Whole unit, worst of the five queues  +912 ps      ``make synth-iq``
 One integer queue, its own grants     +1,511 ps    ``make synth-iq_loop``
 closed through the producer records
 ====================================  ===========  ===========================
 
 The one-queue figure was measured before the spare pick was added, and the
-whole-unit figure includes it. The whole-unit figure was +1,256 ps before the
+whole-unit figure includes it. The whole-unit figure was +957 ps before the
+dispatch group was held for a cycle, and +1,256 ps before the
 sources were split into banks of eight entries and the packet selects moved
 into modules of their own, each mapped on its own. The spare pick adds the OR
 of the port's requests and a two-way select behind the picker, about 160 ps
@@ -672,10 +702,14 @@ and follows it, so a group holds at most two threads.
 
 The rank 1 thread takes its fit as far as the slots, lanes, checkpoints,
 queue inserts, pools and ROB segments that the rank 0 fit leaves. The use of
-every prefix of every fit is registered with the fit, so these limits are
-formed for every pair of threads from registers at the start of the cycle,
-and the rank selects one. A serializing op goes alone, so a thread whose
-first op serializes takes no rank 1 and has no thread behind it. The pick
+every prefix of every fit is registered with the fit. What each thread's
+whole fit would leave of every limit is formed from registers at the start
+of the cycle as a thermometer, whose bit ``j`` is set while ``j`` more fit.
+The rank 0 thread selects one set of these thermometers, and each prefix of
+the rank 1 fit reads one bit of each by its own registered use. The limits
+are those of the sum over the pair, so no sum is formed for every pair of
+threads. A serializing op goes alone, so a thread whose first op serializes
+takes no rank 1 and has no thread behind it. The pick
 cycle therefore holds the shared-room check, the rank select and the slot
 assignment, and no count of the window is formed in it.
 
@@ -684,7 +718,7 @@ for two whole groups, with no sum over the pair. Revision 2d94069 did so and
 cut the rank 1 thread at its first op taking from a shorter pool. The heavy
 thread of ``mt_reserve`` then reached only 110 of its 127 integer
 registers, and the test failed, most likely because the integer pool is
-short exactly when that thread nears its limit. The pool sums of the pair
+short exactly when that thread nears its limit. The limits of the pair
 were therefore kept. The table below gives the largest take of one
 group, whose double is the room such a rule needs.
 
@@ -930,6 +964,7 @@ Headroom and reach, window flops    +890 ps       -961 ps       173,249   -961 p
 Fits one cycle ahead                +60.7 ps      +509.7 ps     231,930   +60.7 ps
 Two-group pools, banked staging     +84.9 ps      +657.6 ps     150,704   +84.9 ps
 Pair pool sums, banked staging      +89.8 ps      +605.4 ps     189,282   +89.8 ps
+Rank 0 limits as thermometers       +97.5 ps      +478.7 ps     153,226   +97.5 ps
 ==================================  ============  ============  ========  ==========
 
 The worst path with the pool shift after the rank starts at an allowance
@@ -983,17 +1018,17 @@ cores on a loaded machine. The worst path (35 cells) runs from an
 fit registers of thread 2. The table below gives the cells per submodule.
 At d95966f the staging buffer and the fit stage were synthesized alone
 (``make synth-unit``), and the top module is the rest of the unit total.
-The last column is revision ddb876b, described below.
+The last two columns are revisions ddb876b and 1dd070d, described below.
 
-====================================  ==========  ==========  ==========  ==========
-Submodule                             Instances   d95966f     2d94069     ddb876b
-====================================  ==========  ==========  ==========  ==========
-``sf_thread_sel`` alone               1           about 91k   39,486      77,284
-``sf_thread_sel_stage``               4           90,092      56,569      57,349
-``sf_thread_sel_fit`` with two runs   4           50,380      51,204      51,204
-``sf_thread_sel_prio``                1           not apart   3,445       3,445
-Total                                             231,930     150,704     189,282
-====================================  ==========  ==========  ==========  ==========
+====================================  ==========  ==========  ==========  ==========  ==========
+Submodule                             Instances   d95966f     2d94069     ddb876b     1dd070d
+====================================  ==========  ==========  ==========  ==========  ==========
+``sf_thread_sel`` alone               1           about 91k   39,486      77,284      42,136
+``sf_thread_sel_stage``               4           90,092      56,569      57,349      56,441
+``sf_thread_sel_fit`` with two runs   4           50,380      51,204      51,204      51,204
+``sf_thread_sel_prio``                1           not apart   3,445       3,445       3,445
+Total                                             231,930     150,704     189,282     153,226
+====================================  ==========  ==========  ==========  ==========  ==========
 
 Each fit stage holds 8,099 cells of its own and 2,351 cells in each of its
 two runs. The four staging buffers are mapped one by one and range from
@@ -1007,3 +1042,16 @@ every group positive (in-to-reg +89.8 ps, reg-to-reg +605.4 ps, reg-to-out
 +578.0 ps, in-to-out +690.5 ps). The pool sums of every pair of threads
 and every prefix of the rank 1 fit are the main part of the 37,798 cells
 between the top modules of 2d94069 and ddb876b.
+
+Revision 1dd070d forms the limits that each thread's fit would leave as
+thermometers and selects one set by rank 0 (section 4.1), so the picks are
+those of ddb876b and the unit tests give the same logs. The rates of the
+top-level tests equal the ffcd817 column of the table in section 2.16. It
+gives 153,226
+cells and 11,636 flops with every group positive (in-to-reg +97.5 ps,
+reg-to-reg +478.7 ps, reg-to-out +623.8 ps, in-to-out +724.4 ps), and
+synthesis took 1,874 s at a load average of about 20. The worst reg-to-reg
+path (40 cells with 15 buffers) runs from the registered group takes
+through 30 cells of the top module, which holds the shared-room check, the
+ranks and the picks, into the fit registers of thread 3. Its slack is
+126.7 ps less than at ddb876b.

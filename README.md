@@ -60,12 +60,12 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Issue queues with age matrices, producer-entry wakeup and spare picks between sibling ports | `make test-iq` |
 | Busy table with cancels and hit clears taken a cycle late and applied by the queue to the entry it writes, scheduled and speculative wakeups, selective replay | `make test-sched`, `make model` |
 | Reorder buffer, retire at full width outside the walker's offline turn, recovery merge, walker, and a unit test that shows the walker's offline turn is needed | `make test-rob` |
-| Formal proofs at small sizes: free list heads, reference counts, free totals and occupancy against a shadow of every register's state; the age-matrix pick of a port pair; the flush, release, park and offline handshakes with their response bounds; mutant m29 proved equivalent | `make formal` (in CI), `make formal-full` (outside CI) |
+| Formal proofs at small sizes: free list heads, reference counts, free totals and occupancy against a shadow of every register's state; the age-matrix pick of a port pair; the flush, release, park and offline handshakes with their response bounds; the segment pool and lists of the reorder buffer, bounded; mutants m29 and m47 proved equivalent (m47 at the formal and reduced sizes) | `make formal` (in CI), `make formal-full` (outside CI) |
 | Line and branch coverage of the RTL over the unit and top-level suites of both builds, merged, per unit against 90%, and the test plan's cover points at the ports, APB and reference model | `make coverage`, `make ci` |
 | Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run | `make mutants-ci`, `make mutants-check` |
 | Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
 | Unit synthesis through the stock OpenROAD flow's synthesis step with identical module bodies merged before mapping, timed with OpenSTA; bottom-up engine synthesis and timing of the linked unit netlists | `make synth-<unit>`, `make synth`, `make synth-edge` (outside CI) |
-| Layout of `sf_replay` at both corners, with a check that fails on a missing figure or names the stage of a stopped run; reset from unknown values in Icarus on unit netlists | `make pnr`, `make pnr-check`, `make gl-reset`, `make gl-reset-unit` (outside CI) |
+| Layout of `sf_replay` and of the reduced-build `sf_dispatch` at both corners, with a check that fails on a missing figure or names the stage of a stopped run; reset from unknown values in Icarus on unit netlists | `make pnr`, `make pnr-check`, `make gl-reset`, `make gl-reset-unit` (outside CI) |
 | Top-level tests with the netlist of `sf_replay` or `sf_cfg` in place of its RTL, with the ASAP7 cell models | `make gl-top UNIT=<module>` (outside CI) |
 
 ## Use
@@ -91,12 +91,19 @@ once. `make coverage` builds and runs the suites with coverage on its own.
 `make synth`, `make synth-edge`, `make synth-<unit>`, `make pnr` and
 `make gl-reset` run outside CI.
 
-On an 8-core machine that was running one unit synthesis at its start,
-`bash .ci/run` on a clean clone of the current RTL passed in 27 minutes
-18 seconds, package installation, the instrumented tests of both builds,
+On an 8-core machine that was running a layout and an engine timing job beside it,
+`bash .ci/run` on a clean clone of the current RTL passed in 24 minutes
+14 seconds, package installation, the instrumented tests of both builds,
 the coverage report and the mutants included, within the 30-minute aim.
 An earlier run of the same suite beside two synthesis runs and a layout run
 took 35 minutes 32 seconds.
+
+The layout flow takes the engine unit by unit, and every unit but
+`sf_replay` and `sf_cfg` from the reduced layout build (`SYN_BUILD=small`:
+two threads, four wide, 96 integer and 96 FP registers, a 64-entry reorder
+buffer, 8 checkpoints and 8-entry queues), because the units of the main
+build are far past the size that the stock flow routes in a few hours. The
+unit RTL is the same, and only the build package differs.
 
 The test programs are built with gcc-riscv64-unknown-elf. Their commit logs
 come from QEMU's riscv64 user-mode emulator (Debian package qemu-user) with
@@ -119,17 +126,18 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 427, 462, 49, 27, 11 | 229, 69, 39, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
 | Throughput kept by unnamed threads during a change, steady loop, lowest window: interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 80% or more in every window (every `reconf_steady_*` test passes) | same | same, tests `reconf_steady_*` |
 | Same, four rate kernels that together exceed the rename rate | at least 80% | first window under 80%: 77.2% (fence), 78.9% (unpark), 78.0% (online in two steps) (missed) | not run | `make test-top-main`, tests `reconf_share_*` |
-| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | apply, interrupt, offline and online and mode pass; first window under 80%: park 74.0%, fence 77.3% (missed); the no-change run itself falls to 77.5% | apply, interrupt, mode and online in drain policy pass; first window under 80%: online in flush policy 79.2%, unpark 76.8%, fence 70.3% (missed) | same, tests `reconf_rand_*` (no change: 80.4% to 119.3% main, 93.0% to 105.7% edge) |
+| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | apply, interrupt, offline and online, mode and park pass; first window under 80%: fence 77.3% (missed) | apply, interrupt, mode and online in drain policy pass; first window under 80%: online in flush policy 79.2%, unpark 76.9%, fence 70.3% (missed) | same, tests `reconf_rand_*` (no change: 84.9% to 120.4% main, 93.0% to 105.7% edge) |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.31 | 3.27 | same, test `int_rate` |
-| Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +957 ps | not run | `make synth-iq` |
-| Worst setup slack of each unit alone, 400 MHz, slow corner, RTL of ffcd817: `sf_busy`, `sf_iq`, `sf_dispatch`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +224, +206, -52 (in-to-out, missed; +71 in `make synth-dispatch`), +330, +720, +428, +168 ps | +279, +460, +475, +461, +842, +454, +610 ps | the parts of `make synth`, `make synth-edge` |
-| Worst setup slack of `sf_rob` alone | 0 ps or more | -1,553 ps (missed), 586,975 cells, 572 s | -1,965 ps on the RTL of ffcd817 (missed) | `make synth-rob` at 2b6bc76; edge from `make synth-edge` |
-| Worst setup slack of `sf_thread_sel` alone | 0 ps or more | +90 ps (189,282 cells, missing the size target of well under 173,249) | +382 ps on the RTL of ffcd817 | `make synth-thread_sel` at ddb876b; edge from `make synth-edge` |
-| Worst setup slack of `sf_freelist` alone | 0 ps or more | +371 ps (88,171 cells, 427 s) | +452 ps on the RTL of ffcd817 | `make synth-freelist` at 7c7615a; edge from `make synth-edge` |
-| Whole engine, linked unit netlists, RTL of ffcd817 | 0 ps or more, in three hours | -2,507 ps (missed), 2,308,575 cells; move-elimination count path +741 ps; parts 8,801 s and timing 834 s on a shared machine | -1,468 ps (missed), 946,648 cells | `make synth`, `make synth-edge` |
+| Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +912 ps | not run | `make synth-iq` at 2292503 |
+| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +226, +372, +330, +720, +428, +168 ps | +289, +403, +461, +891, +454, +521 ps | the parts of `make synth`, `make synth-edge` at f837670 |
+| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +237 ps (459,997 cells), `sf_dispatch` +260 ps | +459, +450 ps before the queue write moved a cycle later | `make synth-iq` at 2292503; `sf_dispatch` from its part at 13b5aaf; edge from `make synth-edge` at f837670 |
+| Worst setup slack of `sf_rob` alone | 0 ps or more | -1,553 ps (missed), 586,975 cells, 572 s | -97 ps in-to-reg (missed) | `make synth-rob` at 2b6bc76; edge from `make synth-edge` at f837670 |
+| Worst setup slack and size of `sf_thread_sel` alone | 0 ps or more, well under 173,249 cells | +98 ps, 153,226 cells | +222 ps | `make synth-thread_sel` at 1dd070d; edge from `make synth-edge` at f837670 |
+| Whole engine, linked unit netlists | 0 ps or more, in three hours | -941 ps (missed, inside `sf_rob`), 1,980,946 cells, every part of the current RTL; move-elimination count path +626 ps | +59 ps, 867,904 cells, every part of the current RTL (+66 ps, 2,119 s in one run at f837670) | `make synth` and `make synth-edge` at f837670 (main 6,930 s of parts, 4,490 s wall); then the parts of the changed units (`sf_iq` of 0fbcc6c, `sf_dispatch` of 13b5aaf, `sf_thread_sel` of 1dd070d on main; all three of 0fbcc6c on edge) linked in with `make eng-part` and `make eng-time` |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
-| Line and branch coverage of the RTL, both builds merged | 90% each | 98.4% of lines, 97.6% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 56 of 63 cover points hit, the other 7 listed | both builds merged | `make ci`, `make coverage` |
-| Mutants killed | every row, at most two waived | 42 rows: 40 killed, m29 waived as proved equivalent (`make formal`), m47 survives and is listed as a test gap (missed) | main build | `make mutants-ci` |
+| Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` stopped twice (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
+| Line and branch coverage of the RTL, both builds merged | 90% each | 98.4% of lines, 97.8% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 60 of 63 cover points hit, the other 3 listed | both builds merged | `make ci`, `make coverage` |
+| Mutants killed | every row, at most two waived | 42 rows: 40 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make mutants-ci`; m47 from `MUTANT_IDS=m47 make mutants` at 209ece7 |
 
 The class mix of the ops renamed in each rate window, in percent, and the
 rate that the ALU ports allow are given below (`make class-mix-window`).
