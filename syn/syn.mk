@@ -39,6 +39,12 @@ SYN_LOOP_SIDE_sf_iq_loop := u_queue[./](issued_r|valid_r)\[
 PNR_UTIL_sf_replay   := 20
 PNR_UTIL_sf_dispatch := 20
 
+# Layout of a unit whose first run stalled in detailed routing on pin access
+# in dense rows: a lower utilization and one empty site on each side of every
+# cell in placement
+PNR_UTIL_sf_freelist     := 30
+PNR_CELL_PAD_sf_freelist := 1
+
 # Hierarchical mapping everywhere, because flat mapping of the larger units
 # does not finish in reasonable time
 SYN_HIERARCHICAL ?= 1
@@ -294,6 +300,7 @@ PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
   SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
   $(if $(PNR_UTIL_$(UNIT)),SF_UTILIZATION=$(PNR_UTIL_$(UNIT))) \
   $(if $(PNR_HOLD_BUFFERS),SF_HOLD_BUFFER_PERCENT=$(PNR_HOLD_BUFFERS)) \
+  $(if $(PNR_CELL_PAD_$(UNIT)),SF_CELL_PAD=$(PNR_CELL_PAD_$(UNIT))) \
   WORK_HOME=$(PNR_WORK)
 
 # Hold buffers allowed at the clock tree step in percent of the cells, the

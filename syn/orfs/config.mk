@@ -40,6 +40,13 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
+
+# Empty sites beside every cell, for a unit whose detailed routing stalls on
+# pin access in dense rows
+ifneq ($(SF_CELL_PAD),)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(SF_CELL_PAD)
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(SF_CELL_PAD)
+endif
 export GDS_ALLOW_EMPTY     = fake.*
 
 # Hold buffers allowed in the clock tree step, as a percentage of the cells.
