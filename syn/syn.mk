@@ -63,11 +63,13 @@ syn-check-flow:
 	@test -d "$(FLOW_HOME)/platforms/asap7/lib" || { echo "synth: no asap7 platform under FLOW_HOME" >&2; exit 1; }
 	@command -v $(STA) >/dev/null || { echo "synth: $(STA) not found" >&2; exit 1; }
 
+# Two runs may unpack the same library at once, so each writes its own copy.
 $(SYN_LIB_DIR)/%.lib: | syn-check-flow
 	@mkdir -p $(@D)
 	@src=$(FLOW_HOME)/platforms/asap7/lib/NLDM/$*.lib; \
-	if [ -f $$src.gz ]; then zcat $$src.gz > $@.tmp; else cp $$src $@.tmp; fi; \
-	mv $@.tmp $@
+	tmp=$@.$$$$.tmp; \
+	if [ -f $$src.gz ]; then zcat $$src.gz > $$tmp; else cp $$src $$tmp; fi; \
+	mv $$tmp $@
 
 # -----------------------------------------------------------------------------
 # One unit alone, or the whole engine
