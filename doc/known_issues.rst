@@ -55,19 +55,6 @@ groups the listed tests by cause.
        lanes onto the low release lanes, failed the ROB unit test, which
        expects each retire lane's release on its own lane, and was not
        kept. The unit test's rule and the fix have not been reconciled.
-   * - ``mt_stall_park``
-     - main, edge
-     - A thread parked in drain mode with its staging full counts the
-       thread-state stall reason in one of the 12 (edge) or 15 (main)
-       cycles from its first STOPPING cycle to its flush kill, and no
-       reason in the others. The configuration registers count the reason
-       in every cycle in which a thread that is not ACTIVE has ops staged.
-       On the edge build 8 accepted ops were still unretired at the kill,
-       which came 13 cycles after the request, once the drain had ended.
-       Thread select drops the staged ops of a thread in the cycle after it
-       leaves ACTIVE, so its staged count is zero from then on, and a
-       thread that is not ACTIVE with nothing staged counts no reason,
-       where the rules give reason 1.
    * - ``reconf_pool_empty``
      - main
      - With thread 3 parked and the integer room moved from thread 0 to
@@ -261,14 +248,13 @@ verified at the top level, or not measured:
   ``make formal-freelist-heads_pdr``. The unbounded proofs of the free
   totals and of the counts without that assumption (``make formal-full``)
   were undecided after 1,200 s;
-* three cover points are not hit by a passing test: the integer free list
-  empty while a thread is parked, the stall reason of the thread state and a
-  kill meeting a cancel in the replay unit. ``mt_stall_park`` reaches the
-  thread-state reason but fails (section 1). A mispredict kill has never
-  met a cancel in the replay unit, also in a trial that made every load
-  answered in the cycle before its thread's kill miss and forced
-  mispredicts on branches one cycle behind a younger load. Exception and
-  stop kills, whose cycle the testbench can aim, have not been tried;
+* two cover points are not hit by a passing test: the integer free list
+  empty while a thread is parked and a kill meeting a cancel in the replay
+  unit. A mispredict kill has never met a cancel in the replay unit, also
+  in a trial that made every load answered in the cycle before its
+  thread's kill miss and forced mispredicts on branches one cycle behind a
+  younger load. Exception and stop kills, whose cycle the testbench can
+  aim, have not been tried;
 * the limits in force always fit the pools and a parked thread holds no
   speculative register, so the integer free list can run empty beside a
   parked thread only after an apply lowers the limit of a thread that holds

@@ -921,10 +921,24 @@ Order  Reason              The op fails when
 8      store credits       it needs a store credit beyond the room
 =====  ==================  ====================================================
 
+A thread that leaves ACTIVE renames nothing more, and its staging buffer
+releases the staged ops in the next cycle. Those ops are still in flight
+until the kill that ends the stop, which names the first of them as the
+resume point. Thread select therefore keeps a flag per thread, set when the
+buffer is released with ops in it and cleared by a kill or an init pulse,
+and counts the thread as having ops staged while the flag is set. A stopped
+thread thus reports thread state in every cycle from its first STOPPING
+cycle up to and including its flush kill, then recovery while it is held
+after the kill, and no ops staged after that. The flag is a register beside the
+stall reason and does not enter the pick.
+
 The branch cap reason (10) is no longer reported. The unit test
 ``stall_reasons`` of ``make test-thread_sel`` closes resources of each
 thread by zero limits while one thread runs free, and compares every
-thread's reason with this order.
+thread's reason with this order. Every unit test checks in each cycle the
+reason of every thread that is not ACTIVE, and ``stall_stop`` stops one
+thread three times: drained with staging full, drained with staging empty,
+and flushed with ops in the ROB and in staging.
 
 4.4 Thread Order and Starvation
 -------------------------------

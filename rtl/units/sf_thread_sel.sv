@@ -782,6 +782,11 @@ module sf_thread_sel
   // ===========================================================================
   // The stall reason of a pick is formed from registers in the next cycle,
   // while its group is in RN1, so it leaves the picks out of the worst path.
+  //
+  // Staging empties in the cycle after its thread leaves ACTIVE, but the ops
+  // it held stay in flight up to the kill that ends the stop. They are
+  // counted as staged until that kill or an init pulse, so the thread reports
+  // thread state for the whole stop.
   stall_e [NUM_THREADS-1:0]               why;
   stall_e [NUM_THREADS-1:0]               why_q;
   logic   [NUM_THREADS-1:0]               rank0_q;
@@ -792,32 +797,40 @@ module sf_thread_sel
   logic   [NUM_THREADS-1:0]               held_q;
   logic   [NUM_THREADS-1:0]               was_active_q;
   logic   [NUM_THREADS-1:0][STAGED_W-1:0] staged_q;
+  logic   [NUM_THREADS-1:0]               stop_staged;
+  logic   [NUM_THREADS-1:0]               stop_staged_q;
   logic   [NUM_THREADS-1:0]               fallback_q;
   stall_e [NUM_THREADS-1:0]               stall;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      why_q        <= {NUM_THREADS{STALL_NONE}};
-      rank0_q      <= '0;
-      rank1_q      <= '0;
-      eligible_q   <= '0;
-      go_q         <= '0;
-      open_q       <= '0;
-      held_q       <= '0;
-      was_active_q <= '0;
-      staged_q     <= '0;
-      fallback_q   <= '0;
+      why_q         <= {NUM_THREADS{STALL_NONE}};
+      rank0_q       <= '0;
+      rank1_q       <= '0;
+      eligible_q    <= '0;
+      go_q          <= '0;
+      open_q        <= '0;
+      held_q        <= '0;
+      was_active_q  <= '0;
+      staged_q      <= '0;
+      stop_staged   <= '0;
+      stop_staged_q <= '0;
+      fallback_q    <= '0;
     end else begin
-      why_q        <= why;
-      rank0_q      <= rank0;
-      rank1_q      <= rank1;
-      eligible_q   <= eligible;
-      go_q         <= go;
-      open_q       <= open;
-      held_q       <= recov_q | recov_qq;
-      was_active_q <= active;
-      staged_q     <= staged;
-      fallback_q   <= fb_set;
+      why_q         <= why;
+      rank0_q       <= rank0;
+      rank1_q       <= rank1;
+      eligible_q    <= eligible;
+      go_q          <= go;
+      open_q        <= open;
+      held_q        <= recov_q | recov_qq;
+      was_active_q  <= active;
+      staged_q      <= staged;
+      stop_staged_q <= stop_staged;
+      fallback_q    <= fb_set;
+      for (int t = 0; t < NUM_THREADS; t++)
+        stop_staged[t] <= !active[t] && !kill.valid[t] && !ctl.init[t] &&
+                          (staged[t] != '0 || stop_staged[t]);
     end
   end
 
@@ -849,7 +862,8 @@ module sf_thread_sel
       end else begin
         reason = STALL_SLOTS;
       end
-      if (!was_active_q[t]) stall[t] = (staged_q[t] != '0) ? STALL_STATE : STALL_NONE;
+      if (!was_active_q[t] && (staged_q[t] != '0 || stop_staged_q[t])) stall[t] = STALL_STATE;
+      else if (!was_active_q[t]) stall[t] = recov_q[t] ? STALL_RECOV : STALL_EMPTY;
       else if (!go_q[t]) stall[t] = STALL_RECOV;
       else if (staged_q[t] == '0) stall[t] = STALL_EMPTY;
       else if (STAGED_W'(n) == staged_q[t]) stall[t] = STALL_NONE;

@@ -313,6 +313,7 @@ module tb_thread_sel;
   stall_e stall_want   [NT];
   stall_e s_stall_want [NT];
   int   stall_hits;
+  int   off_checks [16];
   int   s_staged  [NT];
   int   renamed_stat [NT];
   int   s_segs_before [NT];
@@ -643,8 +644,20 @@ module tb_thread_sel;
     // first stall reason of the pick cycle
     for (int t = 0; t < NT; t++) begin
       stall_e got;
+      stall_e want;
       got = stat_i.stall[t];
-      if (!s_active[t]) continue;
+      if (!s_active[t]) begin
+        // ops staged at a stop stay staged up to its kill
+        if (s_staged[t] != 0) want = STALL_STATE;
+        else if (s_hold[t] || s_kill[t]) want = STALL_RECOV;
+        else want = STALL_EMPTY;
+        off_checks[want]++;
+        if (got != want) begin
+          tb_error($sformatf("thread %0d not active with %0d ops staged (held %0d, killed %0d) but stall reason %0d, expected %0d",
+                             t, s_staged[t], s_hold[t], s_kill[t], got, want));
+        end
+        continue;
+      end
       if (s_hold[t] || s_kill[t]) begin
         if (got != STALL_RECOV) tb_error($sformatf("thread %0d held but stall reason %0d", t, got));
       end else if (s_staged[t] == 0) begin
@@ -1696,6 +1709,20 @@ module tb_thread_sel;
   int   picked_mark [NT];
   int   renamed_mark [NT];
 
+  // stops of one thread: drained with ops staged, drained with nothing
+  // staged, and flushed with ops in the ROB and in staging
+  localparam int STOPS      = 3;
+  localparam int STOP_RUN   = 200;
+  localparam int STOP_PARK  = 40;
+  localparam int STOP_BOUND = 400;
+  int   stop_step;
+  int   stop_no;
+  int   stop_next;
+  int   stop_at    [STOPS];
+  int   stop_kill  [STOPS];
+  int   stop_mark  [16];
+  int   stop_seen  [STOPS][16];
+
   task automatic scenario();
     case (test_name)
       "random_shared": begin
@@ -1818,6 +1845,91 @@ module tb_thread_sel;
           end
           if (stall_hits < 300 * NT) begin
             tb_error($sformatf("setup: only %0d cycles checked the stall reason", stall_hits));
+          end
+        end
+      end
+
+      "stall_stop": begin
+        int k;
+        case (stop_step)
+          // Run, then stop with staging full just after a pick, so that slow
+          // ops are in flight. The second stop comes as staging runs empty,
+          // while its last ops are still in flight.
+          0: begin
+            if (stop_no == 1 && cyc == stop_next - 60) begin
+              fe_pm[NEW]   = 0;
+              fe_full[NEW] = 1'b0;
+            end
+            if (stop_no == 1 ? cyc > stop_next - 60 && staged[NEW].size() == 0 :
+                               cyc >= stop_next && rn1_count(NEW) != 0) begin
+              if ((stop_no == 1) != (staged[NEW].size() == 0)) begin
+                tb_error($sformatf("setup: stop %0d begins with %0d ops staged", stop_no,
+                                   staged[NEW].size()));
+              end
+              if (stop_no == 2 && inflight[NEW] == 0) tb_error("setup: flushed stop with nothing in flight");
+              c_state[NEW]     = TS_STOPPING;
+              stop_at[stop_no] = cyc;
+              stop_mark        = off_checks;
+              stop_step        = 1;
+            end
+          end
+
+          // a drain ends once nothing renamed is in flight, a flush at once,
+          // and either way the kill is at the next unretired op
+          1: begin
+            if (pipe_ops(NEW) + rn1_count(NEW) == 0 && (stop_no == 2 || inflight[NEW] == 0)) begin
+              k = next_seq[NEW];
+              if (staged[NEW].size() != 0) k = staged[NEW][0].seq;
+              for (int n = rob[NEW].size() - 1; n >= 0; n--) if (!rob[NEW][n].killed) k = rob[NEW][n].seq;
+              schedule_kill(NEW, k);
+              stop_kill[stop_no] = cyc;
+              stop_next          = cyc + 6;
+              stop_step          = 2;
+            end else if (cyc - stop_at[stop_no] > STOP_BOUND) begin
+              tb_error($sformatf("setup: stop %0d did not drain", stop_no));
+              stop_step = 4;
+            end
+          end
+
+          2: begin
+            if (cyc == stop_next) begin
+              c_state[NEW] = TS_PARKED;
+              stop_next    = cyc + STOP_PARK;
+              stop_step    = 3;
+            end
+          end
+
+          3: begin
+            if (cyc == stop_next) begin
+              c_state[NEW] = TS_ACTIVE;
+              for (int r = 0; r < 16; r++) stop_seen[stop_no][r] = off_checks[r] - stop_mark[r];
+              fe_pm[NEW]   = 900;
+              fe_full[NEW] = 1'b1;
+              stop_no++;
+              stop_next    = cyc + STOP_RUN;
+              stop_step    = (stop_no == STOPS) ? 4 : 0;
+            end
+          end
+
+          default: ;
+        endcase
+
+        // Stops 0 and 2 count thread state from the first STOPPING cycle up
+        // to and including the kill, stop 1 never
+        if (cyc == run_cycles) begin
+          if (stop_step != 4 || stop_no != STOPS) tb_error($sformatf("setup: only %0d stops ran", stop_no));
+          for (int n = 0; n < stop_no; n++) begin
+            int span;
+            span = stop_kill[n] - stop_at[n] + 1;
+            $display("stop %0d: %0d cycles to the kill, thread state %0d, recovery %0d, no ops %0d", n, span,
+                     stop_seen[n][STALL_STATE], stop_seen[n][STALL_RECOV], stop_seen[n][STALL_EMPTY]);
+            if (stop_seen[n][STALL_STATE] != ((n == 1) ? 0 : span))
+              tb_error($sformatf("stop %0d: %0d thread-state cycles checked in a stop of %0d", n,
+                                 stop_seen[n][STALL_STATE], span));
+            if (n == 1 && stop_seen[n][STALL_EMPTY] < span + STOP_PARK / 2)
+              tb_error($sformatf("stop 1: only %0d empty cycles checked", stop_seen[n][STALL_EMPTY]));
+            if (stop_seen[n][STALL_RECOV] == 0) tb_error($sformatf("stop %0d: no recovery cycle checked", n));
+            if (n != 2 && span < 10) tb_error($sformatf("setup: drain of stop %0d took only %0d cycles", n, span));
           end
         end
       end
@@ -1945,6 +2057,25 @@ module tb_thread_sel;
         mispredict_pm = 0;
         hold_pm       = 0;
         run_cycles    = (STALL_CASES + 1) * STALL_PHASE + 10;
+      end
+
+      // The stopped thread holds one ROB segment of slow multiplies, so its
+      // staging is full when the stop begins and its drain takes a while.
+      "stall_stop": begin
+        for (int k = 0; k < MIX_N; k++) mix[NEW][k] = 0;
+        mix[NEW][OC_MUL]      = 1;
+        fe_full[NEW]          = 1'b1;
+        lat_lo[NEW]           = 20;
+        lat_hi[NEW]           = 40;
+        c_limit[NEW][RES_ROB] = 1;
+        kill_pm       = 0;
+        kill_young_pm = 0;
+        mispredict_pm = 0;
+        hold_pm       = 0;
+        stop_step     = 0;
+        stop_no       = 0;
+        stop_next     = 300;
+        run_cycles    = 300 + STOPS * (STOP_RUN + STOP_PARK + STOP_BOUND);
       end
 
       // every thread keeps its staging full of an integer kernel's mix, with
