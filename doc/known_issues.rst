@@ -72,9 +72,9 @@ groups the listed tests by cause.
      - main
      - With thread 3 parked and the integer room moved from thread 0 to
        threads 1 and 2, the integer occupancy of the active threads sums
-       to at most 150 to 157 of the 163 registers over five seeds, so the
-       free list never runs empty. Why the takers stop short of the pool
-       has not been analysed (section 3).
+       to at most 77 of the 163 registers at seed 318, so the free list
+       never runs empty. Thread 0's ops fill the integer queues, and the
+       takers' reserves stay at the floor (section 3).
 
 2 Missed Targets
 ================
@@ -272,10 +272,21 @@ verified at the top level, or not measured:
 * the limits in force always fit the pools and a parked thread holds no
   speculative register, so the integer free list can run empty beside a
   parked thread only after an apply lowers the limit of a thread that holds
-  more. The reconfiguration scenario ``pool_empty`` does this with the
-  donor's refills held back for 1,200 cycles, and its occupancy sweeps
-  reach 150 to 157 of the 163 registers. Its test, ``reconf_pool_empty``,
-  fails for that reason and is listed in section 1;
+  more. Even then the shared part of a pool is offered less the guard band
+  of one group's take (six integer registers) while the free registers
+  fall short of the active threads' headroom, and only a thread's own unmet
+  reserve is offered in full. The free list therefore runs empty only when
+  the takers' unmet reserves sum to exactly the registers that the donor
+  leaves free. The scenario ``pool_empty`` lowers the limits of thread 0,
+  which then settles at 69 registers (seed 318) with its refills held, and
+  leaves the takers' reserves at the floor, so at best it stops six
+  registers short. At this revision it stops much earlier. Thread 0's ops
+  that wait on the held refills keep 28 and 26 of the 32 INT_A and INT_B
+  entries, far above its lowered queue limits, so the takers find at most
+  one entry and hold 0 to 5 registers each, and the sweeps reach 77 of the
+  163 registers. A trial that set the takers' reserves from the settled
+  count, 47 each, gave the same 77. Its test, ``reconf_pool_empty``, fails
+  for these reasons and is listed in section 1;
 * a divider that rejects only a divide arriving while it holds an accepted
   one never rejects, because the engine holds the divide class from a
   divide's packet until its latency has run out, also after a kill. ``mt_div_reject`` and ``mt_div_reject_kill`` let
