@@ -264,11 +264,17 @@ verified at the top level, or not measured:
 * three cover points are not hit by a passing test: the integer free list
   empty while a thread is parked, the stall reason of the thread state and a
   kill meeting a cancel in the replay unit. ``mt_stall_park`` reaches the
-  thread-state reason but fails (section 1). A mispredict kill has never
-  met a cancel in the replay unit, also in a trial that made every load
-  answered in the cycle before its thread's kill miss and forced
-  mispredicts on branches one cycle behind a younger load. Exception and
-  stop kills, whose cycle the testbench can aim, have not been tried;
+  thread-state reason but fails (section 1). ``mt_kill_cancel`` lands
+  exception kills and park and offline flush kills in the cycle in which a
+  load of the same thread has its miss or bank-conflict cancel, on both
+  builds, and checks the retire stream and that no killed op issues again.
+  The point counts only an op that left its port in an earlier cycle and
+  still carries the cancelled bit. A dependent of a load picked in S leaves
+  its port in S+5 at the earliest, which is the cycle in which the load's
+  cancel or hit clear acts, so such an op can come only from a bit kept
+  after its load's outcome. The point is therefore not expected to be hit
+  while the engine keeps its latencies, which no coverage run has yet
+  confirmed;
 * the limits in force always fit the pools and a parked thread holds no
   speculative register, so the integer free list can run empty beside a
   parked thread only after an apply lowers the limit of a thread that holds

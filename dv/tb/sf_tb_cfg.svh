@@ -56,6 +56,10 @@ class sf_tb_cfg;
   int     expect_resp_in_kill = 0;
   int     div_reject     = 0;               // permille of divider reports rejected by an idle divider
   int     expect_div_rejects  = 0;          // rejects each divider must give
+  int     aim_exc        = -1;              // thread whose exception kills meet load cancels
+  int     expect_exc_meets     = 0;         // kills that met a load cancel of their thread
+  int     expect_park_meets    = 0;
+  int     expect_offline_meets = 0;
   bit     retire_walk    = 1'b0;            // threads 0 and 1 hold loads for retire walk rounds
   int     expect_rounds  = 0;
   int     wait_trace     = -1;              // thread whose rename wait cycles are printed
@@ -129,6 +133,10 @@ class sf_tb_cfg;
     void'($value$plusargs("expect_resp_in_kill=%d", expect_resp_in_kill));
     void'($value$plusargs("div_reject=%d", div_reject));
     void'($value$plusargs("expect_div_rejects=%d", expect_div_rejects));
+    void'($value$plusargs("aim_exc=%d", aim_exc));
+    void'($value$plusargs("expect_exc_meets=%d", expect_exc_meets));
+    void'($value$plusargs("expect_park_meets=%d", expect_park_meets));
+    void'($value$plusargs("expect_offline_meets=%d", expect_offline_meets));
     retire_walk    = $test$plusargs("retire_walk");
     void'($value$plusargs("expect_rounds=%d", expect_rounds));
     void'($value$plusargs("wait_trace=%d", wait_trace));

@@ -23,6 +23,7 @@ class sf_tb_op;
   bit        div_wait;
   bit        held;
   longint    miss_cycle;
+  int        force_kind;
 
 endclass
 
@@ -58,6 +59,7 @@ class sf_tb_exec;
 
   // Kill steering
   sf_tb_op         new_branches [$];
+  sf_tb_op         new_loads [$];
   longint          mispredict_kill_at [NUM_THREADS];
   seq_t            mispredict_kill_seq [NUM_THREADS];
   longint          miss_flush_cycles;
@@ -220,6 +222,7 @@ class sf_tb_exec;
 
     // New packets
     new_branches.delete();
+    new_loads.delete();
     for (int p = 0; p < NUM_PORTS; p++)
       if (vif.is_valid[p]) accept_packet(p);
     if (cfg.steer) steer();
@@ -285,6 +288,7 @@ class sf_tb_exec;
     op.missed     = 1'b0;
     op.div_wait   = 1'b0;
     op.held       = 1'b0;
+    op.force_kind = -1;
 
     if (op.tid >= NUM_THREADS) begin
       tb_error($sformatf("port %0d: packet of thread %0d", p, op.tid));
@@ -331,7 +335,7 @@ class sf_tb_exec;
     endcase
 
     case (op.cls)
-      OC_LOAD, OC_AMO: ;
+      OC_LOAD, OC_AMO: new_loads.push_back(op);
       OC_DIV, OC_FDIV: op.div_wait = 1'b1;
       OC_BRANCH: begin
         op.write_at = op.issued;
@@ -612,18 +616,20 @@ class sf_tb_exec;
       op.held      = 1'b1;
       op.refill_at = tb_cycle + cfg.max_cycles;
       done = 1'b0;
-    end else if (cfg.steer && op.exc >= 0 && op.exc != CAUSE_REFETCH) begin
+    end else if ((cfg.steer || cfg.aim_exc == op.tid) && op.exc >= 0 &&
+                 op.exc != CAUSE_REFETCH) begin
       steered_holds++;
       vif.ld_resp_kind[lane] = LR_MISS;
       op.missed    = 1'b1;
       op.held      = 1'b1;
       op.refill_at = tb_cycle + cfg.steer_max;
       done = 1'b0;
-    end else if (roll < cfg.bank_rate) begin
+    end else if (op.force_kind == LR_BANK || (op.force_kind < 0 && roll < cfg.bank_rate)) begin
       bank_conflicts++;
       vif.ld_resp_kind[lane] = LR_BANK;
       sfm_cancel(op.id);
-    end else if (roll < cfg.bank_rate + cfg.miss_rate || flush_next(op)) begin
+    end else if (op.force_kind == LR_MISS || (op.force_kind < 0 && roll < cfg.bank_rate + cfg.miss_rate) ||
+                 flush_next(op)) begin
       misses++;
       op.miss_cycle = tb_cycle;
       vif.ld_resp_kind[lane] = LR_MISS;

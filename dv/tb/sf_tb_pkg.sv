@@ -133,6 +133,7 @@ package sf_tb_pkg;
   `include "sf_tb_replay_mon.svh"
   `include "sf_tb_stall.svh"
   `include "sf_tb_reconfig.svh"
+  `include "sf_tb_kill_cancel.svh"
   `include "sf_tb_regs.svh"
   `include "sf_tb_env.svh"
 

@@ -96,6 +96,7 @@ class sf_tb_reconfig;
   sf_tb_cfg        cfg;
   sf_tb_state      state;
   sf_tb_apb        apb;
+  sf_tb_exec       units;
 
   string           scenario = "";
   bit              enabled;
@@ -195,6 +196,14 @@ class sf_tb_reconfig;
   int              fill_peak;
   int              sweep_order [NUM_THREADS];
   bit              pool_short;
+  int              stop_delay [2];
+  bit              stop_park;
+  bit              stop_waiting;
+  longint          stop_request;
+  longint          request_at;
+  int              stop_aims;
+  int              stop_aims_late;
+  bit              bank_next;
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_apb apb);
     this.vif   = vif;
@@ -244,6 +253,10 @@ class sf_tb_reconfig;
     kill_seen_at = -1;
     fill_peak    = 0;
     pool_short   = 1'b0;
+    stop_delay   = '{-1, -1};
+    stop_waiting = 1'b0;
+    stop_aims    = 0;
+    stop_aims_late = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       park_level[t]    = 1'b0;
       offline_level[t] = 1'b0;
@@ -1884,6 +1897,126 @@ class sf_tb_reconfig;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Stops aimed at a load cancel
+  // ---------------------------------------------------------------------------
+  // Threads 1 and up are parked and taken offline in turn, in flush mode. The
+  // first stop of each kind learns the delay from its request to its flush
+  // kill. A later stop waits for a load of the thread on its port, makes it
+  // miss or conflict, and is requested so that the flush kill lands in the
+  // cycle of the load's cancel, four cycles after its port cycle.
+  localparam int LOAD_TO_CANCEL = 4;
+  localparam int AIM_WAIT       = 5000;
+
+  function void request_stop(int t);
+    stop_request = tb_cycle;
+    stop_waiting = 1'b1;
+    if (stop_park) request_park(t);
+    else request_offline(t);
+  endfunction
+
+  function bit flush_due(int t);
+    return stop_waiting && target == t;
+  endfunction
+
+  function sf_tb_op load_of(int t);
+    foreach (units.new_loads[i])
+      if (units.new_loads[i].tid == t && !units.new_loads[i].held) return units.new_loads[i];
+    return null;
+  endfunction
+
+  function void aim_stop();
+    sf_tb_op load = load_of(target);
+
+    if (load == null) begin
+      if (tb_cycle - wait_until > AIM_WAIT) begin
+        tb_error($sformatf("no load of thread %0d left on a port to aim its stop at", target));
+        request_stop(target);
+        phase = 2;
+      end
+      return;
+    end
+    bank_next       = !bank_next;
+    load.force_kind = bank_next ? LR_BANK : LR_MISS;
+    request_at      = tb_cycle + LOAD_TO_CANCEL - stop_delay[stop_park];
+    stop_aims++;
+    if (request_at > tb_cycle) begin
+      phase = 1;
+      return;
+    end
+    request_stop(target);
+    phase = 2;
+  endfunction
+
+  function void run_kill_cancel();
+    case (phase)
+      0: begin
+        if (step_count == 0) begin
+          apb.push(1'b1, CTRL_ADDR, 32'h1);
+          step_count = 1;
+        end
+        if (tb_cycle < wait_until) return;
+        if (round >= rounds(4 * (NUM_THREADS - 1))) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        target    = 1 + (round / 2) % (NUM_THREADS - 1);
+        stop_park = (round % 2 == 0);
+        if (stop_delay[stop_park] < 0 || stop_delay[stop_park] > LOAD_TO_CANCEL) begin
+          request_stop(target);
+          phase = 2;
+          return;
+        end
+        aim_stop();
+      end
+      1: begin
+        if (tb_cycle < request_at) return;
+        request_stop(target);
+        phase = 2;
+      end
+      2: begin
+        if (!vif.kill_valid[target] || sfm_ctl_stop_pending(target)) return;
+        if (stop_delay[stop_park] >= 0 && tb_cycle - stop_request != stop_delay[stop_park])
+          stop_aims_late++;
+        stop_delay[stop_park] = int'(tb_cycle - stop_request);
+        stop_waiting = 1'b0;
+        phase        = 3;
+      end
+      3: begin
+        if (stop_park) begin
+          if (!vif.park_ack[target]) return;
+          end_change(current);
+          request_unpark(target);
+          current = begin_change(CH_UNPARK, NUM_THREADS'(1) << target);
+          phase   = 5;
+          return;
+        end
+        if (!vif.offline_ack[target]) return;
+        end_change(current);
+        thread_gone(target);
+        check_released(target);
+        wait_until = tb_cycle + 50;
+        phase      = 4;
+      end
+      4: begin
+        if (tb_cycle < wait_until) return;
+        thread_back(target);
+        set_offline(target, 1'b0);
+        current = begin_change(CH_ONLINE, NUM_THREADS'(1) << target);
+        phase   = 5;
+      end
+      5: begin
+        if (stop_park ? vif.park_ack[target] : vif.offline_ack[target]) return;
+        end_change(current);
+        round++;
+        wait_until = tb_cycle + 100 + $urandom_range(100, 0);
+        phase      = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Hooks
   // ---------------------------------------------------------------------------
   function void step();
@@ -1925,6 +2058,7 @@ class sf_tb_reconfig;
       "status":         run_status();
       "stall_park":     run_stall_park();
       "pool_empty":     run_pool_empty();
+      "kill_cancel":    run_kill_cancel();
       default: begin
         tb_error($sformatf("unknown reconfiguration scenario '%s'", scenario));
         finished = 1'b1;
@@ -2019,6 +2153,9 @@ class sf_tb_reconfig;
         tb_error($sformatf("the integer occupancy summed to at most %0d of %0d, so the free list never ran empty",
                            occ_max_sum, pool(RES_IREG)));
     end
+    if (scenario == "kill_cancel")
+      $display("MEASURE %s %s stop_delay park %0d offline %0d aimed_stops %0d late %0d",
+               cfg.test_name, build, stop_delay[1], stop_delay[0], stop_aims, stop_aims_late);
     if (scenario == "fence" && ports_fenced == 0) tb_error("no port was fenced");
     if (scenario == "offline_park")
       $display("MEASURE %s %s stops_parked_with_registers %0d stops_through_offline %0d thread_state_samples %0d",
