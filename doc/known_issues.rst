@@ -269,12 +269,11 @@ verified at the top level, or not measured:
   load of the same thread has its miss or bank-conflict cancel, on both
   builds, and checks the retire stream and that no killed op issues again.
   The point counts only an op that left its port in an earlier cycle and
-  still carries the cancelled bit. A dependent of a load picked in S leaves
-  its port in S+5 at the earliest, which is the cycle in which the load's
-  cancel or hit clear acts, so such an op can come only from a bit kept
-  after its load's outcome. The point is therefore not expected to be hit
-  while the engine keeps its latencies, which no coverage run has yet
-  confirmed;
+  still waits on the cancelled bit. A dependent of a load picked in S
+  leaves its port in S+5 at the earliest, the cycle of the load's cancel,
+  so the checker meets every such cancel at the dependent's port and no
+  earlier packet carries the bit. The point is therefore not expected to
+  be hit while the engine keeps its load latency;
 * the limits in force always fit the pools and a parked thread holds no
   speculative register, so the integer free list can run empty beside a
   parked thread only after an apply lowers the limit of a thread that holds
