@@ -273,7 +273,8 @@ verified at the top level, or not measured:
   leaves its port in S+5 at the earliest, the cycle of the load's cancel,
   so the checker meets every such cancel at the dependent's port and no
   earlier packet carries the bit. The point is therefore not expected to
-  be hit while the engine keeps its load latency;
+  be hit while the engine keeps its load latency, and a coverage run of
+  ``mt_kill_cancel`` on the main build leaves it at zero;
 * the limits in force always fit the pools and a parked thread holds no
   speculative register, so the integer free list can run empty beside a
   parked thread only after an apply lowers the limit of a thread that holds
