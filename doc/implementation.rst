@@ -177,8 +177,6 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_rat``         a5dfe67  165,797  5,412   747.6       265.0      519.4       284.0
 ``sf_iq``          adc27bd  432,318  22,030  344.6       -239.2     440.0       287.0
 ``sf_iq``          040c6f6  446,922  22,020  827.5       220.8      444.1       252.3
-``sf_replay``      ff10b72  3,857    248     1,286.5     638.1      1,083.8     423.9
-``sf_cfg``         ff10b72  36,369   4,178   1,279.6     175.9      1,473.2     none
 ``sf_cfg``         19c81d1  38,933   4,175   1,229.6     193.8      1,448.9     none
 ``sf_rob_tags``    2dd2662  30,345   2,088   1,882.4     1,234.4    1,174.1     530.2
 ``sf_dispatch``    a5dfe67  57,573   1,873   -2,042.5    -3,200.7   1,162.7     47.6
@@ -204,9 +202,11 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_thread_sel``  ddb876b  189,282  11,636  605.4       89.8       578.0       690.5
 ``sf_rob``         4b53083  580,102  28,707  -630.7      -1,428.3   -79.5       -405.2
 ``sf_rob``         2b6bc76  586,975  28,693  -1,063.5    -1,553.2   -105.2      -389.3
-``sf_thread_sel``  1dd070d  153,226  11,636  478.7       97.5       623.8       724.4
-``sf_iq``          937a3f2  448,419  22,911  -14.2       218.9      -49.5       274.9
-``sf_iq``          2292503  459,997  23,343  403.8       237.1      374.3       257.2
+``sf_thread_sel``  7724e97  153,226  11,636  478.7       97.5       623.8       724.4
+``sf_thread_sel``  dcaaa31  153,382  11,644  445.1       88.7       487.4       684.1
+``sf_iq``          49d9a28  459,997  23,343  403.8       237.1      374.3       257.2
+``sf_replay``      49d9a28  3,857    248     1,286.5     638.1      1,083.8     423.9
+``sf_cfg``         49d9a28  39,885   4,175   1,200.8     39.3       1,495.9     none
 =================  =======  =======  ======  ==========  =========  ==========  =========
 
 The table below names the target and the RTL revision of each figure above,
@@ -223,8 +223,6 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_rat``         ``make synth-rat``                    a5dfe67  1,007 s    135 s
 ``sf_iq``          ``make synth-iq``                     adc27bd  5,554 s    981 s
 ``sf_iq``          ``make synth-iq``                     040c6f6  3,884 s    493 s
-``sf_replay``      ``make synth-replay``                 ff10b72  68 s       26 s
-``sf_cfg``         ``make synth-cfg``                    ff10b72  362 s      24 s
 ``sf_cfg``         ``make synth-cfg``                    19c81d1  221 s      21 s
 ``sf_rob_tags``    ``make synth-unit UNIT=sf_rob_tags``  2dd2662  542 s      91 s
 ``sf_dispatch``    ``make synth-dispatch``               a5dfe67  701 s      94 s
@@ -250,9 +248,11 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_thread_sel``  ``make synth-thread_sel``             ddb876b  1,506 s    97 s
 ``sf_rob``         ``make synth-rob``                    4b53083  3,192 s    210 s
 ``sf_rob``         ``make synth-rob``                    2b6bc76  572 s      152 s
-``sf_thread_sel``  ``make synth-thread_sel``             1dd070d  1,874 s    109 s
-``sf_iq``          ``make synth-iq``                     937a3f2  1,238 s    207 s
-``sf_iq``          ``make synth-iq``                     2292503  495 s      197 s
+``sf_thread_sel``  ``make synth-thread_sel``             7724e97  1,874 s    109 s
+``sf_thread_sel``  ``make synth-thread_sel``             dcaaa31  1,669 s    387 s
+``sf_iq``          ``make synth-iq``                     49d9a28  2,706 s    1,342 s
+``sf_replay``      ``make synth-replay``                 49d9a28  94 s       29 s
+``sf_cfg``         ``make synth-cfg``                    49d9a28  343 s      47 s
 =================  ====================================  =======  =========  ======
 
 The run of ``sf_thread_sel`` at d95966f used four cores (``SYN_CORES=4``)
@@ -264,6 +264,14 @@ The run of ``sf_rob`` at 0015339 holds a retire change that was later
 withdrawn. ``sf_rob`` as it stands on main is timed as a part of the
 bottom-up engine run (section 7). The runs from ffcd817 on were made at a
 load average of 20 to 40, with two cores each.
+
+The runs at 49d9a28 were made at a load average of 15 to 20, beside a
+layout run, the CI suites and the parts of the engine. ``sf_iq`` and
+``sf_replay`` give exactly the cells and slacks of earlier runs of the same
+RTL, which took 495 s and 68 s of synthesis at a lower load. ``sf_cfg``
+holds 503 cells more than at d753011, because the flow settings and the
+shared packages have changed since, and its worst path runs from ``paddr``
+into the refusal register of the APB port (``refuse_q``) with +39.3 ps.
 
 The free list at ffcd817 is the first figure of the banked lists. Revision
 7c7615a decodes each increment, release and count-read lane once per file
@@ -282,7 +290,7 @@ by the pools with room for two whole groups, which failed the top-level test
 Revision ddb876b puts the pool sums of the pair back into the rank 1 limits
 and keeps the two other changes, which leave the unit's behaviour unchanged
 in every unit test. The sums of the pair take 77,284 cells in the top module
-against 39,486 without them. Revision 1dd070d gives the same limits without
+against 39,486 without them. Revision 7724e97 gives the same limits without
 a sum for each pair. What the whole fit of each thread would leave in every
 pool, queue and slot count is formed from registers as a thermometer, rank
 0 selects one set of thermometers, and each prefix of the second thread
@@ -290,18 +298,23 @@ reads one bit per resource. The unit falls to 153,226 cells, with every
 group positive, and its unit tests give the same counts as ddb876b, log for
 log. The table below gives the cells of each submodule.
 
-=========================  =========  ========  ========  ========  ========
-Submodule                  Instances  d95966f   2d94069   ddb876b   1dd070d
-=========================  =========  ========  ========  ========  ========
-``sf_thread_sel``          1          91,000    39,486    77,284    42,136
-``sf_thread_sel_stage``    4          90,092    56,569    57,349    56,441
-``sf_thread_sel_fit``      4          50,380    51,204    51,204    51,204
-``sf_thread_sel_prio``     1          in top    3,445     3,445     3,445
-=========================  =========  ========  ========  ========  ========
+=========================  =========  ========  ========  ========  ========  ========
+Submodule                  Instances  d95966f   2d94069   ddb876b   7724e97   dcaaa31
+=========================  =========  ========  ========  ========  ========  ========
+``sf_thread_sel``          1          91,000    39,486    77,284    42,136    42,436
+``sf_thread_sel_stage``    4          90,092    56,569    57,349    56,441    56,297
+``sf_thread_sel_fit``      4          50,380    51,204    51,204    51,204    51,204
+``sf_thread_sel_prio``     1          in top    3,445     3,445     3,445     3,445
+=========================  =========  ========  ========  ========  ========  ========
 
 The figures of d95966f for the stage and the fit come from runs of each
 module alone (``make synth-unit``), and its top module is the remainder of
-the total.
+the total. The figures of 7724e97 come from a run of the same thread select
+RTL on a commit that was not kept. Revision dcaaa31 adds a flag per thread
+that counts the thread-state stall reason for the whole stop of a thread
+(Safi-SMT Engine Microarchitecture, section 4.3). It is a side output behind
+the pick, and the unit keeps every group positive with 153,382 cells and
++88.7 ps in-to-reg, from ``in_uop`` into a fit register of thread 3.
 
 Revision 4b53083 of ``sf_rob`` reads the RT1 and walker windows by offset
 column, eight reads of 40 entries each instead of six reads of all 320,
@@ -321,16 +334,14 @@ deep. The committed tables of the four threads are still mapped once each,
 because the indexed clear of a table leaves internal names that the merge
 step does not renumber.
 
-Revision 937a3f2 holds the dispatch group of the queues for a cycle
-(section 7.1). Its queues took the current-state select of every entry
-from the registered lane write enables, which fan out through six buffer
-levels to each entry and into the free-entry search, so ``sf_iq`` missed by
-14.2 ps reg-to-reg and 49.5 ps reg-to-out. Revision 2292503 registers the
-write and the lane of each entry in DS, so each select is driven by a flop
-of its own entry, and every group meets again. The timing of both runs
-names the flops of the entry state by their new names (``valid_r`` and
-``issued_r``), and the run of 2292503 was timed again with those names
-after its first timing step had stopped on the old ones.
+A first form of the held dispatch group (section 7.1), whose revision was
+not kept, took the current-state select of every entry from the registered
+lane write enables. They fan out through six buffer levels to each entry and
+into the free-entry search, so ``make synth-iq`` gave 448,419 cells and
+missed by 14.2 ps reg-to-reg and 49.5 ps reg-to-out. Revision e42d560
+registers the write and the lane of each entry in DS, so each select is
+driven by a flop of its own entry, and every group meets again (the run at
+49d9a28 above).
 
 A second restructure of ``sf_rob`` was built and not kept. It marked the
 ops that dispatch in a kill cycle killed one cycle later inside each bank,
@@ -568,11 +579,12 @@ and the rank 1 limits are formed for every pair of threads.
 ====================
 
 The wakeup-select loop of ``sf_iq`` closes at 400 MHz with 911.7 ps of
-slack at revision 2292503 (``make synth-iq``), into the ready flops of the
+slack at revision 49d9a28 (``make synth-iq``), into the ready flops of the
 first two integer queues (941.1 ps into the third). Holding the dispatch
 group for a cycle puts one multiplexer ahead of the first step of the loop,
-selected by a flop of the entry. At revision 937a3f2, with the select
-formed from the lane write enables, the loop itself closed with 934.6 ps,
+selected by a flop of the entry. In the first form of that change, with
+the select formed from the lane write enables, the loop itself closed with
+934.6 ps,
 but the path from those enables into the ready flops missed by 14.2 ps.
 The loop closed with 957.1 ps of
 slack at revision 7bfafa4, from a ready flop of INT_A to
@@ -697,7 +709,7 @@ Leaving            Main      Edge      End of the main path
 The registered release request of ``sf_rob`` takes the path from ``sf_cfg``
 from -2,232.6 ps to +23.3 ps. The three misses between units end at the
 source shadow of a queue, because the whole dispatch write ran in one
-cycle from the rename registers to the queue entry flops. Revision 13b5aaf
+cycle from the rename registers to the queue entry flops. Revision e42d560
 moves the queue write a cycle later (section 7.1).
 
 The first whole-engine figures were of the RTL of revision ffcd817
@@ -976,7 +988,8 @@ The items below have no figure from the flow described above.
 * A layout of any unit of the main build but ``sf_replay``, and of the
   reduced build but ``sf_dispatch`` (section 10). The reduced ``sf_rat``,
   ``sf_thread_sel``, ``sf_busy``, ``sf_iq`` and ``sf_rob`` have not been
-  laid out, and the reduced ``sf_freelist`` has one stopped run.
+  laid out, and both runs of the reduced ``sf_freelist`` stopped in
+  detailed routing.
 * A top-level test on the netlist of any unit but ``sf_replay`` and
   ``sf_cfg``, or on a whole-engine netlist (section 11).
 * Hold slack of the synthesis runs is reported with ideal clocks before
@@ -1044,38 +1057,47 @@ sizes.
 
 The table below gives each layout run.
 
-===============  =======  ===========  ==================================================
-Unit             Commit   Result       Note
-===============  =======  ===========  ==================================================
-``sf_replay``    92fbb6a  stopped      pin placement, 1,946 pins for 1,500 positions at
-                                       40% utilization
-``sf_replay``    ea764d7  stopped      3,600 s limit in detailed routing, iteration 1,
-                                       622 violations
-``sf_replay``    a25b8d3  pass         figures below, 6,773 s, peak memory 2.19 GB
-``sf_ckpt``      ffcd817  stopped      reduced build, clock tree step at 2,803 s, hold
-                                       repair reached the cap of 20% buffers
-``sf_dispatch``  da0a8a1  stopped      reduced build, pin placement at 400 s, 3,264
-                                       pins for 2,496 positions at 41% utilization
-``sf_cfg``       da0a8a1  stopped      reduced build, 5,100 s limit in detailed
-                                       routing, iteration 1, 4,835 violations after
-                                       iteration 0
-``sf_cfg``       ffcd817  stopped      main build, 10,800 s limit in detailed
-                                       routing, 80% of iteration 0, 7,742 violations
-``sf_ckpt``      f837670  stopped      reduced build, ``PNR_HOLD_BUFFERS=40``, killed
-                                       by the kernel out of memory at 7,215 s in
-                                       detailed routing, iteration 2, 778 violations
-                                       after iteration 1, router at 9.9 GB
-``sf_dispatch``  0ee2110  stopped      reduced build, 20% utilization, 732 s limit in
-                                       detailed routing, 20% of iteration 0
-``sf_dispatch``  2ce2c51  pass         reduced build, RTL of f837670, 1,290 s, peak
-                                       memory 5.39 GB, figures below
-``sf_dispatch``  937a3f2  pass         reduced build, RTL now on main, 1,294 s, peak
-                                       memory 5.69 GB, figures below
-``sf_freelist``  937a3f2  stopped      reduced build, three cores, 3,300 s limit in
-                                       detailed routing, iteration 2, 9,546
-                                       violations after iteration 0 and 2,456 after
-                                       iteration 1, router at 8.5 GB
-===============  =======  ===========  ==================================================
+===============  ========  ===========  ==================================================
+Unit             Commit    Result       Note
+===============  ========  ===========  ==================================================
+``sf_replay``    92fbb6a   stopped      pin placement, 1,946 pins for 1,500 positions at
+                                        40% utilization
+``sf_replay``    ea764d7   stopped      3,600 s limit in detailed routing, iteration 1,
+                                        622 violations
+``sf_replay``    a25b8d3   pass         figures below, 6,773 s, peak memory 2.19 GB
+``sf_ckpt``      ffcd817   stopped      reduced build, clock tree step at 2,803 s, hold
+                                        repair reached the cap of 20% buffers
+``sf_dispatch``  da0a8a1   stopped      reduced build, pin placement at 400 s, 3,264
+                                        pins for 2,496 positions at 41% utilization
+``sf_cfg``       da0a8a1   stopped      reduced build, 5,100 s limit in detailed
+                                        routing, iteration 1, 4,835 violations after
+                                        iteration 0
+``sf_cfg``       ffcd817   stopped      main build, 10,800 s limit in detailed
+                                        routing, 80% of iteration 0, 7,742 violations
+``sf_ckpt``      f837670   stopped      reduced build, ``PNR_HOLD_BUFFERS=40``, killed
+                                        by the kernel out of memory at 7,215 s in
+                                        detailed routing, iteration 2, 778 violations
+                                        after iteration 1, router at 9.9 GB
+``sf_dispatch``  not kept  stopped      reduced build, RTL of f837670, 20% utilization,
+                                        732 s limit in detailed routing, 20% of
+                                        iteration 0
+``sf_dispatch``  not kept  pass         reduced build, RTL of f837670, 1,290 s, peak
+                                        memory 5.39 GB, figures below
+``sf_dispatch``  not kept  pass         reduced build, RTL of e42d560, 1,294 s, peak
+                                        memory 5.69 GB
+``sf_freelist``  not kept  stopped      reduced build, RTL of f837670, three cores,
+                                        3,300 s limit in detailed routing, iteration 2,
+                                        9,546 violations after iteration 0 and 2,456
+                                        after iteration 1, router at 8.5 GB
+``sf_freelist``  dfc05bb   stopped      reduced build, RTL of f837670, four cores, 30%
+                                        utilization, one empty site beside each cell,
+                                        7,200 s limit in detailed routing, iteration
+                                        3, 1,573 violations after iteration 2 and
+                                        1,150 at its midpoint, router at 10.0 GB
+===============  ========  ===========  ==================================================
+
+A run marked not kept was made on a commit that is not in the history of
+main. The unit RTL it ran is named in the note.
 
 The checkpoint store of ``sf_ckpt`` writes each snapshot from an input
 through a mux (``map_q`` from ``snap_map``, and ``rs_map_q`` from
@@ -1159,6 +1181,26 @@ slack of +307 ps, and detailed routing was 80% through its first iteration,
 with 7,742 violations, when the limit stopped it. The router then held
 8.7 GB. Neither run of ``sf_cfg`` reached a layout figure, so ``sf_cfg`` is
 listed as a miss in the Safi-SMT Known Issues.
+
+The first run of the reduced ``sf_freelist`` (26,538 cells after synthesis,
+701 pins) was placed at 40% utilization and stopped at its 3,300 s limit in
+the third iteration of detailed routing, with 2,456 violations after the
+second. As in ``sf_ckpt``, the violations lay on the lower layers where the
+cell pins are reached. The second run (``make pnr UNIT=sf_freelist
+SYN_BUILD=small SYN_CORES=4 PNR_TIME_LIMIT=7200``) therefore placed the
+unit at 30% utilization with one empty site on each side of every cell
+(``PNR_UTIL_sf_freelist`` and ``PNR_CELL_PAD_sf_freelist``), on four cores
+at a load average of 8 to 20. Pin access of the 25,487 instance groups took
+35 s, the clock tree step inserted 49 hold buffers, and after global
+routing the worst setup slack was +184.7 ps (WC), which is not a layout
+figure. Detailed routing started at 2,400 s. Its iterations left 8,867,
+1,778 and 1,573 violations and took 2,370 s, 1,144 s and 1,003 s, and the
+limit stopped the fourth halfway with 1,150 violations and the router at
+10.0 GB. The padding cut the violations after the second iteration by a
+quarter, but the run needs about an hour more at that load, which the
+machine's memory allows only with no other large job beside it. Neither
+run reached a layout figure, so the reduced ``sf_freelist`` is listed as a
+miss in the Safi-SMT Known Issues.
 
 The two passing runs of the reduced ``sf_dispatch`` (``make pnr
 UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3``, with limits of 6,600 s and

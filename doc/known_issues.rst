@@ -138,6 +138,15 @@ Engine Implementation Data Sheet with their revisions.
        flow's 20% buffer cap) and the same with ``PNR_HOLD_BUFFERS=40``
        (router stopped by the kernel for lack of memory at 7,215 s, at
        9.9 GB, on a machine shared with other runs)
+   * - Layout of ``sf_freelist``, reduced build
+     - every net routed, no DRC, no negative slack
+     - no figure, stopped twice in detailed routing; the second run was
+       halfway through the fourth iteration with 1,150 violations left
+       (1,573 after the third)
+     - ``make pnr UNIT=sf_freelist SYN_BUILD=small`` at 40% utilization
+       (three cores, 3,300 s limit, 2,456 violations after the second
+       iteration) and at 30% with one empty site beside every cell (four
+       cores, 7,200 s limit, router at 10.0 GB)
    * - Coverage cover points
      - every point hit
      - 60 of 63 hit

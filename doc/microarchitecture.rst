@@ -659,7 +659,7 @@ select adds one multiplexer ahead of step 1, driven by the entry's own
 written flop, so its fanout stays inside the entry. When the select was
 formed from the registered lane write enables, which fan out to every entry
 of the queue, the loop missed 400 MHz by 39.6 ps in the unit's own timing
-(part ``sf_iq`` of ``make synth``, revision 13b5aaf).
+(part ``sf_iq`` of ``make synth``, on a revision that was not kept).
 
 The same grant also clears the request of the granted entry through its
 issued flop and selects the issue packet, both in parallel with step 5. The sources of a queue sit in banks of eight entries, each an
@@ -1032,10 +1032,10 @@ cores on a loaded machine. The worst path (35 cells) runs from an
 fit registers of thread 2. The table below gives the cells per submodule.
 At d95966f the staging buffer and the fit stage were synthesized alone
 (``make synth-unit``), and the top module is the rest of the unit total.
-The last two columns are revisions ddb876b and 1dd070d, described below.
+The last two columns are revisions ddb876b and 7724e97, described below.
 
 ====================================  ==========  ==========  ==========  ==========  ==========
-Submodule                             Instances   d95966f     2d94069     ddb876b     1dd070d
+Submodule                             Instances   d95966f     2d94069     ddb876b     7724e97
 ====================================  ==========  ==========  ==========  ==========  ==========
 ``sf_thread_sel`` alone               1           about 91k   39,486      77,284      42,136
 ``sf_thread_sel_stage``               4           90,092      56,569      57,349      56,441
@@ -1057,7 +1057,7 @@ every group positive (in-to-reg +89.8 ps, reg-to-reg +605.4 ps, reg-to-out
 and every prefix of the rank 1 fit are the main part of the 37,798 cells
 between the top modules of 2d94069 and ddb876b.
 
-Revision 1dd070d forms the limits that each thread's fit would leave as
+Revision 7724e97 forms the limits that each thread's fit would leave as
 thermometers and selects one set by rank 0 (section 4.1), so the picks are
 those of ddb876b and the unit tests give the same logs. The rates of the
 top-level tests equal the ffcd817 column of the table in section 2.16. It
