@@ -640,7 +640,7 @@ why the earlier engine runs did not finish. The hook now runs the size-based
 pass itself with the flow's threshold and marks the unit after it, so each
 part keeps the same submodules as a run of the unit alone.
 
-The latest run of both builds is of revision f837670, whose RTL is that of
+The run of both builds at revision f837670, whose RTL is that of
 2b6bc76 (``make synth`` and ``make synth-edge``, two parts at a time, a limit
 of 3,600 s each, at a load average of 10 to 22). The edge build meets 400
 MHz in every group. The main build misses by 1,049.1 ps, and its worst path
@@ -803,63 +803,84 @@ Up to revision 2b6bc76 the dispatch write ran in DS from the rename
 registers of ``sf_rat`` to the entry flops of the queues. The lanes of
 ``sf_dispatch`` waited for the kill compare and the move elimination, and
 each queue then ranked its slots, applied the cancels and clears of the
-cycle and wrote every entry. Revision 13b5aaf places the lanes from the
+cycle and wrote every entry. Revision e42d560 places the lanes from the
 valid and zero bits alone, lets each queue rank its slots and find its free
 entries in DS, holds the group with the cancels and clears applied, and
 writes the entries in the next cycle (Safi-SMT Engine Microarchitecture,
 sections 2.7 and 2.8). The ports of ``sf_iq`` behave exactly as before.
 
-The parts of ``sf_iq`` and ``sf_dispatch`` of revision 13b5aaf and the part
-of ``sf_thread_sel`` of revision 1dd070d were synthesized with ``make
-eng-part`` and linked with the other parts of the run of f837670, whose RTL
-has not changed since, and the engine was timed with ``make eng-time`` and
-``make eng-report``. The part of ``sf_thread_sel`` was timed again after
-its first timing step had stopped on missing timing libraries. The table
-below compares the two engines. Slack is in picoseconds.
+The whole main engine with these units was synthesized in one run at
+revision 790b13a, by the steps of ``make synth`` (``make eng-parts
+SYN_JOBS=2 ENG_LIMIT=5400``, then ``make eng-time`` and ``make
+eng-report``). The machine was shared with a layout run, the CI suites and
+unit synthesis runs at a load average of 8 to 20, so the part limit was
+raised to 5,400 s, and the run took 9,616 s from its start to its report.
+The table below compares it with the run of f837670. Slack is in
+picoseconds.
 
-==================================  ===========  ============================
-Figure                              f837670      Parts of 13b5aaf and 1dd070d
-==================================  ===========  ============================
-Cells                               1,956,020    1,965,282
-Flops                               106,892      108,484
-Worst setup slack                   -1,049.1     -948.2
+==================================  ===========  ===========
+Figure                              f837670      790b13a
+==================================  ===========  ===========
+Cells                               1,956,020    1,981,164
+Flops                               106,892      108,918
+Worst setup slack                   -1,049.1     -941.2
 In-to-reg                           +45.3        +16.4
-Reg-to-out                          +606.2       +646.5
-Move-elimination count path         +626.3       +626.3
+Reg-to-out                          +606.2       +652.4
+Move-elimination count path         +626.3       +610.9
 Leaving ``sf_busy``                 -17.8        +267.8
-Leaving ``sf_dispatch``             +820.5       +1,247.5
-Leaving ``sf_iq``                   +793.6       +312.9
+Leaving ``sf_cfg``                  +23.3        +23.3
+Leaving ``sf_ckpt``                 +1,552.4     +1,523.8
+Leaving ``sf_dispatch``             +820.5       +1,241.9
+Leaving ``sf_freelist``             +897.2       +839.7
+Leaving ``sf_iq``                   +793.6       +718.8
 Leaving ``sf_rat``                  -1,049.1     -705.1
+Leaving ``sf_replay``               +659.5       +956.6
 Leaving ``sf_rob``                  -292.2       +238.9
 Leaving ``sf_thread_sel``           +208.3       +236.8
-Engine timing                       858 s        689 s
-==================================  ===========  ============================
+Synthesis of the parts, summed      6,930 s      13,334 s
+Engine timing                       858 s        1,331 s
+==================================  ===========  ===========
 
-The part of ``sf_iq`` of revision 0fbcc6c, which holds the per-entry write
-flops, was then linked in its place (``make eng-part PART=sf_iq``, 2,525 s
-at a load average near 12, 465,067 cells and +232.5 ps alone). Every unit
-of that main engine is the RTL now on main. It misses by 941.2 ps inside
-``sf_rob`` (1,980,946 cells, 108,918 flops, in-to-reg +16.4 ps, reg-to-out
-+652.4 ps, engine timing 850 s), the worst path leaving ``sf_iq`` has
-+718.8 ps, and the other paths between units are those of the table above.
+The table below gives each part of the run of 790b13a, timed alone with
+the unit constraints. Slack is in picoseconds.
+
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+Part               Cells    Flops    Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis  Timing
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+``sf_busy``        265,596  5,896    850.0       954.5       248.4       225.8      3,754 s    136 s
+``sf_iq``          465,067  23,344   389.5       232.5       341.0       250.9      3,269 s    509 s
+``sf_rob``         585,459  28,693   -876.1      -1,321.0    -130.6      -477.8     740 s      833 s
+``sf_thread_sel``  153,377  11,636   455.8       16.4        623.8       721.2      1,861 s    349 s
+``sf_freelist``    91,992   6,454    1,571.6     579.9       739.4       372.4      387 s      52 s
+``sf_rat``         166,076  5,388    975.1       390.0       828.8       329.7      1,255 s    279 s
+``sf_dispatch``    49,901   3,539    963.0       260.2       1,178.3     308.8      404 s      240 s
+``sf_ckpt``        160,467  19,545   1,367.8     720.4       1,634.6     none       784 s      234 s
+``sf_cfg``         39,440   4,175    1,225.1     167.5       1,450.0     none       557 s      41 s
+``sf_replay``      3,726    248      1,257.6     585.8       1,084.7     427.9      185 s      35 s
+top                                                                                 138 s
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+
+No path between units ends in a queue any more. The engine misses by
+941.2 ps inside ``sf_rob``, from the kill (``u_recov/kill_valid``) into the
+store count of its entry state, and the worst path leaving ``sf_rat`` ends
+at the same count (``rn.seq``) with -705.1 ps. The dispatch part meets in
+every group (in-to-out +308.8 ps, against -52.4 ps before). The ``sf_iq``
+part of the first form of the held group, which took the entry selects from
+the lane write enables, had missed by 39.6 ps reg-to-reg and 65.0 ps
+reg-to-out alone, and the part with the per-entry write flops meets with
++232.5 ps. The same units linked from parts of separate runs had given the
+same -941.2 ps. Revision dcaaa31 adds the stall flag of thread select
+after this run. The unit alone meets with +88.7 ps (section 5), and the
+flag is a side output behind the pick, so the engine was not synthesized
+again.
 
 The edge build was timed the same way, with its parts of ``sf_iq``,
-``sf_dispatch`` and ``sf_thread_sel`` synthesized from revision 0fbcc6c
-(``make eng-part SYN_BUILD=edge``), which holds the per-entry write flops,
-and its other parts from the run of f837670, whose units have not changed
-since. Every unit of that engine is therefore the RTL now on main. It meets
-400 MHz with +59.1 ps in every group (867,904 cells, 56,509 flops), its
-``sf_iq`` part grows from 209,388 to 234,074 cells, and no path between
-units is under +525.8 ps.
-
-No path between units ends in a queue any more. The worst path of the
-engine now lies inside ``sf_rob``, from the kill (``u_recov/kill_valid``)
-into the store count of its entry state, and the worst path leaving
-``sf_rat`` ends at the same count (``rn.seq``). The dispatch part meets in
-every group (in-to-out +308.8 ps, against -52.4 ps before). Its sf_iq part
-still took the entry selects from the lane write enables and missed by 39.6
-ps reg-to-reg and 65.0 ps reg-to-out alone. Revision 2292503, which
-registers the write of each entry, meets in ``make synth-iq`` (section 5).
+``sf_dispatch`` and ``sf_thread_sel`` synthesized with ``make eng-part
+SYN_BUILD=edge`` on a commit that was not kept, whose units are those of
+790b13a, and its other parts from the run of f837670, whose units have not
+changed since. It meets 400 MHz with +59.1 ps in every group (867,904
+cells, 56,509 flops), its ``sf_iq`` part grows from 209,388 to 234,074
+cells, and no path between units is under +525.8 ps.
 
 8 Runs Without a Result
 =======================
@@ -982,9 +1003,10 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 
 The items below have no figure from the flow described above.
 
-* A whole-engine run of ``make synth`` in one go on the current revision.
-  The engines of section 7.1 link parts of several revisions whose units
-  are those now on main.
+* A whole-engine run of the edge build in one go on the current units. The
+  edge engine of section 7.1 links parts of two runs. The main engine of
+  section 7.1 was synthesized before the stall flag of thread select was
+  added, which was synthesized with its unit alone.
 * A layout of any unit of the main build but ``sf_replay``, and of the
   reduced build but ``sf_dispatch`` (section 10). The reduced ``sf_rat``,
   ``sf_thread_sel``, ``sf_busy``, ``sf_iq`` and ``sf_rob`` have not been
@@ -1085,6 +1107,8 @@ Unit             Commit    Result       Note
                                         memory 5.39 GB, figures below
 ``sf_dispatch``  not kept  pass         reduced build, RTL of e42d560, 1,294 s, peak
                                         memory 5.69 GB
+``sf_dispatch``  e037768   pass         reduced build, RTL of e42d560, 3,335 s, peak
+                                        memory 5.70 GB, figures below
 ``sf_freelist``  not kept  stopped      reduced build, RTL of f837670, three cores,
                                         3,300 s limit in detailed routing, iteration 2,
                                         9,546 violations after iteration 0 and 2,456
@@ -1202,18 +1226,21 @@ machine's memory allows only with no other large job beside it. Neither
 run reached a layout figure, so the reduced ``sf_freelist`` is listed as a
 miss in the Safi-SMT Known Issues.
 
-The two passing runs of the reduced ``sf_dispatch`` (``make pnr
-UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3``, with limits of 6,600 s and
-3,600 s) ran on three cores. The first is of the RTL before the lanes were
-placed ahead of the kill compare, the second of the RTL now on main. The
-floorplan step of the second removed 10,238 cells that drive nothing, of
+The passing runs of the reduced ``sf_dispatch`` (``make pnr
+UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3``, with limits of 6,600 s,
+3,600 s and 3,600 s) ran on three cores. The first is of the RTL before the
+lanes were placed ahead of the kill compare, and the second and third are
+of the RTL now on main. The third, at e037768, gave exactly the figures of
+the second, and its run time is longer because it shared the machine with
+the engine synthesis and the CI suites at a load average of 6 to 13. The
+floorplan step of the third removed 10,238 cells that drive nothing, of
 20,525 in the netlist, and the clock tree step inserted 282 hold buffers.
 Why the synthesized netlist holds that much dead logic has not been
-examined. The table below gives the figures of both runs (``make
-pnr-check``).
+examined. The table below gives the figures of the first and the third
+run (``make pnr-check``).
 
 =================================  ======================  ======================
-Figure                             2ce2c51                 937a3f2
+Figure                             RTL of f837670          e037768
 =================================  ======================  ======================
 Cells, without fill and tap cells  12,056                  12,155
 Area                               1,521 um2               1,530 um2
@@ -1222,8 +1249,8 @@ Setup and hold slack, WC           +300.4 ps, +20.0 ps     +313.3 ps, +22.8 ps
 Setup and hold slack, BC           +678.3 ps, +28.3 ps     +687.7 ps, +31.2 ps
 Nets not routed                    0 of 13,297             0 of 13,401
 Router DRC violations              0                       0
-Run time                           1,290 s                 1,294 s
-Peak memory                        5.39 GB                 5.69 GB
+Run time                           1,290 s                 3,335 s
+Peak memory                        5.39 GB                 5.70 GB
 =================================  ======================  ======================
 
 The table below gives the figures of the passing run of ``sf_replay``
@@ -1444,7 +1471,7 @@ the report. Every exclusion is listed with its reason in
 report is listed with its cause in ``dv/cov/known_shortfalls.list``.
 
 The table below gives the figures of the coverage report of ``make ci`` at
-revision a45c3d6, over both builds.
+revision e037768, over both builds.
 
 =================  ================  ==================  ========
 Unit               Lines             Branches            Excluded
@@ -1459,12 +1486,12 @@ Unit               Lines             Branches            Excluded
 ``sf_rat``         239/239, 100%     57/58, 98.3%        0+0
 ``sf_replay``      47/47, 100%       32/34, 94.1%        0+0
 ``sf_rob``         650/650, 100%     200/200, 100%       0+0
-``sf_thread_sel``  539/543, 99.3%    156/164, 95.1%      0+0
-Overall            2,562/2,604,      872/892, 97.8%      31+30
+``sf_thread_sel``  542/546, 99.3%    156/164, 95.1%      0+0
+Overall            2,565/2,607,      872/892, 97.8%      31+30
                    98.4%
 =================  ================  ==================  ========
 
 The excluded lines and branches are constant functions that run only at
 elaboration and one guard against a class code that dispatch never writes.
-60 of the 63 cover points were hit. The three others are listed with their
+61 of the 63 cover points were hit. The two others are listed with their
 causes in the Safi-SMT Known Issues.

@@ -115,13 +115,11 @@ Engine Implementation Data Sheet with their revisions.
    * - Whole engine at 400 MHz, slow corner, main build
      - 0 ps or more
      - -941.2 ps (-2,507.2 ps on the RTL of ffcd817)
-     - ``make synth`` at f837670 (-1,049.1 ps) with the parts of the units
-       changed since linked in (``sf_iq`` of 0fbcc6c, ``sf_dispatch`` of
-       13b5aaf, ``sf_thread_sel`` of 1dd070d); worst path inside
-       ``sf_rob``, from the kill
-       into the store count, and -705.1 ps from ``sf_rat`` into the same
-       count. The edge build meets (+59.1 ps with every part of the RTL
-       now on main, +66.4 ps in ``make synth-edge`` at f837670)
+     - the steps of ``make synth`` in one run at 790b13a (-1,049.1 ps at
+       f837670); worst path inside ``sf_rob``, from the kill into the
+       store count, and -705.1 ps from ``sf_rat`` into the same count.
+       The edge build meets (+59.1 ps with parts of the current units,
+       +66.4 ps in ``make synth-edge`` at f837670)
    * - Layout of ``sf_cfg``
      - every net routed, no DRC, no negative slack
      - no figure, stopped in detailed routing twice
@@ -149,7 +147,7 @@ Engine Implementation Data Sheet with their revisions.
        cores, 7,200 s limit, router at 10.0 GB)
    * - Coverage cover points
      - every point hit
-     - 60 of 63 hit
+     - 61 of 63 hit
      - ``make coverage`` and ``make ci``, listed in
        ``dv/cov/known_shortfalls.list`` (section 3)
 
@@ -217,15 +215,13 @@ unbuffered input of 321 loads (``rob_ds_seq``) and the path from the kill
 through the walker into the store count, 70 cells deep. This is the first
 design attempt at the clock of ``sf_rob``.
 
-The whole engine of both builds now synthesizes bottom up and is timed as
-one netlist: 8,801 s for the parts of the main build on the shared machine
-and 834 s for the engine timing, inside the three-hour bound. Its worst paths
-lie in ``sf_rob`` and between ``sf_rob``, ``sf_cfg``, ``sf_rat`` and ``sf_iq``
-(section 2). The engine figure is of the RTL of ffcd817, before the
-restructure of ``sf_rob``. The move-elimination count path meets 400 MHz with
-740.6 ps of slack. The earlier runs had failed because the flow flattened
-every submodule of a part's unit into one module (Safi-SMT Engine
-Implementation Data Sheet, section 7).
+The whole engine of both builds synthesizes bottom up and is timed as one
+netlist. The main build at 790b13a took 9,616 s from its start to its
+report on a machine shared with a layout run and the CI suites, inside the
+three-hour bound, and misses by 941.2 ps inside ``sf_rob``. The
+move-elimination count path meets 400 MHz with 610.9 ps of slack, and no
+path between units ends in a queue since the queue write moved a cycle
+later (Safi-SMT Engine Implementation Data Sheet, section 7).
 
 3 Not Built or Not Measured
 ===========================
@@ -233,14 +229,16 @@ Implementation Data Sheet, section 7).
 The items below are part of the specification but are not built, not
 verified at the top level, or not measured:
 
-* the whole engine is timed on the RTL of ffcd817 only, so the current
-  ``sf_freelist``, ``sf_thread_sel`` and ``sf_rob`` are timed as units but
-  not in the engine;
-* ``make pnr`` passes on ``sf_replay`` only. The runs of ``sf_cfg`` (main
-  and reduced build) stopped in detailed routing, the reduced ``sf_ckpt``
-  at its hold repair and the reduced ``sf_dispatch`` at pin placement, and
-  the reduced ``sf_freelist``, ``sf_iq``, ``sf_busy`` and ``sf_rob`` were
-  not synthesized;
+* the stall flag of thread select (dcaaa31) is timed with its unit alone
+  and not in the engine, and the edge engine links parts of two runs;
+* ``make pnr`` passes on ``sf_replay`` and the reduced ``sf_dispatch``
+  only. The runs of ``sf_cfg`` (main and reduced build), of the reduced
+  ``sf_ckpt`` and of the reduced ``sf_freelist`` stopped twice each
+  (section 2). The reduced ``sf_rat``, ``sf_thread_sel``, ``sf_busy``,
+  ``sf_iq`` and ``sf_rob`` (48,957 to 97,393 cells) are synthesized but
+  have not been laid out, because the reduced ``sf_freelist`` at 26,538
+  cells did not finish detailed routing in 7,200 s with its router at
+  10.0 GB;
 * only the netlists of ``sf_replay`` and ``sf_cfg`` have run top-level
   tests (``make gl-top``, four and nine tests, every log the same as on
   RTL), without the checkers that read their internal signals. No

@@ -129,14 +129,14 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | apply, interrupt, offline and online, mode and park pass; first window under 80%: fence 77.3% (missed) | apply, interrupt, mode and online in drain policy pass; first window under 80%: online in flush policy 79.2%, unpark 76.9%, fence 70.3% (missed) | same, tests `reconf_rand_*` (no change: 84.9% to 120.4% main, 93.0% to 105.7% edge) |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.31 | 3.27 | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +912 ps | not run | `make synth-iq` at 49d9a28 |
-| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +226, +372, +330, +720, +428, +168 ps | +289, +403, +461, +891, +454, +521 ps | the parts of `make synth`, `make synth-edge` at f837670 |
-| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +237 ps (459,997 cells), `sf_dispatch` +260 ps | +459, +450 ps before the queue write moved a cycle later | `make synth-iq` at 2292503; `sf_dispatch` from its part at 13b5aaf; edge from `make synth-edge` at f837670 |
+| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +226, +372, +330, +720, +428, +168 ps | +289, +403, +461, +891, +454, +521 ps | the parts of the engine run at 790b13a (main) and of `make synth-edge` at f837670 (edge) |
+| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +237 ps (459,997 cells), `sf_dispatch` +260 ps | +459, +450 ps before the queue write moved a cycle later | `make synth-iq` at 49d9a28; `sf_dispatch` from its part of the engine run at 790b13a; edge from `make synth-edge` at f837670 |
 | Worst setup slack of `sf_rob` alone | 0 ps or more | -1,553 ps (missed), 586,975 cells, 572 s | -97 ps in-to-reg (missed) | `make synth-rob` at 2b6bc76; edge from `make synth-edge` at f837670 |
 | Worst setup slack and size of `sf_thread_sel` alone | 0 ps or more, well under 173,249 cells | +89 ps, 153,382 cells | +222 ps (RTL before the last two thread select changes) | `make synth-thread_sel` at dcaaa31; edge from `make synth-edge` at f837670 |
-| Whole engine, linked unit netlists | 0 ps or more, in three hours | -941 ps (missed, inside `sf_rob`), 1,980,946 cells, every part of the current RTL; move-elimination count path +626 ps | +59 ps, 867,904 cells, every part of the current RTL (+66 ps, 2,119 s in one run at f837670) | `make synth` and `make synth-edge` at f837670 (main 6,930 s of parts, 4,490 s wall); then the parts of the changed units (`sf_iq` of 0fbcc6c, `sf_dispatch` of 13b5aaf, `sf_thread_sel` of 1dd070d on main; all three of 0fbcc6c on edge) linked in with `make eng-part` and `make eng-time` |
+| Whole engine, linked unit netlists | 0 ps or more, in three hours | -941 ps (missed, inside `sf_rob`), 1,981,164 cells, 9,616 s on a shared machine; move-elimination count path +611 ps | +59 ps, 867,904 cells, parts of the current units from two runs (+66 ps, 2,119 s in one run at f837670) | the steps of `make synth` (`make eng-parts`, `make eng-time`, `make eng-report`) at 790b13a, before the stall flag of thread select; edge from `make synth-edge` at f837670 with the parts of `sf_iq`, `sf_dispatch` and `sf_thread_sel` linked in by `make eng-part` and `make eng-time` |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
 | Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` and `sf_freelist` stopped twice each (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
-| Line and branch coverage of the RTL, both builds merged | 90% each | 98.4% of lines, 97.8% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 60 of 63 cover points hit, the other 3 listed | both builds merged | `make ci`, `make coverage` |
+| Line and branch coverage of the RTL, both builds merged | 90% each | 98.4% of lines, 97.8% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 61 of 63 cover points hit, the other 2 listed | both builds merged | `make ci`, `make coverage` |
 | Mutants killed | every row, at most two waived | 42 rows: 40 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make mutants-ci`; m47 survives `test-rob` in `MUTANT_IDS=m47 make mutants` at 49d9a28 |
 
 The class mix of the ops renamed in each rate window, in percent, and the
