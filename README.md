@@ -46,13 +46,13 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | All ten units connected at the top level with flat ports, interfaces with modports inside | `make lint`, `make elab` |
 | One thread end to end against QEMU commit traces: integer, FP, load/store, call, branch, divide, move and zero-idiom programs | `make test-top-main`, `make test-top-edge` |
 | Mispredictions with and without checkpoints, exceptions and refetches, load misses and bank conflicts, divider rejects, backpressure, reset in mid-traffic and an access in the first cycle after reset | `make test-top-main`, `make test-top-edge` |
-| Every thread of the build at once, each running its own program and checked against its own commit trace, with SMT mode and limits set through APB before traffic: per-thread backpressure, misses, bank conflicts, mispredictions with and without checkpoints, exceptions and refetches, kills of several threads in one cycle, a load miss meeting its own flush, moves across a checkpoint restore, one thread at its limit while the others rename from their reserves, weights 1 and 15, reset in mid-traffic | same (tests `mt_*`) |
+| Every thread of the build at once, each running its own program and checked against its own commit trace, with SMT mode and limits set through APB before traffic: per-thread backpressure, misses, bank conflicts, mispredictions with and without checkpoints, exceptions and refetches, kills of several threads in one cycle, exception and park or offline flush kills landed in the cancel cycle of a missed load of the same thread, a load miss meeting its own flush, moves across a checkpoint restore, one thread at its limit while the others rename from their reserves, weights 1 and 15, reset in mid-traffic | same (tests `mt_*`) |
 | Branches without a checkpoint: a thread renames past several open branches without a checkpoint, and a misprediction walks back from the oldest; checkpoints run out on every thread with branches waiting on divides and slow load misses | same (tests `mt_branch_cap*`), `make test-thread_sel` (scenario `branch_cap`) |
 | Top-level monitors: reissue once per cancel and shadow kill after every miss at the ports, worst rename wait of each thread; bound checkers for per-thread retire order, thread isolation of kills, walks, alias tables and checkpoints, mapped registers with nonzero counts, APB4 handshake | every top-level test |
 | Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes, park and unpark, interrupts, offline and online in drain and flush policy and with the drain bound expiring, offline with a divide in flight, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle, the throughput of the unnamed threads on a steady loop and under random traffic | same (tests `reconf_*` not listed in dv/tb/known_failures.list) |
 | A thread brought back from OFFLINE while its park is requested goes to PARKED without an ACTIVE cycle; `STATUS` in the set-up phase after a `MODE` or `FENCE` write, `FENCE_STATE` during a fence, `THREAD_REQ` with live requests | same (tests `reconf_offline_hold_park`, `reconf_status` and `reconf_offline_to_park` on both builds), `make test-cfg` |
 | Atomics (LR/SC and AMOs) in a program of the project's own, taking a load credit only | same (tests `atomics_*`) |
-| Stall-reason counters at the top against idle, limit-held and credit-starved threads; every thread's reason against the documented order in the unit test; replay and fallback counters by value for threads with no kills | same (tests `mt_stall_*`, `regs_count_exact`), `make test-thread_sel` |
+| Stall-reason counters at the top against idle, limit-held and credit-starved threads and a thread parked with ops staged; every thread's reason against the documented order in the unit test; replay and fallback counters by value for threads with no kills | same (tests `mt_stall_*`, `regs_count_exact`), `make test-thread_sel` |
 | Whole register map at the top on both builds from the register header | same (tests `regs_*`) |
 | Rename tables, move elimination with reference counts, banked free lists with one write and one read per bank | `make test-rat`, `make test-freelist` |
 | Thread select with fits formed a cycle ahead of the pick, partitions and allowances in two registered stages, dispatch steering by open ports | `make test-thread_sel`, `make test-top-main` |
@@ -91,12 +91,15 @@ once. `make coverage` builds and runs the suites with coverage on its own.
 `make synth`, `make synth-edge`, `make synth-<unit>`, `make pnr` and
 `make gl-reset` run outside CI.
 
-On an 8-core machine that was running a layout and an engine timing job beside it,
-`bash .ci/run` on a clean clone of the current RTL passed in 24 minutes
-14 seconds, package installation, the instrumented tests of both builds,
-the coverage report and the mutants included, within the 30-minute aim.
-An earlier run of the same suite beside two synthesis runs and a layout run
-took 35 minutes 32 seconds.
+On an 8-core machine that was running the whole-engine synthesis, a layout
+run and three test builds beside it, at a load average of 6 to 13,
+`bash .ci/run` on a clean clone of e037768 passed in 74 minutes 58 seconds,
+package installation, the instrumented tests of both builds, the coverage
+report and the mutants included. That run raised the wall-clock limit of
+each top-level test from 600 s to 1,800 s (`TOP_TIME_LIMIT=1800`), because
+an earlier run beside the same jobs, at a load average of 15 to 20, stopped
+four main tests at 600 s that take about 250 s on a quiet machine. The
+30-minute aim applies to a machine without other jobs.
 
 The layout flow takes the engine unit by unit, and every unit but
 `sf_replay` and `sf_cfg` from the reduced layout build (`SYN_BUILD=small`:
