@@ -150,6 +150,11 @@ Engine Implementation Data Sheet with their revisions.
      - 61 of 63 hit
      - ``make coverage`` and ``make ci``, listed in
        ``dv/cov/known_shortfalls.list`` (section 3)
+   * - Time of ``bash .ci/run`` on a clean clone
+     - about 30 minutes
+     - 62 minutes 30 seconds on an 8-core machine without other jobs
+     - ``bash .ci/run``; the mutants take about 25 minutes and the longest
+       top-level tests 219 s to 299 s
 
 The rename rate is bounded by the four ALU ports of the main build (three on
 the edge build). In the rate kernels 77.4% of the renamed ops need one of

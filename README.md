@@ -91,15 +91,15 @@ once. `make coverage` builds and runs the suites with coverage on its own.
 `make synth`, `make synth-edge`, `make synth-<unit>`, `make pnr` and
 `make gl-reset` run outside CI.
 
-On an 8-core machine that was running the whole-engine synthesis, a layout
-run and three test builds beside it, at a load average of 6 to 13,
-`bash .ci/run` on a clean clone of e037768 passed in 74 minutes 58 seconds,
-package installation, the instrumented tests of both builds, the coverage
-report and the mutants included. That run raised the wall-clock limit of
-each top-level test from 600 s to 1,800 s (`TOP_TIME_LIMIT=1800`), because
-an earlier run beside the same jobs, at a load average of 15 to 20, stopped
-four main tests at 600 s that take about 250 s on a quiet machine. The
-30-minute aim applies to a machine without other jobs.
+On an 8-core machine without other jobs, `bash .ci/run` on a clean clone of
+55ad9c3 passed in 62 minutes 30 seconds, package installation, the
+instrumented tests of both builds, the coverage report and the mutants
+included, so the 30-minute aim is missed. The longest top-level tests take
+219 s to 299 s there (`regs_counters`, `mt_kill_response` and the three
+`mt_branch_cap` tests), and the mutants take about 25 minutes. A run beside
+the whole-engine synthesis and a layout run, at a load average of 15 to 20,
+stopped four of those tests at the wall-clock limit of 600 s per test
+(`TOP_TIME_LIMIT`).
 
 The layout flow takes the engine unit by unit, and every unit but
 `sf_replay` and `sf_cfg` from the reduced layout build (`SYN_BUILD=small`:
