@@ -97,6 +97,22 @@ A destination of integer register 0 allocates nothing. The program counter
 and the full decode are held by the front end, which the execution units
 consult by thread and sequence number.
 
+Each source must name a register file that its class reads, as the table
+below gives. The engine wakes a source only from the completions of the
+files allowed for it, so an op that breaks the rule may never issue. An FP
+op reads an integer register only as its first source (conversions and
+moves from an integer register), and store data may come from either file.
+
+===============================  ==================  ==================  ========
+Class                            ``src1``            ``src2``            ``src3``
+===============================  ==================  ==================  ========
+ALU, BRANCH, MUL, DIV, SYS       integer             integer             none
+LOAD                             integer             none                none
+AMO                              integer             integer             none
+STORE                            integer             integer or FP       none
+FPU, FDIV                        integer or FP       FP                  FP
+===============================  ==================  ==================  ========
+
 3.3 Op Classes
 --------------
 

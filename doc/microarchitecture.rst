@@ -102,6 +102,27 @@ largest take of one group, because the take of the other thread of the
 group being picked does not come off a thread's reach. No pool is
 over-committed, and no guard band is applied to a thread's own reserve.
 
+The reach of a thread depends on how far the free units cover the unmet
+reserves of the counting threads, as the table below gives. Here ``free``
+is the registered free count of the pool, ``unmet`` the sum of every
+thread's unmet reserve, ``others`` that sum without the thread itself, and
+``need`` the sum over the threads of the larger of the headroom and the
+unmet reserve.
+
+=================================  ===========================================
+Free units                         Reach of the thread
+=================================  ===========================================
+below ``unmet``                    its own unmet reserve, once the free units
+                                   have covered it, otherwise zero
+at least ``need``                  ``free - others``, the whole shared part
+above ``unmet + GUARD``            ``free - others - GUARD``
+otherwise                          its own unmet reserve
+=================================  ===========================================
+
+When the free units cover ``need``, no set of takes within the headroom can
+reach another thread's reserve, so the shared part is offered without the
+guard band. This case applies in most cycles of a lightly loaded pool.
+
 2.4 Rename and Free Lists
 -------------------------
 
