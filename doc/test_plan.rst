@@ -33,14 +33,19 @@ rate kernels      ``kern_checksum``, ``kern_sort``,        ``mt_rate``, ``mt_rat
                   ``kern_string``, ``kern_chase``
 second set        ``mix_copy``, ``mix_matrix``,            ``mt_rate_mix``, ``mt_rate_mix_edge``,
                   ``mix_parse``, ``mix_tree``              ``mt_rate_mix_edge_b``
-memory set        four ``mem_`` kernels                    ``mt_rate_mem``, ``mt_rate_mem_edge``
+memory set        ``mem_hash``, ``mem_list``,              ``mt_rate_mem``, ``mt_rate_mem_edge``
+                  ``mem_copy``, ``mem_sort``
 ================  =======================================  ========================================
 
 The first two sets need an ALU port for 74% to 83% of their ops and hold
 only 6% to 9% stores and 9% to 18% loads, so the ALU ports bound their rate
 near the main build's target. They stay in the suite as ALU-dense code. The
 memory set has the memory density of ordinary integer code and is held to
-the rule of section 2.2.
+the rule of section 2.2. Its kernels are a chained hash table with inserts,
+lookups and removals (``mem_hash``), a least-recently-used cache kept as an
+index and a doubly linked list (``mem_list``), word and string library
+routines (``mem_copy``) and a byte-wise radix sort of records with binary
+searches (``mem_sort``). The edge build runs ``mem_hash`` and ``mem_list``.
 
 2.2 Class-Mix Rule of the Memory Set
 ------------------------------------

@@ -23,6 +23,22 @@ typedef struct {
   long total;
 } mix_t;
 
+// Class-mix rule of the memory kernel set, in percent of all ops
+typedef struct {
+  const char *name;
+  int         low;
+  int         high;
+} limit_t;
+
+enum { RULE_LOAD, RULE_STORE, RULE_BRANCH, RULE_ALU_PORT, RULE_LIMITS };
+
+static const limit_t rule[RULE_LIMITS] = {
+  { "load",         20,  30 },
+  { "store",         8,  14 },
+  { "branch",       10,  20 },
+  { "alu_port_ops",  0,  66 },
+};
+
 // -----------------------------------------------------------------------------
 // Eliminated ops, by the reference model's rules
 // -----------------------------------------------------------------------------
@@ -122,10 +138,17 @@ static double bound(long ops, long total, int ports)
   return ops ? (double)ports * (double)total / (double)ops : 1e9;
 }
 
+static long alu_port_ops(const mix_t *mix)
+{
+  const long *n = mix->count;
+
+  return n[MIX_ALU] + n[MIX_BRANCH] + n[MIX_MUL] + n[MIX_DIV] + n[MIX_SYS];
+}
+
 static void report(const char *build, const char *name, const mix_t *mix, int edge)
 {
   const long *n = mix->count;
-  long        alu_ops = n[MIX_ALU] + n[MIX_BRANCH] + n[MIX_MUL] + n[MIX_DIV] + n[MIX_SYS];
+  long        alu_ops = alu_port_ops(mix);
   double      alu_ceiling = bound(alu_ops, mix->total, edge ? 3 : 4);
   double      group[4];
   const char *group_name[4] = { "branch", "mul", "load", "store" };
@@ -149,13 +172,44 @@ static void report(const char *build, const char *name, const mix_t *mix, int ed
          100.0 * (double)alu_ops / (double)mix->total, alu_ceiling, ceiling, binding);
 }
 
+// -----------------------------------------------------------------------------
+// Rule check, on exact counts so that no rounding passes a share
+// -----------------------------------------------------------------------------
+static int check_rule(const char *build, const char *name, const mix_t *mix)
+{
+  long ops[RULE_LIMITS];
+  int  broken = 0;
+
+  ops[RULE_LOAD]     = mix->count[MIX_LOAD];
+  ops[RULE_STORE]    = mix->count[MIX_STORE];
+  ops[RULE_BRANCH]   = mix->count[MIX_BRANCH];
+  ops[RULE_ALU_PORT] = alu_port_ops(mix);
+  for (int r = 0; r < RULE_LIMITS; r++) {
+    double share = 100.0 * (double)ops[r] / (double)mix->total;
+    if (ops[r] * 100 < mix->total * rule[r].low || ops[r] * 100 > mix->total * rule[r].high) {
+      printf("RULE %s %-12s FAIL %s %.2f%% outside %d%% to %d%%\n", build, name, rule[r].name,
+             share, rule[r].low, rule[r].high);
+      broken = 1;
+    }
+  }
+  if (!broken) printf("RULE %s %-12s pass\n", build, name);
+  return broken;
+}
+
 int main(int argc, char **argv)
 {
   mix_t all;
   int   edge;
+  int   check = 0;
+  int   broken = 0;
 
+  if (argc > 1 && !strcmp(argv[1], "--rule")) {
+    check = 1;
+    argv++;
+    argc--;
+  }
   if (argc < 3 || (strcmp(argv[1], "main") && strcmp(argv[1], "edge"))) {
-    fprintf(stderr, "usage: sf_class_mix main|edge trace[:ops]...\n");
+    fprintf(stderr, "usage: sf_class_mix [--rule] main|edge trace[:ops]...\n");
     return 1;
   }
   edge = !strcmp(argv[1], "edge");
@@ -182,9 +236,11 @@ int main(int argc, char **argv)
     snprintf(label, sizeof label, "%s", name ? name + 1 : path);
     if (strstr(label, ".trace")) *strstr(label, ".trace") = 0;
     report(argv[1], label, &mix, edge);
+    if (check) broken |= check_rule(argv[1], label, &mix);
     for (int k = 0; k < MIX_KINDS; k++) all.count[k] += mix.count[k];
     all.total += mix.total;
   }
   report(argv[1], "set", &all, edge);
-  return 0;
+  if (check) broken |= check_rule(argv[1], "set", &all);
+  return broken;
 }

@@ -18,6 +18,7 @@ MIX_TOOL    := $(PROG_DIR)/sf_class_mix
 # Rate kernel sets, thread 0 first
 RATE_SET_A  := kern_checksum kern_sort kern_string kern_chase
 RATE_SET_B  := mix_copy mix_matrix mix_parse mix_tree
+RATE_SET_M  := mem_hash mem_list mem_copy mem_sort
 
 RV_CFLAGS   := -march=rv64gc -mabi=lp64d -nostdlib -static -O2 -ffreestanding \
                -fno-math-errno -fno-tree-loop-distribute-patterns \
@@ -27,10 +28,10 @@ RV_CFLAGS   := -march=rv64gc -mabi=lp64d -nostdlib -static -O2 -ffreestanding \
 # comes before every instruction that executes.
 QEMU_FLAGS  := -one-insn-per-tb -d cpu,fpu,nochain
 
-.PHONY: programs programs-tools class-mix
+.PHONY: programs programs-tools class-mix class-mix-check
 .SECONDARY:
 
-programs: programs-tools $(PROG_TRACES)
+programs: programs-tools $(PROG_TRACES) class-mix-check
 	@echo "programs: $(words $(PROG_TRACES)) traces in $(PROG_DIR)"
 
 programs-tools:
@@ -79,6 +80,14 @@ class-mix: $(MIX_TOOL) $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(RATE_SET_A)
 	@$(MIX_TOOL) main $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(RATE_SET_B)))
 	@$(MIX_TOOL) edge $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(wordlist 1,2,$(RATE_SET_B))))
 	@$(MIX_TOOL) edge $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(wordlist 3,4,$(RATE_SET_B))))
+	@$(MIX_TOOL) main $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(RATE_SET_M)))
+	@$(MIX_TOOL) edge $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(wordlist 1,2,$(RATE_SET_M))))
+
+# Class-mix rule of the memory set, from the commit traces alone. The main
+# build runs all four kernels and the edge build the first two.
+class-mix-check: $(MIX_TOOL) $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(RATE_SET_M)))
+	$(MIX_TOOL) --rule main $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(RATE_SET_M)))
+	$(MIX_TOOL) --rule edge $(addprefix $(PROG_DIR)/,$(addsuffix .trace,$(wordlist 1,2,$(RATE_SET_M))))
 
 # The same over the ops each thread renamed up to the end of its rate
 # window, with the counts read from the logs of the rate tests
@@ -86,7 +95,9 @@ MIX_RUNS := "main mt_rate $(RATE_SET_A)" \
             "edge mt_rate_edge $(wordlist 1,2,$(RATE_SET_A))" \
             "main mt_rate_mix $(RATE_SET_B)" \
             "edge mt_rate_mix_edge $(wordlist 1,2,$(RATE_SET_B))" \
-            "edge mt_rate_mix_edge_b $(wordlist 3,4,$(RATE_SET_B))"
+            "edge mt_rate_mix_edge_b $(wordlist 3,4,$(RATE_SET_B))" \
+            "main mt_rate_mem $(RATE_SET_M)" \
+            "edge mt_rate_mem_edge $(wordlist 1,2,$(RATE_SET_M))"
 
 .PHONY: class-mix-window
 class-mix-window: $(MIX_TOOL)
