@@ -89,12 +89,78 @@ prints the mix of every set without a verdict.
 3 Share Window
 ==============
 
+3.1 Rule
+--------
+
 A share test requests a change while every thread runs a long program and
-compares, for each thread that the change does not name, the ops it
-accepted in a window that starts at the request with those of an equal
-window just before it. The window is at least the share window and covers
-the whole change. The requirements ask that the unnamed threads keep at
-least 80% of their prior throughput. The same measurement on a run with
-no change at all (a control) gives the spread of the windows caused by the
-programs alone, and the share window must be long enough that this spread
-cannot fail the 80% target.
+compares the ops accepted by the threads that the change does not name in a
+window that starts at the request with those of an equal window just before
+it. The requirements ask that the unnamed threads keep at least 80% of their
+prior throughput. The rule below applies unchanged to every share test
+(``reconf_share_*``, ``reconf_steady_*`` and ``reconf_rand_*``) and is set
+once in the reconfiguration scenario of the testbench (``SHARE_WINDOW``).
+The test lists carry no window of their own.
+
+* Each window is 4,096 cycles long, or as long as the change if that is
+  longer.
+* The ops of all unnamed threads that run through both windows are summed,
+  and the sum during the change must be at least 80% of the sum before it.
+* Changes are at least one window apart, and the first comes three windows
+  into the run.
+
+The lowest single-thread share is reported beside the summed one
+(``change_<kind>_unnamed_thread_share_min``) but is not judged. Note that
+where a change names every thread but one, as most changes of the two-thread
+edge build do, the sum holds that one thread only.
+
+3.2 Choice from the Controls
+----------------------------
+
+The no-change controls (``reconf_rand_control``, ``reconf_share_control`` and
+``reconf_steady_control``) measure the same windows around markers that
+change nothing, so every spread they show comes from the programs. Their
+windows were recomputed offline for several lengths from the accepted ops
+that the testbench logs every eight cycles with ``+share_log=8``, by
+``dv/scripts/sf_share_windows.py``. The window had to be the shortest for
+which the lowest window of every control on both builds is at least 90%,
+both at the controls' own markers and at a marker placed every 64 cycles
+from three windows into the run. The main build was logged with
+``make test-top-main TOP_FILTER='^reconf_(rand|share|steady)_control$'
+TOP_ARGS='+share_log=8 +share_window=8192'`` and the edge build with
+``make test-top-edge TOP_ARGS='+share_log=8'`` in the share test run, both
+on the RTL of 127b2a2. ``reconf_share_control`` runs on the main build only.
+
+The table below gives the lowest windows of the controls, at every 64th
+cycle, for a single thread and for the unnamed threads summed.
+
+===========================  =====  =============  =============  ======
+Control                      Build  Window cycles  Single thread  Summed
+===========================  =====  =============  =============  ======
+``reconf_rand_control``      main   1,024          78.2%          81.9%
+``reconf_rand_control``      main   2,048          85.6%          90.6%
+``reconf_rand_control``      main   4,096          85.5%          94.3%
+``reconf_rand_control``      main   6,144          86.1%          94.2%
+``reconf_share_control``     main   1,024          73.2%          90.5%
+``reconf_share_control``     main   2,048          79.0%          92.3%
+``reconf_share_control``     main   4,096          77.6%          92.3%
+``reconf_share_control``     main   6,144          76.9%          94.7%
+``reconf_steady_control``    main   1,024          76.4%          77.5%
+``reconf_steady_control``    main   2,048          88.5%          89.0%
+``reconf_steady_control``    main   4,096          92.0%          92.5%
+``reconf_steady_control``    main   6,144          94.7%          95.2%
+``reconf_rand_control``      edge   1,024          76.9%          78.0%
+``reconf_rand_control``      edge   2,048          85.6%          91.1%
+``reconf_rand_control``      edge   4,096          81.9%          92.3%
+``reconf_steady_control``    edge   1,024          78.3%          78.4%
+``reconf_steady_control``    edge   2,048          88.9%          89.2%
+``reconf_steady_control``    edge   4,096          94.6%          94.8%
+===========================  =====  =============  =============  ======
+
+No window length that the programs allow brings a single thread of the
+rate kernels to 90%, because each kernel changes pace between its phases by
+more than the windows can average. Summed over the threads, windows of
+2,048 cycles still fall to 89.0% on the steady loop, and windows of 4,096
+cycles keep every control at 92.3% or more, so 4,096 cycles summed is the
+rule. The single-thread floor is the weakness of this rule: a change that
+leaves one thread unnamed is judged against a spread that reaches 81.9% on
+the edge build's random control.
