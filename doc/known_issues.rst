@@ -19,9 +19,10 @@ groups the listed tests by cause.
      - Build
      - Cause
    * - ``mt_rate``, ``mt_rate_edge``, ``mt_rate_mix``, ``mt_rate_mix_edge``,
-       ``mt_rate_mix_edge_b``
+       ``mt_rate_mix_edge_b``, ``mt_rate_mem``, ``mt_rate_mem_edge``
      - main, edge
-     - The rename rate misses its target on both kernel sets (section 2).
+     - The rename rate misses its target on all three kernel sets
+       (section 2).
    * - ``rename_rate`` of ``make test-thread_sel``
      - main
      - Thread select forms each thread's fit a cycle ahead of the pick, and
@@ -81,14 +82,16 @@ Engine Implementation Data Sheet with their revisions.
      - Make target and note
    * - Micro-ops renamed per cycle, four threads, main build
      - at least 5.4
-     - 4.81 (rate kernels), 4.78 (second set)
-     - ``make test-top-main``, tests ``mt_rate`` and ``mt_rate_mix``, a
-       21,000-cycle window; the ALU ports allow 5.17 and 5.43
+     - 4.81 (rate kernels), 4.78 (second set), 4.32 (memory set)
+     - ``make test-top-main``, tests ``mt_rate``, ``mt_rate_mix`` and
+       ``mt_rate_mem`` (at 78b6094), a 21,000-cycle window; the ALU ports
+       allow 5.17, 5.43 and 6.28, and the store port 5.49 on the memory set
    * - Micro-ops renamed per cycle, two threads, edge build
      - at least 3.6
-     - 3.21 (rate kernels), 3.11 and 2.99 (second set)
-     - ``make test-top-edge``, tests ``mt_rate_edge``, ``mt_rate_mix_edge``
-       and ``mt_rate_mix_edge_b``; the ALU ports allow 3.61, 3.98 and 3.96
+     - 3.21 (rate kernels), 3.11 and 2.99 (second set), 2.85 (memory set)
+     - ``make test-top-edge``, tests ``mt_rate_edge``, ``mt_rate_mix_edge``,
+       ``mt_rate_mix_edge_b`` and ``mt_rate_mem_edge`` (at 78b6094); the ALU
+       ports allow 3.61, 3.98, 3.96 and 4.68
    * - Throughput kept by threads a change does not name, rate kernels
      - at least 80%
      - 77.2% (fence), 78.9% (unpark), 78.0% (online in two steps)
@@ -167,6 +170,29 @@ reason of every thread. The limit rule makes every queue partition hard in
 modes 2 and 4, so a thread waits for queue room that another thread leaves
 unused. The class mix of both sets is given in the README and by
 ``make class-mix-window``.
+
+The memory set (Safi-SMT Engine Test Plan, section 2) meets its class-mix
+rule over whole traces, but it does not raise the rate. ``mt_rate_mem``
+renames 4.32 ops a cycle and ``mt_rate_mem_edge`` 2.85, against ALU-port
+ceilings of 6.28 and 4.68, and issue-queue room is again the first stall
+reason of every thread (8,542 to 12,335 of the 21,000 cycles), with rename
+slots second. The 21,000-cycle window covers only the first 20,000 to
+31,000 ops of each kernel, which are their fill and insert phases. Over
+those ops the main set holds 18.2% stores and 16.3% loads, so the one
+store-address port allows at most 5.49, and the edge pair holds 16.9%
+stores and 19.0% loads. Alone, the kernels rename the rates in the table
+below (``make test-top-main`` and ``make test-top-edge``, tests
+``mem_<kernel>_rate`` at 78b6094, 21,000 cycles from reset). These rates
+are reported and not checked.
+
+============  =========  =========
+Kernel        Main       Edge
+============  =========  =========
+``mem_hash``  3.186      2.413
+``mem_list``  3.601      2.535
+``mem_copy``  3.836      2.641
+``mem_sort``  3.380      2.664
+============  =========  =========
 
 Two changes to the allowances were measured and not kept (Safi-SMT Engine
 Microarchitecture, section 2.16). Headroom formed in one cycle from the

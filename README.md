@@ -124,6 +124,7 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 |--------|--------|------|------|-------------|
 | Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions: rate kernels | at least 5.4 (edge 3.6) | 4.81 (missed) | 3.21 (missed) | `make test-top-main`, `make test-top-edge` (tests `mt_rate`, `mt_rate_edge`) |
 | Same, second kernel set (copy and compare, matrix and histogram, table-driven tokenizer, tree and list walks) | at least 5.4 (edge 3.6) | 4.78 (missed) | 3.11 and 2.99 (missed) | same (tests `mt_rate_mix`, `mt_rate_mix_edge`, `mt_rate_mix_edge_b`) |
+| Same, memory set (hash table, LRU cache, library copies and compares, radix sort), held to the class-mix rule of the Safi-SMT Engine Test Plan | at least 5.4 (edge 3.6) | 4.32 (missed) | 2.85 (missed) | same (tests `mt_rate_mem`, `mt_rate_mem_edge`, at 78b6094) |
 | Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.50% (11.2% of loads missed) | 0.74% (9.7% of loads missed) | same, test `mt_miss10` |
 | Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 15 | 13 | same, MEASURE `rename_wait_max` of the `mt_*` tests |
 | Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 427, 462, 49, 27, 11 | 229, 69, 39, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
@@ -152,9 +153,15 @@ rate that the ALU ports allow are given below (`make class-mix-window`).
 | second set | main | `mt_rate_mix` | 51.1 | 19.2 | 3.4 | 0.0 | 17.1 | 6.2 | 2.1 | 0.9 | 73.7 | 5.43 |
 | second set | edge | `mt_rate_mix_edge` | 55.0 | 15.3 | 5.1 | 0.0 | 17.6 | 6.5 | 0.0 | 0.5 | 75.4 | 3.98 |
 | second set | edge | `mt_rate_mix_edge_b` | 50.4 | 23.9 | 1.4 | 0.0 | 17.0 | 5.8 | 0.0 | 1.5 | 75.7 | 3.96 |
+| memory set | main | `mt_rate_mem` | 46.9 | 14.6 | 2.2 | 0.0 | 16.3 | 18.2 | 1.8 | 0.0 | 63.7 | 6.28 |
+| memory set | edge | `mt_rate_mem_edge` | 46.7 | 16.2 | 1.2 | 0.0 | 19.0 | 16.9 | 0.0 | 0.0 | 64.1 | 4.68 |
 
-These class mixes were taken before the thread select change, from the logs
-of the rate tests. The timing figures of the units and the stopped runs,
+The first two sets' class mixes were taken before the thread select change,
+from the logs of the rate tests. The memory set's were taken at 78b6094.
+Over whole traces the memory set meets its rule (`make class-mix-check`),
+but its rate windows cover mostly the kernels' fill phases, so their store
+share is higher, and the one store-address port of the main build allows
+5.49. The timing figures of the units and the stopped runs,
 with their revisions and run times, are in the Safi-SMT Engine
 Implementation Data Sheet.
 
@@ -173,6 +180,7 @@ The table below maps each document title to its file.
 | Safi-SMT Engine Microarchitecture | doc/microarchitecture.rst |
 | Safi-SMT Engine Configuration Registers | doc/registers.rst, with include/sf_regs.h |
 | Safi-SMT Engine Design Review | doc/design_review.rst |
+| Safi-SMT Engine Test Plan | doc/test_plan.rst |
 | Safi-SMT Replay-Cancel Model | doc/replay_model.rst |
 | Safi-SMT Reconfiguration Model | doc/reconfig_model.rst |
 | Safi-SMT Engine Implementation Data Sheet | doc/implementation.rst |
