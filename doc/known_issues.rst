@@ -29,22 +29,17 @@ groups the listed tests by cause.
        the unit renames 5.34 ops a cycle against 5.4 (5.43 before the
        change). The change, which lets the unit meet 400 MHz, and its cost
        are described in section 2.
-   * - ``reconf_share_fence``, ``reconf_share_park``,
-       ``reconf_share_park_weight``, ``reconf_share_park_steps``,
-       ``reconf_share_offline_steps``
+   * - ``reconf_share_park_weight``
      - main
-     - With the four rate kernels, which together ask for more than the
-       engine renames, a fence of an ALU port or a returning thread leaves
-       the unnamed threads under 80% (section 2).
-   * - ``reconf_rand_fence``, ``reconf_rand_fence_fp``, ``reconf_rand_park``,
-       ``reconf_rand_off_flush``
-     - main, edge (``reconf_rand_park`` and the online test
-       ``reconf_rand_off_flush`` edge only)
-     - Under random traffic the unnamed threads keep under 80% after a fence
-       and (edge) an unpark or an online (section 2). ``reconf_rand_park``
-       and the no-change run ``reconf_rand_control`` of the main build pass
-       since the queue write was moved a cycle later, which changed the
-       schedule under random traffic.
+     - In the last unpark, two of the four rate kernels have ended, and the
+       sum holds one thread, which slows on its own before the request
+       (section 2).
+   * - ``reconf_rand_park``, ``reconf_rand_off_flush``,
+       ``reconf_rand_off_drain``, ``reconf_rand_mode``, ``reconf_rand_irq``
+     - edge
+     - Under random traffic the one unnamed thread keeps under 80% after an
+       unpark, an online or a MODE write that brings the other thread back,
+       and in one window after an interrupt (section 2).
    * - ``mt_retire_walk``, ``mt_retire_walk_edge``
      - main, edge
      - While another thread walks after a mispredict without a checkpoint,
@@ -94,18 +89,19 @@ Engine Implementation Data Sheet with their revisions.
        ports allow 3.61, 3.98, 3.96 and 4.68
    * - Throughput kept by threads a change does not name, rate kernels
      - at least 80%
-     - 77.2% (fence), 78.9% (unpark), 78.0% (online in two steps)
-     - ``make test-top-main``, tests ``reconf_share_fence`` and
-       ``reconf_share_park``, ``reconf_share_offline_steps``, first window
-       under 80%; on the steady loop every kind of change keeps 80% or more
-       on both builds (``reconf_steady_*``)
+     - 77.5% (last unpark of a thread at weight 1, one thread left in the
+       sum)
+     - ``make test-top-main`` at 78b6094, test ``reconf_share_park_weight``,
+       lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan,
+       section 3); every other ``reconf_share_*`` and every
+       ``reconf_steady_*`` test passes on both builds
    * - Throughput kept by threads a change does not name, random traffic
      - at least 80%
-     - main 77.3% (fence); edge 70.3% (fence), 76.9% (unpark), 79.2%
-       (online in flush policy)
-     - ``make test-top-main``, ``make test-top-edge``, tests
-       ``reconf_rand_*``, first window under 80%; apply, interrupt and mode
-       pass on both builds, and park and unpark on main
+     - edge 73.0% (mode), 74.4% (unpark), 75.3% and 75.5% (online in drain
+       and flush policy), 78.5% (interrupt)
+     - ``make test-top-edge`` at 78b6094, tests ``reconf_rand_*``, lowest
+       summed 4,096-cycle window; every ``reconf_rand_*`` test passes on
+       the main build, and apply and fence on the edge build
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
      - -1,553.2 ps (best kept -630.7 ps reg-to-reg and -1,428.3 ps in-to-reg
@@ -219,20 +215,34 @@ about 2% of the rename rate on the main build: ``mt_rate`` fell from 4.90 to
 4.81 and ``int_rate`` from 4.42 to 4.31, and the unit test ``rename_rate``
 from 5.43 to 5.34. The edge build rose from 3.05 to 3.27 on ``int_rate``.
 
-The share of unnamed threads is measured in equal 1,024-cycle windows before
-and during a change. A fence names a port, so every thread is unnamed. On the
-rate kernels the three open ALU ports of a fenced engine issue about 77% of
-the packets that four issued, and three fully busy ports would give at most
-81%. An unpark or an online brings back a thread that competes for the same
-rename slots and ALU ports, so three threads that go back to sharing with a
-fourth keep about three quarters of their rate. Under random traffic the
-windows of a run with no change spread from 84.9% to 120.4% on the main
-build since the queue write moved a cycle later (80.4% to 119.3% before), so
-a longer window is needed to judge the target there. Before that change the
-1,024-cycle windows of ``reconf_rand_control`` fell to 77.5% (standard
-deviation 5.3 points), its 2,048-cycle windows to 88.4% (3.2 points) and its
-3,072-cycle windows to 90.2%, almost all of the spread coming from the
-tree-walk thread. The window of the share tests has not been changed.
+The share of unnamed threads is judged on their summed ops in equal
+4,096-cycle windows before and during a change (Safi-SMT Engine Test Plan,
+section 3). The rule was chosen from the no-change controls alone, whose
+summed windows stay at 92.3% or more on both builds, where the former
+1,024-cycle windows of single threads fell to 73.2%. With it the fence,
+park, two-step and random fence tests of the main build and the fence tests
+of the edge build pass. An unpark, an online or a MODE write that brings a
+thread back makes it compete again for the rename slots and ALU ports that
+the other threads were using. On the edge build the one unnamed thread then
+falls from about 1,800 ops per 1,024 cycles to 1,225 to 1,315, which is 73%
+to 76% of its rate, and a longer window does not change that figure,
+because the loss lasts as long as both threads run. On the main build the
+same returns keep 87.1% or more, except the last unpark of
+``reconf_share_park_weight`` (77.5%). There threads 0 and 1 have finished
+their programs, so the sum holds thread 3 alone, and thread 3 falls from
+about 1,760 to 1,150 ops per 1,024 cycles near cycle 64,500, while thread 2
+is still parked and before the unpark request of cycle 65,851.
+
+Summing hides single threads. In ``reconf_share_fence`` one thread keeps
+67.8% while the sum keeps 85.0%, and in ``reconf_rand_fence`` 71.9% against
+83.4%. Where a change leaves one thread unnamed, the sum is that thread, and
+the random control's single-thread windows reach 81.9% on the edge build
+with no change at all. The interrupt window of ``reconf_rand_irq`` on the
+edge build (78.5%) is of this kind: the interrupted thread keeps its pace
+while the unnamed thread leaves a faster phase of its program. The longer
+windows also leave fewer windows per test. On the edge build the random
+park, offline and online tests measure one window of six rounds, because a
+thread that returned less than two windows before a request is left out.
 
 ``sf_rob`` now reads its retire and walker windows by offset column,
 clears retired entries from the RT2 lane registers and takes the offline

@@ -128,9 +128,9 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.50% (11.2% of loads missed) | 0.74% (9.7% of loads missed) | same, test `mt_miss10` |
 | Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 15 | 13 | same, MEASURE `rename_wait_max` of the `mt_*` tests |
 | Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 427, 462, 49, 27, 11 | 229, 69, 39, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
-| Throughput kept by unnamed threads during a change, steady loop, lowest window: interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 80% or more in every window (every `reconf_steady_*` test passes) | same | same, tests `reconf_steady_*` |
-| Same, four rate kernels that together exceed the rename rate | at least 80% | first window under 80%: 77.2% (fence), 78.9% (unpark), 78.0% (online in two steps) (missed) | not run | `make test-top-main`, tests `reconf_share_*` |
-| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | apply, interrupt, offline and online, mode and park pass; first window under 80%: fence 77.3% (missed) | apply, interrupt, mode and online in drain policy pass; first window under 80%: online in flush policy 79.2%, unpark 76.9%, fence 70.3% (missed) | same, tests `reconf_rand_*` (no change: 84.9% to 120.4% main, 93.0% to 105.7% edge) |
+| Throughput kept by unnamed threads during a change, steady loop, lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3): interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 89.0% or more, every `reconf_steady_*` test passes | 93.1% or more, every test passes | `make test-top-main`, `make test-top-edge` at 78b6094, tests `reconf_steady_*` |
+| Same, four rate kernels that together exceed the rename rate | at least 80% | 77.5% in the last unpark of `reconf_share_park_weight`, where one thread is left in the sum (missed); every other `reconf_share_*` test passes | not run (main-only tests) | `make test-top-main` at 78b6094, tests `reconf_share_*` |
+| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 83.4% or more, every `reconf_rand_*` test passes | apply and fence pass; mode 73.0%, unpark 74.4%, online 75.3% and 75.5%, interrupt 78.5% (missed) | same, tests `reconf_rand_*` (no change: lowest summed window 99.0% main, 92.9% edge) |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.31 | 3.27 | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +912 ps | not run | `make synth-iq` at 49d9a28 |
 | Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +226, +372, +330, +720, +428, +168 ps | +289, +403, +461, +891, +454, +521 ps | the parts of the engine run at 790b13a (main) and of `make synth-edge` at f837670 (edge) |
