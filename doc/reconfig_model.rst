@@ -278,14 +278,16 @@ Every scenario checks the items below in every cycle:
 ===============================
 
 Threads that a change does not name must keep at least 80% of their prior
-throughput. The testbench counts the ops that each such thread has accepted
-over two equal windows, one before the request and one from it. A window is
-as long as the change and at least ``+share_window`` cycles. A thread is left
-out of a window if a change named it within the window before, or if it came
-back online within the two windows before, because it then runs the set-up
-code of its program again. With ``+share_check`` a share under 80% fails the
-test, and so does a kind of change that had an unnamed running thread but
-gave no window.
+throughput. The testbench counts the ops that such threads have accepted
+over two equal windows, one before the request and one from it, and sums
+them over the threads. A window is as long as the change and at least the
+share window, 4,096 cycles in the share tests and 512 elsewhere. A thread is
+left out of a window if a change named it within the window before, or if
+it came back online within the two windows before, because it then runs the
+set-up code of its program again. With ``+share_check`` a summed share under
+80% fails the test, and so does a kind of change that had an unnamed running
+thread but gave no window. The rule and the control figures that chose it
+are given in the Safi-SMT Engine Test Plan, section 3.
 
 The short test programs and the ``kern_`` programs change pace from phase
 to phase, so on them the share varies by up to 15% to 28% with no change at
@@ -293,14 +295,16 @@ all (``reconf_control`` and ``reconf_share_control``). Four ``kern_``
 programs together also ask for more than the engine renames, so a thread
 that comes back from park or offline takes its slots from the others, and
 they keep 76% to 78% (``reconf_share_park``, ``reconf_share_offline``). A
-fence keeps 56% on them (``reconf_share_fence``). These tests set
-``+share_check`` and are listed as known failures. The figures below come
-instead from ``reconf_steady_*``, in which every
+fence keeps 56% on them (``reconf_share_fence``). These figures, and the
+table below, were measured with the former rule, single threads in
+1,024-cycle windows. The figures under the current rule are given in the
+Safi-SMT Engine Test Plan, section 3.3. The figures below come from
+``reconf_steady_*``, in which every
 thread runs ``kern_crc``, a nibble-table CRC in which each step waits on the
 table load of the one before. The loop runs at about 0.8 ops a cycle per
 thread, the same in every pass, and leaves most of the engine idle. These
-tests use windows of 1,024 cycles and space their changes by at least a
-window, so a window before a request holds no earlier change.
+tests space their changes by at least a window, so a window before a
+request holds no earlier change.
 
 The control test ``reconf_steady_control`` places 16 pairs of windows at
 the times of the interrupt scenario with no change at all. Its spread is
