@@ -2,6 +2,8 @@
 // sf_tb_env.svh : cycle loop, reset, set-up, watchdog and verdict
 // =============================================================================
 
+`include "sf_tb_slots.svh"
+
 class sf_tb_env;
 
   // Register map addresses and values
@@ -67,6 +69,7 @@ class sf_tb_env;
   sf_tb_reconfig   reconfig;
   sf_tb_kill_cancel kill_cancel;
   sf_tb_regs       regs;
+  sf_tb_slots      slots;
 
   int              reset_left;
   bit              reset_first;
@@ -114,6 +117,7 @@ class sf_tb_env;
     kill_cancel = new(vif, cfg, units, reconfig);
     regs      = new(vif, cfg, apb);
     stall     = new(vif, cfg, apb);
+    slots     = new(vif, cfg);
     monitor.verbose = cfg.verbose;
   endfunction
 
@@ -236,6 +240,7 @@ class sf_tb_env;
     kill_cancel.reset();
     regs.reset();
     stall.reset();
+    slots.reset();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -464,6 +469,7 @@ class sf_tb_env;
       sfm_end_cycle();
       first_after_reset = 1'b0;
       rate_window();
+      slots.step(slot_first(), slot_last());
 
       // Verdict
       if (sfm_errors() + tb_errors >= cfg.max_errors) finish("errors found");
@@ -536,6 +542,18 @@ class sf_tb_env;
       for (int r = 0; r < NUM_RES; r++)
         if (r != ROB_RES) apb.push(1'b0, OCC_BASE + THREAD_STRIDE * t + 4 * r, '0, 1'b1, '0);
     end
+  endfunction
+
+  // The rate of one thread runs from reset to the end, that of several over
+  // the rate window
+  function longint slot_first();
+    if (cfg.mode == 1) return start_cycle;
+    return (window_start >= 0) ? window_start + 1 : -1;
+  endfunction
+
+  function longint slot_last();
+    if (cfg.mode == 1) return end_cycle;
+    return window_end;
   endfunction
 
   function void rate_window();
@@ -664,6 +682,8 @@ class sf_tb_env;
     if (units.all_kill_cycles < cfg.expect_all)
       tb_error($sformatf("every thread was killed in one cycle %0d times, %0d needed",
                          units.all_kill_cycles, cfg.expect_all));
+
+    slots.report(build, slot_first(), (slot_last() >= 0) ? slot_last() : tb_cycle);
 
     // Replay target of the requirements
     if (cfg.replay_max >= 0 && units.replays * 1000 >= longint'(cfg.replay_max) * units.issues)
