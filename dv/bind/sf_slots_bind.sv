@@ -42,7 +42,9 @@ package sf_slots_pkg;
   longint cycles;
   longint slots      [CAUSES];
   longint own_by_res [NUM_RES];
+  longint behind     [CAUSES];
   longint unseen;
+  longint misaligned;
 
   // Queue entries: first issue and free events with their summed ages
   longint issue_count  [NUM_QUEUES];
@@ -233,10 +235,11 @@ module sf_slots_mon
       default: ;
     endcase
 
-    // The window always shows the next op of a thread that kept ops back
+    // A thread can report a reason for an op that entered staging in the
+    // pick cycle. No such op could be picked, so the thread had none staged.
     if (taken[t] >= WIDTH || !win_valid_q[t][taken[t]]) begin
       unseen++;
-      return C_FIT_TIMING;
+      return C_NONE;
     end
     cause = op_cause(t, win_dec_q[t][taken[t]]);
     if (cause != C_NONE) return cause;
@@ -251,6 +254,7 @@ module sf_slots_mon
   always @(posedge clk) begin
     int filled;
     int charged;
+    int ranked;
     int owner;
     int cause [NUM_THREADS];
     op_dec_t            d;
@@ -273,6 +277,8 @@ module sf_slots_mon
         d     = op_decode(g_uop[i]);
         takes = op_takes(d, g_ckpt[i], g_queue[i]);
         tid   = int'(g_tid[i]);
+        if (rst_n && enabled && (!win_valid_q[tid][taken[tid]] || win_dec_q[tid][taken[tid]] != d))
+          misaligned++;
         filled++;
         taken[tid]++;
         lanes_now += d.zero ? 0 : (d.split ? 2 : 1);
@@ -291,22 +297,27 @@ module sf_slots_mon
       owner   = -1;
       for (int t = 0; t < NUM_THREADS; t++) cause[t] = thread_cause(t);
       if (filled < WIDTH) begin
-        for (int t = 0; t < NUM_THREADS; t++) begin
-          if (cause[t] == C_PACKING) charged = C_PACKING;
-        end
-        if (charged == C_NONE && filled > 0 && cause[int'(g_tid[filled-1])] != C_NONE) begin
+        if (filled > 0 && cause[int'(g_tid[filled-1])] != C_NONE &&
+            cause[int'(g_tid[filled-1])] != C_PACKING) begin
           owner   = int'(g_tid[filled-1]);
           charged = cause[owner];
         end
         if (charged == C_NONE) begin
           for (int t = 0; t < NUM_THREADS; t++) begin
-            if (cause[t] < charged) begin
+            if (cause[t] != C_PACKING && cause[t] < charged) begin
               owner   = t;
               charged = cause[t];
             end
           end
         end
         if (charged == C_NONE) charged = C_EMPTY;
+
+        // Packing wins, and what stopped the others is kept beside it
+        ranked = charged;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (cause[t] == C_PACKING) charged = C_PACKING;
+        end
+        if (charged == C_PACKING) behind[ranked] += WIDTH - filled;
         slots[charged] += WIDTH - filled;
         if (charged == C_OWN) own_by_res[own_res[owner]] += WIDTH - filled;
       end
@@ -351,7 +362,8 @@ module sf_iq_hold_mon
     input logic                            rst_n,
     input logic [  ENTRIES-1:0]            valid_q,
     input logic [  ENTRIES-1:0]            write,
-    input logic [    PORTS-1:0][ENTRIES-1:0] port_grant
+    input logic [    PORTS-1:0][ENTRIES-1:0] port_grant,
+    input logic [    PORTS-1:0]              pick_valid
 );
 
   longint     now;
@@ -370,7 +382,7 @@ module sf_iq_hold_mon
       now++;
       for (int e = 0; e < ENTRIES; e++) begin
         granted = 1'b0;
-        for (int l = 0; l < PORTS; l++) granted |= port_grant[l][e];
+        for (int l = 0; l < PORTS; l++) granted |= port_grant[l][e] && pick_valid[l];
 
         // Freed in the cycle before
         if (held[e] && !valid_q[e]) begin
@@ -428,5 +440,6 @@ bind sf_iq_queue sf_iq_hold_mon #(
     .rst_n     (rst_n),
     .valid_q   (valid_q),
     .write     (write),
-    .port_grant(port_grant)
+    .port_grant(port_grant),
+    .pick_valid(pick_valid)
 );

@@ -22,7 +22,9 @@ class sf_tb_slots;
   longint          cycles_at    [2];
   longint          slots_at     [2][CAUSES];
   longint          own_at       [2][NUM_RES];
+  longint          behind_at    [2][CAUSES];
   longint          unseen_at    [2];
+  longint          misaligned_at [2];
   longint          issues_at    [2][NUM_QUEUES];
   longint          wait_at      [2][NUM_QUEUES];
   longint          frees_at     [2][NUM_QUEUES];
@@ -50,7 +52,11 @@ class sf_tb_slots;
   function void take(int at);
     cycles_at[at] = sf_slots_pkg::cycles;
     unseen_at[at] = sf_slots_pkg::unseen;
-    foreach (slots_at[at][c]) slots_at[at][c] = sf_slots_pkg::slots[c];
+    misaligned_at[at] = sf_slots_pkg::misaligned;
+    foreach (slots_at[at][c]) begin
+      slots_at[at][c]  = sf_slots_pkg::slots[c];
+      behind_at[at][c] = sf_slots_pkg::behind[c];
+    end
     foreach (own_at[at][r]) own_at[at][r] = sf_slots_pkg::own_by_res[r];
     for (int q = 0; q < NUM_QUEUES; q++) begin
       issues_at[at][q]   = sf_slots_pkg::issue_count[q];
@@ -141,6 +147,20 @@ class sf_tb_slots;
       tb_error("slot accounting: own-limit slots do not sum over the resources");
     $display("MEASURE %s %s slot_next_op_not_in_window %0d", cfg.test_name, build,
              unseen_at[1] - unseen_at[0]);
+
+    // Packing slots by the cause that stopped the threads in the group
+    line = "";
+    for (int c = 0; c < CAUSES; c++) begin
+      longint n = behind_at[1][c] - behind_at[0][c];
+      if (n > 0) line = {line, $sformatf(" %s %0d", sf_slots_pkg::cause_name(c), n)};
+    end
+    $display("MEASURE %s %s slot_packing_behind%s", cfg.test_name, build,
+             (line != "") ? line : " none");
+
+    // The ops of each thread in the group must be the head of its window
+    if (misaligned_at[1] != misaligned_at[0])
+      tb_error($sformatf("slot accounting: %0d ops of the group were not at the head of their window",
+                         misaligned_at[1] - misaligned_at[0]));
 
     // Ports
     line = "";
