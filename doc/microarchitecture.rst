@@ -627,6 +627,76 @@ the main build a thread that gets no rank in a group reports slots, and with
 four threads and two ranks slots is the first reason of three of the four
 threads in ``mt_rate``.
 
+2.17 Rename Slot Accounting
+---------------------------
+
+A rate test run with ``+slots`` charges each of the ``WIDTH`` rename slots
+of every cycle of its rate window to one cause. The window is the one that
+gives the test's rate figure, the rate window with several threads and the
+whole run from reset with one. The monitor is bound to ``sf_engine``. It
+reads the group in RN1 (``sf_ts_if``), the stall reason of every thread
+(``sf_stat_if.stall``), and from the pick cycle the window of each staging
+buffer and the allowances (``sf_allow_if``). A slot that holds an op is
+filled. The table below gives the causes of an empty slot.
+
+==================  =========================================================
+Cause               The slot is empty because
+==================  =========================================================
+no op staged        no thread kept an op of its window back
+packing             a thread's next op passed every check below but got no
+                    slot
+guard band          the free pool held the op but the thread's reach did not
+own limit           the thread's headroom under its own limit was used up
+queue room          the free entries of that issue queue were used up, one
+                    row each for INT_A, INT_B, MEM, STD and FP
+ROB                 the segment pool or the thread's segment reach was used up
+integer registers   the free integer registers were used up
+FP registers        the free FP registers were used up
+load credits        the free load credits were used up
+store credits       the free store credits were used up
+checkpoints         the group held two checkpoints, or a branch of the thread
+                    without a checkpoint
+recovery or walk    the thread was held or killed
+lanes               the lanes of the group were used up
+queue inserts       the group held four inserts to the op's queue
+serialization       a serializing op waited
+thread state        the thread was not ACTIVE
+fit timing          the stall reason named a resource that the allowances less
+                    the takes of the lagging groups still held
+==================  =========================================================
+
+The cause of a thread follows from its stall reason. For slots and the
+resource reasons its first op left out is checked again in the order of
+section 4.3: lanes, checkpoints, then ROB, integer registers, FP
+registers, issue queue, load credits and store credits. Each resource is
+compared with the thread's headroom first, then with the free pool, then
+with the reach, each less the takes of the groups picked since the
+allowance was formed, as in the thread select checker. The reach withholds
+the guard band and the unmet reserves of the other threads, and both are
+charged to the guard band. An ALU op is short of queue room only when both
+integer queues are, and is charged to the preferred one. A thread can
+report a reason for an op that entered its staging buffer in the pick
+cycle. That op was not in the window, so the thread counts as having
+nothing staged, and these cases are counted apart.
+
+The empty slots of a cycle all go to one cause. They go to packing when
+any thread's cause is packing, otherwise to the cause of the thread that
+filled the last slot when it kept an op back, otherwise to the first cause
+in the table among the threads that kept ops back, and to no op staged when
+none did. For the packing slots the cause they would have had otherwise is
+also given.
+
+The testbench fails the test when the causes do not sum to ``WIDTH`` times
+the window cycles, when the monitor counted a different number of cycles,
+or when an op of the group was not at the head of its thread's window in
+the pick cycle, which would mean that the monitor reads the window in the
+wrong cycle.
+
+The same window gives the packets of each issue port per cycle and, for
+each issue queue, the mean cycles from the write of an entry to its first
+issue and from that issue to the free of the entry. An entry freed without
+an issue (by a kill) is counted apart.
+
 3 Wakeup-Select Loop
 ====================
 
