@@ -43,6 +43,7 @@ package sf_slots_pkg;
   longint slots      [CAUSES];
   longint own_by_res [NUM_RES];
   longint behind     [CAUSES];
+  longint by_reason  [16][CAUSES+1];
   longint unseen;
   longint misaligned;
 
@@ -295,7 +296,10 @@ module sf_slots_mon
     if (rst_n && enabled) begin
       charged = C_NONE;
       owner   = -1;
-      for (int t = 0; t < NUM_THREADS; t++) cause[t] = thread_cause(t);
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        cause[t] = thread_cause(t);
+        by_reason[int'(stall[t])][cause[t]]++;
+      end
       if (filled < WIDTH) begin
         if (filled > 0 && cause[int'(g_tid[filled-1])] != C_NONE &&
             cause[int'(g_tid[filled-1])] != C_PACKING) begin

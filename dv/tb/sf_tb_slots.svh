@@ -23,6 +23,7 @@ class sf_tb_slots;
   longint          slots_at     [2][CAUSES];
   longint          own_at       [2][NUM_RES];
   longint          behind_at    [2][CAUSES];
+  longint          reason_at    [2][16][CAUSES+1];
   longint          unseen_at    [2];
   longint          misaligned_at [2];
   longint          issues_at    [2][NUM_QUEUES];
@@ -53,6 +54,7 @@ class sf_tb_slots;
     cycles_at[at] = sf_slots_pkg::cycles;
     unseen_at[at] = sf_slots_pkg::unseen;
     misaligned_at[at] = sf_slots_pkg::misaligned;
+    foreach (reason_at[at][s, c]) reason_at[at][s][c] = sf_slots_pkg::by_reason[s][c];
     foreach (slots_at[at][c]) begin
       slots_at[at][c]  = sf_slots_pkg::slots[c];
       behind_at[at][c] = sf_slots_pkg::behind[c];
@@ -156,6 +158,18 @@ class sf_tb_slots;
     end
     $display("MEASURE %s %s slot_packing_behind%s", cfg.test_name, build,
              (line != "") ? line : " none");
+
+    // Thread cycles of each stall reason by the cause found for the thread
+    for (int reason = 2; reason < 16; reason++) begin
+      line = "";
+      for (int c = 0; c <= CAUSES; c++) begin
+        longint n = reason_at[1][reason][c] - reason_at[0][reason][c];
+        if (n > 0) line = {line, $sformatf(" %s %0d", (c == CAUSES) ? "nothing_staged" :
+                                           sf_slots_pkg::cause_name(c), n)};
+      end
+      if (line != "")
+        $display("MEASURE %s %s slot_stall_reason%0d_as%s", cfg.test_name, build, reason, line);
+    end
 
     // The ops of each thread in the group must be the head of its window
     if (misaligned_at[1] != misaligned_at[0])
