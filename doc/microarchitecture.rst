@@ -697,6 +697,35 @@ each issue queue, the mean cycles from the write of an entry to its first
 issue and from that issue to the free of the entry. An entry freed without
 an issue (by a kill) is counted apart.
 
+The table below gives the share of the window's slots in percent for the
+causes that reach 1% in some test, from ``make test-top-main`` and
+``make test-top-edge`` at revision b81ca3e. Other holds the remaining
+causes (guard band, checkpoints, queue inserts and serialization, none of
+them above 1.6%). No slot of these tests went to queue room, registers,
+credits, ROB, recovery or thread state.
+
+========================  ======  ======  ======  =======  =====  =====  ======  =====
+Test                      Build   Filled  No op   Packing  Own    Lanes  Fit     Other
+                                          staged           limit         timing
+========================  ======  ======  ======  =======  =====  =====  ======  =====
+``int_rate``              main    71.8    12.9    0.0      0.0    12.3   2.3     0.7
+``mt_rate``               main    80.1    0.0     12.2     0.4    6.2    0.9     0.1
+``mt_rate_mix``           main    79.6    0.0     13.7     0.9    3.8    1.7     0.2
+``int_rate``              edge    81.8    3.5     0.0      5.7    0.0    7.4     1.6
+``mt_rate_edge``          edge    80.2    0.0     3.7      3.7    0.0    12.4    0.1
+``mt_rate_mix_edge``      edge    77.8    0.0     5.5      4.9    0.0    11.6    0.1
+``mt_rate_mix_edge_b``    edge    74.6    0.0     3.9      7.3    0.0    14.1    0.1
+========================  ======  ======  ======  =======  =====  =====  ======  =====
+
+On the main build the packing slots come mostly from threads that got no
+rank while both ranked threads stopped on their own queue headroom or on
+fit timing, so the limit of two threads per group costs about an eighth
+of the slots. On the edge build most empty slots are fit timing, where a
+thread reported issue-queue room although the allowances less the lagging
+takes still held its op. The fit is formed a cycle ahead from allowances
+one cycle older (section 4.2), which this category is expected to hold,
+but the monitor does not separate that from any error in its own room.
+
 3 Wakeup-Select Loop
 ====================
 
