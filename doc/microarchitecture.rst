@@ -684,7 +684,10 @@ any thread's cause is packing, otherwise to the cause of the thread that
 filled the last slot when it kept an op back, otherwise to the first cause
 in the table among the threads that kept ops back, and to no op staged when
 none did. For the packing slots the cause they would have had otherwise is
-also given.
+also given, and the own-limit slots are given by resource. For every stall
+reason the monitor counts the thread cycles by the cause it found for the
+thread. That count covers full groups too, where lanes means that the
+group had no slot left.
 
 The testbench fails the test when the causes do not sum to ``WIDTH`` times
 the window cycles, when the monitor counted a different number of cycles,
