@@ -627,6 +627,134 @@ the main build a thread that gets no rank in a group reports slots, and with
 four threads and two ranks slots is the first reason of three of the four
 threads in ``mt_rate``.
 
+2.17 Rename Slots Lost by the Engine
+------------------------------------
+
+The rate tests read the stall-reason counters of every thread
+(``+read_stalls``) and report the packets of each port. The table below gives
+the ops renamed per cycle in the window, the packets per cycle of the ALU
+ports summed, and the stall cycles for issue-queue room and for slots summed
+over the threads since reset, at revision 127b2a2 (``make test-top-main``,
+``make test-top-edge``). Queue room and slots account for nearly every
+stalled cycle, and no register pool, credit pool or ROB segment binds.
+
+==========================  ======  ======  ===========  ==========  ======
+Test                        Build   Rate    ALU packets  Queue room  Slots
+==========================  ======  ======  ===========  ==========  ======
+``mt_rate``                 main    4.808   3.742        33,966      48,086
+``mt_rate_mix``             main    4.778   3.514        44,363      38,343
+``mt_rate_edge``            edge    3.206   2.661        26,837      11,702
+``mt_rate_mix_edge``        edge    3.112   2.357        25,108      13,198
+``mt_rate_mix_edge_b``      edge    2.985   2.252        24,475      13,348
+==========================  ======  ======  ===========  ==========  ======
+
+The four ALU ports of ``mt_rate`` are 94% busy, and its ceiling of 5.17 is
+below 5.4, so that test cannot reach the target by the engine's own losses
+alone. The other tests leave 7% to 25% of their ALU ceiling.
+
+An op already leaves its queue entry at its pick unless a source carries a
+shadow bit, or the op is a load, a divide or a store whose data has not been
+sent (section 2.8). What holds an issued one-cycle op against its thread is
+the count path. An entry freed at its pick in cycle ``S`` leaves ``occ`` at
+the end of ``S+1``, and the allowance of section 2.3 shows it two cycles
+after that. The first attempt formed the counts of ``sf_iq_queue`` from the
+valid flags of the next cycle, so that the entry left ``occ`` at the end of
+``S``. Each queue still counted the DS slots sent to it before the kill
+compare. The table below gives the figures of the same tests at 127b2a2 and
+with that count on both builds. The wait is ``rename_wait_max``, the worst
+rename wait of any thread, and ``mt_miss10`` gives the replay fraction.
+
+==========================  ======  ========  ===========  ========  ===========
+Test                        Build   127b2a2   Wait, cyc.   Counted   Wait, cyc.
+                                                           at once
+==========================  ======  ========  ===========  ========  ===========
+``int_rate``                main    4.310     none         4.325     none
+``mt_rate``                 main    4.808     7            4.861     6
+``mt_rate_mix``             main    4.778     6            4.883     8
+``mt_miss10``, replays      main    0.50%     5            0.45%     9
+``int_rate``                edge    3.273     none         3.251     none
+``mt_rate_edge``            edge    3.206     2            3.262     5
+``mt_rate_mix_edge``        edge    3.112     5            3.182     6
+``mt_rate_mix_edge_b``      edge    2.985     6            3.075     6
+==========================  ======  ========  ===========  ========  ===========
+
+The rates rose by 1% to 3% on every test with more than one thread, the ALU
+ports grew busier (3.777 packets per cycle in ``mt_rate``) and the stall
+cycles for queue room fell by 4% to 9%. ``int_rate`` with one thread lost
+0.7% on the edge build. The change was not kept, for three reasons. On
+the main build it failed three share tests that pass at 127b2a2. On the edge
+build it failed ``mt_div_reject`` (two FP divider rejects of the five the
+test needs), ``mt_reserve_edge`` (thread 0 reached 85 of its 117 integer
+registers, against all 117 at 127b2a2), ``mt_stall_park`` (staging of
+thread 1 ready in the last ``ACTIVE`` cycle) and ``reconf_rand_off_drain``
+(78.4% after an online, against 80.6%), which pass at 127b2a2. The path
+from the grants and port blocks into ``occ`` also missed 400 MHz, with a
+worst setup slack of -310.4 ps in-to-reg (``sched_block`` to ``occ``) and
+-99.0 ps reg-to-reg at 238,209 cells (``make synth-iq SYN_BUILD=edge``).
+The table below gives the lowest window of an unnamed thread, in percent of
+its window before the change, from ``make test-top-main``.
+
+==================================  =========  ========  ========
+Test                                Change     127b2a2   Counted
+                                                         at once
+==================================  =========  ========  ========
+``reconf_share_control``            interrupt  84.1      80.1
+``reconf_share_offline``            online     81.7      79.9
+``reconf_share_offline_weight``     apply      86.4      75.3
+``reconf_rand_mode``                mode       81.7      78.4
+``reconf_share_offline_steps``      online     77.4      83.5
+``reconf_share_park_steps``         unpark     78.0      86.4
+==================================  =========  ========  ========
+
+``reconf_share_control`` still passed, and the last two are listed as known
+failures and passed with the change. As
+with the attempt of section 2.16, a faster return of queue room raises the
+window before a change more than the window after it, because the threads
+then share ALU ports that are already close to busy.
+
+The second attempt enlarged the integer queues of the edge build from 16 and
+24 entries to 24 and 32, so that the even limits of mode 2 give each thread
+12 entries of INT_A and 16 of INT_B. The MEM and FP queues were kept. The
+table below gives the figures of ``make test-top-edge`` and the unit alone
+from ``make synth-iq SYN_BUILD=edge``, both at 127b2a2 and with the larger
+queues. Slack is the worst setup slack of the unit in picoseconds.
+
+==============================  ==========  ==========
+Measure                         127b2a2     24 and 32
+==============================  ==========  ==========
+``int_rate``                    3.273       3.134
+``mt_rate_edge``                3.206       3.259
+``mt_rate_mix_edge``            3.112       3.212
+``mt_rate_mix_edge_b``          2.985       3.266
+Queue-room stall cycles         76,420      63,752
+``mt_miss10`` replays           0.74%       0.91%
+``rename_wait_max``             6           9
+Cells of ``sf_iq``              236,589     282,584
+Worst setup slack               +472.1      +397.0
+Wakeup-select loop slack        +1,239.9    +1,157.8
+==============================  ==========  ==========
+
+The queue-room stall cycles and the worst rename wait are taken over the
+three rate tests. The rates of the rate tests rose by 2% to 9%, the most in
+``mt_rate_mix_edge_b``, whose two threads stalled on queue room in more than
+half of their cycles at 127b2a2. ``int_rate`` with one thread lost 4%, and
+its ALU ports issued 2.03 packets per cycle against 2.12. The cause of that
+loss was not traced. Three edge tests that pass at 127b2a2 failed, so the
+sizes were not kept. ``mt_reserve_edge`` reached 89 of 117 integer
+registers, ``reconf_rand_off_drain`` kept 76.8% after an online, and in
+``regs_live`` the starvation bound of the thread select checker fired for
+thread 0 at cycle 9,815. Thread select was not changed, and the cause of
+that wait has not been traced.
+
+The steering, the packing of thread select and the guard band of
+``sf_partition`` were not changed. With the even limits summing to each
+queue, the whole test of ``sf_partition`` (section 2.16) holds while every
+thread is within its limit, so the guard band does not cut the reach in
+the rate tests. This follows from the test and was not counted. On the main
+build slots is the first stall reason of most threads, because four threads
+compete for two ranks a group, and the slot accounting of the testbench is
+needed to tell a full group from a short one.
+
 3 Wakeup-Select Loop
 ====================
 
