@@ -65,7 +65,7 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 	@echo "all tests passed: $(UNIT_TESTS) $(TOP_TESTS)"
 
 # -----------------------------------------------------------------------------
-# Outside CI
+# Models, synthesis, mutants and proofs
 # -----------------------------------------------------------------------------
 -include model/model.mk
 -include syn/syn.mk
@@ -76,22 +76,56 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # -----------------------------------------------------------------------------
-# Continuous integration: the README's test command
+# Continuous integration and regression
 # -----------------------------------------------------------------------------
-# Lint, elaboration and every test run under one make, sized from nproc, with
-# the longest jobs named first so that they start first. Each top-level suite
-# runs half as many tests at once as there are processors. The simulators are
-# built with coverage in a folder of their own, so that the one test run also
-# gives the coverage report. The proofs take job slots beside them.
-.PHONY: ci ci-checks
-CI_JOBS  := $(NPROC)
-TOP_HALF := $(shell n=$$(( $(NPROC) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+# make ci is the README's test command. Lint, elaboration, the proofs, the
+# unit tests and the top-level tests of dv/tb/ci_tests.list run under one make
+# sized from nproc, with the longest jobs named first so that they start
+# first. Each top-level suite runs half as many tests at once as there are
+# processors, because both suites run side by side and the proofs have a
+# wall-clock limit of their own.
+#
+# make regress runs every top-level test of both builds with simulators built
+# for coverage in a folder of their own, so that the same run gives the
+# coverage report, and then the mutants.
+.PHONY: ci ci-checks regress
+CI_JOBS   := $(NPROC)
+TOP_HALF  := $(shell n=$$(( $(NPROC) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+CI_TESTS  := dv/tb/ci_tests.list
+CI_CHECKS := elab-main top-sim-main top-sim-edge elab-edge lint test formal
 
 ci:
-	rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/cov-report $(COV_BUILD)/dv/top_*/logs
-	TOP_JOBS=$(TOP_HALF) $(MAKE) -j$(CI_JOBS) -k --output-sync=target COVERAGE=1 \
-	  BUILD_DIR=$(COV_BUILD) ci-checks
-	$(MAKE) COVERAGE=1 BUILD_DIR=$(COV_BUILD) coverage-report
-	$(MAKE) mutants-ci
+	rm -rf $(BUILD_DIR)/dv/top_*/logs
+	@status=0; \
+	TOP_SELECT=$(CI_TESTS) TOP_JOBS=$(TOP_HALF) $(MAKE) -j$(CI_JOBS) -k --output-sync=target \
+	  ci-checks || status=1; \
+	summary=$$(cat $(foreach build,$(BUILDS),$(BUILD_DIR)/dv/top_$(build)/logs/summary) \
+	  2>/dev/null | paste -sd ';' -); \
+	if [ -n "$(VL_DRY)" ]; then \
+	  echo "ci: dry run, nothing was checked"; \
+	elif [ $$status -eq 0 ]; then \
+	  echo "ci: passed, lint, elab, formal, unit tests, $$summary"; \
+	else \
+	  echo "ci: FAILED, see the messages above; $${summary:-no top-level summary}"; \
+	fi; \
+	exit $$status
 
-ci-checks: elab-main top-sim-main top-sim-edge elab-edge lint test formal
+ci-checks: $(CI_CHECKS)
+
+regress:
+	rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/cov-report $(COV_BUILD)/dv/top_*/logs
+	@status=0; failed=""; \
+	TOP_JOBS=$(TOP_HALF) $(MAKE) -j$(CI_JOBS) -k --output-sync=target COVERAGE=1 \
+	  BUILD_DIR=$(COV_BUILD) top-sim-main top-sim-edge test || { status=1; failed+=" tests"; }; \
+	$(MAKE) COVERAGE=1 BUILD_DIR=$(COV_BUILD) coverage-report || { status=1; failed+=" coverage"; }; \
+	$(MAKE) mutants-ci || { status=1; failed+=" mutants"; }; \
+	summary=$$(cat $(foreach build,$(BUILDS),$(COV_BUILD)/dv/top_$(build)/logs/summary) \
+	  2>/dev/null | paste -sd ';' -); \
+	if [ -n "$(VL_DRY)" ]; then \
+	  echo "regress: dry run, nothing was checked"; \
+	elif [ $$status -eq 0 ]; then \
+	  echo "regress: passed, unit tests, $$summary, coverage report, mutants"; \
+	else \
+	  echo "regress: FAILED in$$failed; $${summary:-no top-level summary}"; \
+	fi; \
+	exit $$status

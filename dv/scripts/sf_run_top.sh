@@ -12,12 +12,19 @@ known_list=$5
 shift 5
 lists=("$@")
 jobs=${TOP_JOBS:-$(nproc)}
-time_limit=${TOP_TIME_LIMIT:-600}
 filter=${TOP_FILTER:-}
+select_list=${TOP_SELECT:-}
 read -r -a extra <<< "${TOP_ARGS:-}"
+
+# The longest test takes about 300 s with coverage on an idle 8-core machine,
+# and ran past 600 s beside a synthesis run. One hour leaves room for a
+# two-core machine loaded several times over, while a hang is still caught
+# by the testbench's cycle watchdog long before.
+time_limit=${TOP_TIME_LIMIT:-3600}
 
 [[ $jobs -lt 1 ]] && jobs=1
 mkdir -p "$logs"
+rm -f "$logs/summary"
 
 # -----------------------------------------------------------------------------
 # One test, verdict in its own file
@@ -98,6 +105,40 @@ for list in "${lists[@]}"; do
 done
 
 # -----------------------------------------------------------------------------
+# Named selection
+# -----------------------------------------------------------------------------
+# TOP_SELECT names a list of tests to run, each with a build column, in the
+# order given. A selected name missing from the test lists fails the run.
+if [[ -n "$select_list" ]]; then
+  if [[ ! -f "$select_list" ]]; then
+    echo "FAIL  $build: no selection list $select_list"
+    exit 1
+  fi
+  selected=()
+  declare -A picked
+  while read -r name only rest; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    if [[ $only != main && $only != edge && $only != all ]]; then
+      echo "FAIL  $build: test $name in $select_list has build column '$only'"
+      exit 1
+    fi
+    [[ $only != all && $only != "$build" ]] && continue
+    if [[ -z "${lines[$name]+set}" ]]; then
+      [[ -n "$filter" && ! $name =~ $filter ]] && continue
+      echo "FAIL  $build: test $name of $select_list is not in the test lists of this build"
+      exit 1
+    fi
+    if [[ -n "${picked[$name]+set}" ]]; then
+      echo "FAIL  $build: test $name selected twice in $select_list"
+      exit 1
+    fi
+    picked[$name]=1
+    selected+=("$name")
+  done < "$select_list"
+  names=("${selected[@]}")
+fi
+
+# -----------------------------------------------------------------------------
 # Run them, as many at a time as there are processors
 # -----------------------------------------------------------------------------
 for name in "${names[@]}"; do
@@ -146,8 +187,10 @@ for name in "${names[@]}"; do
   grep -h "^MEASURE " "$logs/$name.log" 2>/dev/null
 done
 
-echo "top-level $build: ${#names[@]} tests, $passed passed, $expected known failures," \
-     "$fixed fixed, $failed failed, logs in $logs"
+summary="top-level $build: ${#names[@]} tests, $passed passed, $expected known failures,"
+summary+=" $fixed fixed, $failed failed"
+echo "$summary" > "$logs/summary"
+echo "$summary, logs in $logs"
 if [[ $fixed -gt 0 ]]; then
   echo "top-level $build: *** $fixed known failures now pass, update the known failures list ***"
 fi
