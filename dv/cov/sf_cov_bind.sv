@@ -32,6 +32,7 @@ bind sf_engine sf_cov_points u_cov_points (
   .offline_req   (offline_req),
   .offline_ack   (offline_ack),
   .irq_ack       (irq_ack),
+  .int_free      (regcnt.int_free),
   .psel          (psel),
   .penable       (penable),
   .pwrite        (pwrite),

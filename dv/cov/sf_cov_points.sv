@@ -39,6 +39,7 @@ module sf_cov_points
   input logic [NUM_THREADS-1:0]               offline_req,
   input logic [NUM_THREADS-1:0]               offline_ack,
   input logic [NUM_THREADS-1:0]               irq_ack,
+  input cnt_t                                 int_free,
 
   input logic                                 psel,
   input logic                                 penable,
@@ -64,7 +65,6 @@ module sf_cov_points
   localparam logic [11:0] APPLY_ADDR       = 12'h028;
   localparam logic [11:0] FENCE_ADDR       = 12'h02C;
   localparam logic [2:0]  SHADOW_BLOCK     = 3'b001;
-  localparam logic [2:0]  OCC_BLOCK        = 3'b011;
   localparam logic [2:0]  COUNTER_BLOCK    = 3'b100;
 
   localparam int ERR_ADDR          = 0;
@@ -192,16 +192,11 @@ module sf_cov_points
   end
 
   // ---------------------------------------------------------------------------
-  // Counters and occupancy read through APB
+  // Counters read through APB
   // ---------------------------------------------------------------------------
   logic [STALL_REASONS:1] stall_read;
   logic                   no_ckpt_read;
   logic                   replayed_read;
-  cnt_t [NUM_THREADS-1:0] occ_int_q;
-  cnt_t [NUM_THREADS-1:0] occ_fp_q;
-  logic                   occ_read;
-  logic [15:0]            occ_int_sum;
-  logic [15:0]            occ_fp_sum;
   logic                   all_threads_held;
 
   always_comb begin
@@ -216,31 +211,7 @@ module sf_cov_points
     end
   end
 
-  assign occ_read = read_ok && block == OCC_BLOCK && 32'(block_thread) < NUM_THREADS &&
-                    (block_index == 5'(RES_IREG) || block_index == 5'(RES_FREG));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      occ_int_q <= '0;
-      occ_fp_q  <= '0;
-    end else if (occ_read) begin
-      if (block_index == 5'(RES_IREG)) occ_int_q[block_thread] <= cnt_t'(prdata);
-      else occ_fp_q[block_thread] <= cnt_t'(prdata);
-    end
-  end
-
-  // Every thread online or parked, so each holds its committed registers and
-  // the free lists hold the speculative pool less the occupancy. The reads of
-  // one sweep are some cycles apart, so the sum is that of the latest reads.
-  always_comb begin
-    occ_int_sum = '0;
-    occ_fp_sum  = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      occ_int_sum += 16'(occ_int_q[t]);
-      occ_fp_sum  += 16'(occ_fp_q[t]);
-    end
-  end
-
+  // Every thread online or parked, so each holds its committed registers
   assign all_threads_held = 32'(mode_q) == NUM_THREADS && offline_req == '0 &&
                             offline_ack == '0;
 
@@ -483,8 +454,7 @@ module sf_cov_points
   corner_miss_cancel_in_flush: cover property (@(posedge clk) disable iff (!rst_n)
     miss_cancel_in_flush);
   corner_int_pool_empty_parked: cover property (@(posedge clk) disable iff (!rst_n)
-    $past(occ_read) && park_ack != '0 && all_threads_held &&
-    32'(occ_int_sum) >= INT_SPEC_POOL);
+    park_ack != '0 && all_threads_held && int_free == '0);
   corner_offline_int_divide: cover property (@(posedge clk) disable iff (!rst_n)
     offline_with_divide[0]);
   corner_offline_fp_divide: cover property (@(posedge clk) disable iff (!rst_n)
