@@ -40,7 +40,7 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/sf_$*.f --top-module sf_engine
 	$(SLANG) -q -f rtl/sf_$*.f --top sf_engine -Wunassigned-variable -Werror
 
@@ -49,7 +49,7 @@ lint-%:
 # -----------------------------------------------------------------------------
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	scripts/elab.sh $* $(BUILD_DIR)/elab
 
 # -----------------------------------------------------------------------------
@@ -79,24 +79,28 @@ clean:
 # Continuous integration and regression
 # -----------------------------------------------------------------------------
 # make ci is the README's test command. Lint, elaboration, the proofs, the
-# unit tests and the top-level tests of dv/tb/ci_tests.list run under one make
-# sized from nproc, with the longest jobs named first so that they start
-# first. Each top-level suite runs half as many tests at once as there are
-# processors, because both suites run side by side and the proofs have a
-# wall-clock limit of their own.
+# unit tests and the top-level tests of dv/tb/ci_tests.list run under make
+# sized from nproc. The simulators and the test programs are built first and
+# on their own, because make starts a target whose prerequisites were still
+# being built only after every other target it could start, which left the
+# two longest jobs, the top-level suites, to the end. Each suite runs half as
+# many tests at once as there are processors, because both suites run side by
+# side and the proofs have a wall-clock limit of their own.
 #
 # make regress runs every top-level test of both builds with simulators built
 # for coverage in a folder of their own, so that the same run gives the
 # coverage report, and then the mutants.
-.PHONY: ci ci-checks regress
+.PHONY: ci ci-build ci-checks regress
 CI_JOBS   := $(NPROC)
 TOP_HALF  := $(shell n=$$(( $(NPROC) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
 CI_TESTS  := dv/tb/ci_tests.list
-CI_CHECKS := elab-main top-sim-main top-sim-edge elab-edge lint test formal
+CI_BUILD  := top-sim-main top-sim-edge programs
+CI_CHECKS := top-run-main top-run-edge elab lint $(UNIT_TESTS) formal
 
 ci:
 	rm -rf $(BUILD_DIR)/dv/top_*/logs
 	@status=0; \
+	$(MAKE) -j$(CI_JOBS) -k --output-sync=target ci-build || status=1; \
 	TOP_SELECT=$(CI_TESTS) TOP_JOBS=$(TOP_HALF) $(MAKE) -j$(CI_JOBS) -k --output-sync=target \
 	  ci-checks || status=1; \
 	summary=$$(cat $(foreach build,$(BUILDS),$(BUILD_DIR)/dv/top_$(build)/logs/summary) \
@@ -110,13 +114,16 @@ ci:
 	fi; \
 	exit $$status
 
+ci-build: $(CI_BUILD)
 ci-checks: $(CI_CHECKS)
 
 regress:
 	rm -rf $(COV_BUILD)/cov-data $(COV_BUILD)/cov-report $(COV_BUILD)/dv/top_*/logs
 	@status=0; failed=""; \
+	$(MAKE) -j$(CI_JOBS) -k --output-sync=target COVERAGE=1 BUILD_DIR=$(COV_BUILD) \
+	  ci-build || { status=1; failed+=" build"; }; \
 	TOP_JOBS=$(TOP_HALF) $(MAKE) -j$(CI_JOBS) -k --output-sync=target COVERAGE=1 \
-	  BUILD_DIR=$(COV_BUILD) top-sim-main top-sim-edge test || { status=1; failed+=" tests"; }; \
+	  BUILD_DIR=$(COV_BUILD) top-run-main top-run-edge $(UNIT_TESTS) || { status=1; failed+=" tests"; }; \
 	$(MAKE) COVERAGE=1 BUILD_DIR=$(COV_BUILD) coverage-report || { status=1; failed+=" coverage"; }; \
 	$(MAKE) mutants-ci || { status=1; failed+=" mutants"; }; \
 	summary=$$(cat $(foreach build,$(BUILDS),$(COV_BUILD)/dv/top_$(build)/logs/summary) \

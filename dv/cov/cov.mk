@@ -26,6 +26,7 @@ VL_SIM := --cc --exe --timing --coverage-line --coverage-user \
 TB_COV := $(wildcard dv/cov/*.sv)
 $(shell mkdir -p $(COV_DATA))
 test-%: export SF_COV_DIR = $(COV_DATA)/$@
+top-run-%: export SF_COV_DIR = $(COV_DATA)/test-top-$*
 $(foreach build,$(BUILDS),$(BUILD_DIR)/dv/top_$(build)/Vtb_top): \
   dv/cov/sf_cov.vlt dv/cov/sf_cov_main.cpp dv/cov/cov.mk
 endif

@@ -44,7 +44,7 @@ $(TB_DIR)/libsfm.a: $(TB_C) $(TB_H)
 # changed, so the old binary is removed first.
 TB_RTL        = $(wildcard rtl/*/*.sv rtl/*.f dv/bind/*.sv) $(TB_COV)
 
-$(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL) dv/tb/top.mk
+$(foreach build,$(BUILDS),$(TB_DIR)/top_$(build)/Vtb_top): $(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL) dv/tb/top.mk
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) -f rtl/sf_$*.f $(TB_CHECKERS) $(TB_SV) \
 	  $(abspath $(TB_DIR)/libsfm.a) -LDFLAGS -lm > $(@D)/build.log 2>&1 || \
@@ -58,12 +58,17 @@ top-sim-edge: $(TB_DIR)/top_edge/Vtb_top
 # -----------------------------------------------------------------------------
 # Tests, TOP_FILTER=regex runs a subset
 # -----------------------------------------------------------------------------
-test-top-main: programs $(TB_DIR)/top_main/Vtb_top
-	@mkdir -p $(TB_DIR)/top_main/logs
-	dv/scripts/sf_run_top.sh main $(TB_DIR)/top_main/Vtb_top $(PROG_DIR) \
-	  $(TB_DIR)/top_main/logs $(TB_KNOWN) $(TB_LISTS)
+TOP_RUN = dv/scripts/sf_run_top.sh $* $(TB_DIR)/top_$*/Vtb_top $(PROG_DIR) $(TB_DIR)/top_$*/logs \
+          $(TB_KNOWN) $(TB_LISTS)
 
-test-top-edge: programs $(TB_DIR)/top_edge/Vtb_top
-	@mkdir -p $(TB_DIR)/top_edge/logs
-	dv/scripts/sf_run_top.sh edge $(TB_DIR)/top_edge/Vtb_top $(PROG_DIR) \
-	  $(TB_DIR)/top_edge/logs $(TB_KNOWN) $(TB_LISTS)
+test-top-main test-top-edge: test-top-%: programs $(TB_DIR)/top_%/Vtb_top
+	@mkdir -p $(TB_DIR)/top_$*/logs
+	$(TOP_RUN)
+
+# Same suites on a simulator and programs built before. With nothing left to
+# build, make starts them at once instead of after every other ready target,
+# and the runner fails a test whose simulator or trace is missing.
+.PHONY: top-run-main top-run-edge
+top-run-main top-run-edge: top-run-%:
+	@mkdir -p $(TB_DIR)/top_$*/logs
+	$(TOP_RUN)
