@@ -104,7 +104,7 @@ ci:
 	TOP_SELECT=$(CI_TESTS) TOP_JOBS=$(TOP_HALF) $(MAKE) -j$(CI_JOBS) -k --output-sync=target \
 	  ci-checks || status=1; \
 	summary=$$(cat $(foreach build,$(BUILDS),$(BUILD_DIR)/dv/top_$(build)/logs/summary) \
-	  2>/dev/null | paste -sd ';' -); \
+	  2>/dev/null | paste -sd ';' - | sed 's/;/; /g'); \
 	if [ -n "$(VL_DRY)" ]; then \
 	  echo "ci: dry run, nothing was checked"; \
 	elif [ $$status -eq 0 ]; then \
@@ -127,7 +127,7 @@ regress:
 	$(MAKE) COVERAGE=1 BUILD_DIR=$(COV_BUILD) coverage-report || { status=1; failed+=" coverage"; }; \
 	$(MAKE) mutants-ci || { status=1; failed+=" mutants"; }; \
 	summary=$$(cat $(foreach build,$(BUILDS),$(COV_BUILD)/dv/top_$(build)/logs/summary) \
-	  2>/dev/null | paste -sd ';' -); \
+	  2>/dev/null | paste -sd ';' - | sed 's/;/; /g'); \
 	if [ -n "$(VL_DRY)" ]; then \
 	  echo "regress: dry run, nothing was checked"; \
 	elif [ $$status -eq 0 ]; then \

@@ -76,30 +76,82 @@ The test command, which CI runs through `.ci/run`, is:
 make ci
 ```
 
-It runs `make lint`, `make elab`, `make formal` and `make test` on both
-builds under one make sized from the processor count. The simulators are
-built with coverage in `build/cov`, so the same test run gives the coverage
-report, and `make mutants-ci` follows. `make test` builds the test programs
-and their commit traces (`make programs`), the unit testbenches and the
-top-level suites. A top-level test listed in dv/tb/known_failures.list is
-reported as KNOWN and does not fail the run, and a coverage shortfall listed
-in dv/cov/known_shortfalls.list is reported the same way. `TOP_FILTER=<regex>`
-runs a subset of the top-level tests and `TOP_JOBS` sets how many run at
-once. `make coverage` builds and runs the suites with coverage on its own.
-`.ci/run` installs ccache, which the simulator builds use when it is present.
-`make model` (the Murphi models, with rumur), `make formal-full`,
-`make synth`, `make synth-edge`, `make synth-<unit>`, `make pnr` and
-`make gl-reset` run outside CI.
+It runs the following checks on both builds:
 
-On an 8-core machine without other jobs, `bash .ci/run` on a clean clone of
-55ad9c3 passed in 62 minutes 30 seconds, package installation, the
-instrumented tests of both builds, the coverage report and the mutants
-included, so the 30-minute aim is missed. The longest top-level tests take
-219 s to 299 s there (`regs_counters`, `mt_kill_response` and the three
-`mt_branch_cap` tests), and the mutants take about 25 minutes. A run beside
-the whole-engine synthesis and a layout run, at a load average of 15 to 20,
-stopped four of those tests at the wall-clock limit of 600 s per test
-(`TOP_TIME_LIMIT`).
+- `make lint` and `make elab`,
+- `make formal`, the proofs at small sizes,
+- every unit test (`make test-<unit>`),
+- the top-level tests named in dv/tb/ci_tests.list, which hold at least one
+  test of every row of the feature table and every top-level test named in
+  the Safi-SMT Engine Design Review.
+
+The simulators are built without coverage, which compiles and runs faster.
+They are built first, with the test programs, and the two top-level suites
+then start beside the other checks. Make runs as many jobs as there are
+processors (`nproc`) and each suite runs half as many tests at once, so
+`taskset -c 0,1 make ci` runs two jobs. The run ends with one line that
+starts with `ci:` and gives the verdicts of both suites.
+
+`make regress` runs the checks that CI leaves out:
+
+- every top-level test and every unit test of both builds, with simulators
+  built for coverage in `build/cov`,
+- the coverage report of that run against its targets
+  (`make coverage-report`),
+- the mutants of the units on the main build (`make mutants-ci`).
+
+It ends with one line that starts with `regress:` and fails when any of the
+three fails. In both runs a top-level test listed in
+dv/tb/known_failures.list is reported as KNOWN and does not fail the run,
+and a listed test that passes is reported as FIXED. A coverage shortfall
+listed in dv/cov/known_shortfalls.list is reported the same way.
+
+`TOP_FILTER=<regex>` runs a subset of the top-level tests and `TOP_JOBS`
+sets how many run at once. A top-level test is stopped after 3,600 s of
+wall-clock time (`TOP_TIME_LIMIT`), which a correct test does not reach on a
+loaded two-core machine. A hang is caught by the testbench's cycle watchdog.
+`make test` runs every unit and top-level test without coverage, and
+`make coverage` runs them with coverage and reports. `.ci/run` installs
+ccache, which the simulator builds use when it is present.
+
+The targets in the table below run outside both `make ci` and
+`make regress`.
+
+| Target | What it runs |
+|--------|--------------|
+| `make model` | The replay-cancel and reconfiguration models in Murphi, with rumur |
+| `make formal-full` | The unbounded free list proofs and the m47 proofs at the reduced sizes, with a longer limit |
+| `make mutants`, `make mutants-check` | Every row of the mutant table, and a check that finds the line of every row without a build |
+| `make synth`, `make synth-edge`, `make synth-<unit>` | Synthesis and timing of the engine of each build and of one unit |
+| `make pnr`, `make pnr-check` | Layout of one unit and the check of its figures |
+| `make gl-reset`, `make gl-reset-unit`, `make gl-top UNIT=<module>` | Simulations with unit netlists |
+| `make class-mix-window` | The class mix of the ops renamed in each rate window |
+
+The run times below were measured on a shared 8-core machine. The `make ci`
+run was limited to two processors with `taskset -c 0,1` and shared them
+with other jobs, so it got 0.56 of a processor on average. Its simulator
+objects came partly from a compiler cache filled by other builds, so the
+cold build of the main simulator is given as well.
+
+| Run | Revision | Load average of the machine | Wall time | CPU time |
+|-----|----------|-----------------------------|-----------|----------|
+| `make ci` on a clean clone, two processors, passed (main 51 tests, 3 KNOWN; edge 49 tests, 2 KNOWN) | 941f7f5 | 17 to 37 | 66 min 7 s | 37.4 min (2,128 s user, 115 s system) |
+| Main simulator without coverage, cold compiler cache, `make -j3 top-sim-main` | 127b2a2 (same RTL) | 14 to 42 | 31 min 53 s | 18.9 min |
+| `mt_base` and `mt_branch_cap` on the main simulator, one after the other on an otherwise idle run | 127b2a2 (same RTL) | 18 | 64 s (7 s and 57 s) | 63 s |
+| `bash .ci/run` (old `make ci`, which also ran every top-level test with coverage and the mutants) on a clean clone, 8 processors | 55ad9c3 | no other jobs | 62 min 30 s | not measured |
+
+In the two-processor run `mt_base` took 35 s and `mt_branch_cap` 204 s,
+so its tests ran about four to five times slower than alone.
+On a two-core machine without other jobs, `bash .ci/run` is estimated at
+about 40 minutes: 5 minutes of package installation (not measured, about
+260 MB of packages), 15 minutes for the two simulators from a cold cache
+(18.9 CPU-minutes for the main build and about 11 for the edge build,
+scaled by its object count), and 19 minutes for the 37.4 CPU-minutes of the
+measured run. The main suite, the longest single job, took 2,502 s in the
+loaded run and would take about 10 minutes on an idle processor. Three new proofs of
+about 5 minutes each would add 8 minutes, which leaves the estimate near
+48 minutes against the 90-minute aim. `make regress` has not been timed at
+this revision.
 
 The layout flow takes the engine unit by unit, and every unit but
 `sf_replay` and `sf_cfg` from the reduced layout build (`SYN_BUILD=small`:
