@@ -141,7 +141,7 @@ cold build of the main simulator is given as well.
 | `bash .ci/run` (old `make ci`, which also ran every top-level test with coverage and the mutants) on a clean clone, 8 processors | 55ad9c3 | no other jobs | 62 min 30 s | not measured |
 
 In the two-processor run `mt_base` took 35 s and `mt_branch_cap` 204 s,
-so its tests ran about four to five times slower than alone.
+so its tests ran three and a half to five times slower than alone.
 On a two-core machine without other jobs, `bash .ci/run` is estimated at
 about 40 minutes: 5 minutes of package installation (not measured, about
 260 MB of packages), 15 minutes for the two simulators from a cold cache
