@@ -11,6 +11,8 @@ RAT_SRC   := rtl/units/sf_rat_table.sv \
              rtl/chk/sf_rat_table_chk.sv \
              dv/bind/sf_rat_bind.sv \
              dv/bind/sf_rat_table_bind.sv \
+             rtl/chk/sf_rat_thread_prop_chk.sv \
+             dv/bind/sf_rat_thread_prop_bind.sv \
              dv/unit/rat/tb_rat.sv
 
 .PHONY: test-rat
