@@ -9,7 +9,8 @@ CKPT_VFLAGS := $(VL_SIM) --assert
 CKPT_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 CKPT_UNIT_SRC := rtl/if/*.sv rtl/units/sf_ckpt.sv rtl/chk/sf_ckpt_chk.sv \
-                 dv/bind/sf_ckpt_bind.sv dv/unit/ckpt/tb_ckpt.sv
+                 dv/bind/sf_ckpt_bind.sv rtl/chk/sf_ckpt_thread_prop_chk.sv \
+                 dv/bind/sf_ckpt_thread_prop_bind.sv dv/unit/ckpt/tb_ckpt.sv
 
 .PHONY: test-ckpt test-ckpt-main test-ckpt-edge
 test-ckpt: test-ckpt-main test-ckpt-edge
