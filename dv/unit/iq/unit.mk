@@ -8,6 +8,7 @@ IQ_RTL   := rtl/units/sf_iq_age.sv rtl/units/sf_iq_pick.sv rtl/units/sf_iq_issue
             rtl/units/sf_iq_src.sv rtl/units/sf_iq_queue.sv rtl/units/sf_iq.sv
 IQ_DV    := rtl/chk/sf_iq_chk.sv dv/bind/sf_iq_bind.sv rtl/chk/sf_iq_age_prop_chk.sv \
             rtl/chk/sf_iq_pick_prop_chk.sv dv/bind/sf_iq_prop_bind.sv \
+            rtl/chk/sf_iq_reissue_prop_chk.sv dv/bind/sf_iq_reissue_prop_bind.sv \
             dv/unit/iq/sf_iq_model_pkg.sv dv/unit/iq/sf_iq_stim_pkg.sv \
             dv/unit/iq/tb_iq.sv
 # The model and the unit need -O1 to simulate fast, but the constructors and
