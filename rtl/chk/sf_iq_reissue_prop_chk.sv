@@ -67,6 +67,7 @@ module sf_iq_reissue_prop_chk
   logic                  pick_ok;
   logic                  free_ok;
   logic                  rearm_ok;
+  logic                  flight_ok;
 
   always_comb begin
     picked = '0;
@@ -120,12 +121,14 @@ module sf_iq_reissue_prop_chk
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  // An op in flight is picked again only after a cancel. A cancelled op is
-  // re-armed and stays in its entry until it is picked again or killed.
+  // An op in flight stays issued and is picked again only after a cancel. A
+  // cancelled op is re-armed and stays in its entry until it is picked again
+  // or killed.
   always_comb begin
-    pick_ok  = (picked & flight_q) == '0;
-    free_ok  = (owed_q & ~valid) == '0;
-    rearm_ok = (owed_q & issued) == '0;
+    pick_ok   = (picked & flight_q) == '0;
+    free_ok   = (owed_q & ~valid) == '0;
+    rearm_ok  = (owed_q & issued) == '0;
+    flight_ok = (flight_q & valid & ~issued) == '0;
   end
 
 `ifdef FORMAL
@@ -134,6 +137,7 @@ module sf_iq_reissue_prop_chk
       assert (pick_ok);
       assert (free_ok);
       assert (rearm_ok);
+      assert (flight_ok);
     end
   end
 `else
@@ -149,6 +153,10 @@ module sf_iq_reissue_prop_chk
   assert property (@(posedge clk) disable iff (!rst_n) rearm_ok)
   else $error("queue %0d left a cancelled op issued: entries %b, causes %b (shadow 1, load 2, divider 3)",
                Q, owed_q & issued, cause_q);
+
+  a_reissue_held :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_ok)
+  else $error("queue %0d re-armed an op in flight without a cancel: entries %b", Q, flight_q & valid & ~issued);
 `endif
 
 endmodule
