@@ -25,8 +25,6 @@ module sf_rat_thread_prop_chk
     input preg_t                         map      [NUM_THREADS][MAP_ENTRIES]
 );
 
-  localparam int ENTRY_W = $clog2(MAP_ENTRIES);
-
   typedef logic [MAP_ENTRIES-1:0] mask_t;
 
   function automatic logic hit(tid_t t, seq_t s);

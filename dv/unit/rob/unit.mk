@@ -18,8 +18,10 @@ ROB_UNIT_SRC := rtl/if/*.sv \
                 rtl/units/sf_rob.sv \
                 rtl/chk/sf_rob_chk.sv \
                 rtl/chk/sf_rob_prop_chk.sv \
+                rtl/chk/sf_rob_thread_prop_chk.sv \
                 dv/bind/sf_rob_bind.sv \
                 dv/bind/sf_rob_prop_bind.sv \
+                dv/bind/sf_rob_thread_prop_bind.sv \
                 dv/unit/rob/rob_tb_pkg.sv \
                 dv/unit/rob/tb_rob.sv
 
