@@ -20,7 +20,9 @@ FORMAL_LIMIT  ?= 300
 FORMAL_TASKS  := freelist:heads freelist:counts freelist:free freelist:occ freelist:cover \
                  iq_pick:prove iq_pick:cover \
                  cfg:bmc cfg:cover replay_m29:prove rob_m47:prove rob_m47:retire \
-                 rob_segs:bmc rob_segs:cover
+                 rob_segs:bmc rob_segs:cover \
+                 rat_thread:prove rat_thread:cover ckpt_thread:prove ckpt_thread:cover \
+                 rob_order:bmc rob_order:cover iq_reissue:bmc iq_reissue:cover
 
 # The counts task of CI assumes the heads property, because a pop leaves the
 # count alone and so holds only for a free head. Unbounded proofs of the heads,

@@ -3,6 +3,7 @@ prove
 cover
 
 [options]
+vcd off
 prove: mode prove
 prove: depth 6
 cover: mode cover

@@ -3,6 +3,7 @@ prove
 cover
 
 [options]
+vcd off
 prove: mode prove
 prove: depth 3
 cover: mode cover
