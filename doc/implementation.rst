@@ -1386,7 +1386,10 @@ top-level test. The input contract is assumed in the proof and asserted in
 simulation. Each task has a wall-clock limit of 300 s, and a task that
 reaches it fails the target as undecided. The table below gives each task
 of ``make formal``, measured at a load average of about 40, and the four
-tasks of the reorder buffer at about 20.
+tasks of the reorder buffer at about 20. The isolation, retire order and
+reissue tasks were measured in one run of ``make -j3 formal`` at a load
+average of about 20, a run of 6 min 23 s in all, on revision
+08ca67b.
 
 ==================  ==================  ======================  =====
 Task                Unit                Kind                    Time
@@ -1408,6 +1411,16 @@ rob_m47 retire      ``sf_rob_retire``,  unbounded               15 s
                     ``sf_rob_recov``
 rob_segs bmc        ``sf_rob_segs``     bounded, depth 12       46 s
 rob_segs cover      ``sf_rob_segs``     cover, depth 12         2 s
+rat_thread prove    ``sf_rat``          unbounded               11 s
+rat_thread cover    same                cover, depth 6          5 s
+ckpt_thread prove   ``sf_rat``,         unbounded               53 s
+                    ``sf_ckpt``
+ckpt_thread cover   same                cover, depth 8          71 s
+rob_order bmc       ``sf_rob``          bounded, depth 10       107 s
+rob_order cover     same                cover, depth 12         95 s
+iq_reissue bmc      ``sf_iq``,          bounded, depth 8        164 s
+                    ``sf_replay``
+iq_reissue cover    same                cover, depth 8          73 s
 ==================  ==================  ======================  =====
 
 The m29 task proves by induction from reset that the mutated ``sf_replay``
@@ -1452,6 +1465,74 @@ segment and takes a new one, and a kill of a thread that spans two segments,
 all within eight cycles. These properties have no bound checker of their
 own. In simulation, ``sf_rob_chk`` asserts the segment totals and a pool
 without repeats.
+
+The rat_thread and ckpt_thread tasks prove that a recovery of one thread
+changes nothing of another thread's alias table and checkpoints. Every input
+of ``sf_rat`` is left free, and in the ckpt_thread task ``sf_rat`` forms the
+snapshots that ``sf_ckpt`` stores, while kills, restore requests,
+resolutions and undo writes stay free. The properties are these:
+
+* an alias-table entry changes only under a rename of its own thread that
+  its kill has not dropped, or in a cycle with an undo write, a restore or an
+  init of its own thread;
+* the register that a rename writes is in its thread's table in the next
+  cycle, unless the thread itself recovers in the rename cycle;
+* a checkpoint held by a thread without a kill, restore request or
+  resolution of its own keeps its owner, branch and table, except for the
+  snapshot of a branch of the same thread;
+* a thread takes a checkpoint only with a request of its own, and its
+  checkpoint count moves only with its own takes and the frees of its own
+  events.
+
+The rob_order task checks ``sf_rob`` at its ports. The configuration
+unit's thread sequence (``sf_cfg_thread``) drives the thread state, flush
+and release handshakes, with park, offline and drain requests left free, so
+the proof runs through kills, walks, park and offline. The environment
+numbers the dispatched ops of each thread consecutively and restarts the
+numbering at ``kill_seq`` after a kill and at zero after an init, as the
+Safi-SMT Engine Interface Specification, sections 3.7 and 5.3, give it. It
+assumes the following:
+
+* an op dispatches three cycles after a pick, which is made only for an
+  active thread that is neither held nor killed, and a kill in the two
+  cycles between drops it;
+* dispatch takes no more than the tail room and the free segments offer,
+  and keeps a thread's ops within half the sequence space;
+* a writeback or resolution names an op dispatched in an earlier cycle that
+  is neither killed, retired nor complete, and a branch completes only
+  through its resolution.
+
+Two writeback lanes and the branch lanes complete the ops, which are
+arithmetic ops and branches without checkpoints. Interrupts and exceptions
+are free. The checkers assert that each thread retires its sequence numbers
+consecutively from the kill point or from zero after an init, that every
+retired op is one that its own thread dispatched and has not lost to a kill,
+with the destination, register, branch tag and kind it was dispatched with,
+and that the segment, tail room and load and store counts of a thread that
+has been idle and without an event of its own for four cycles do not move. The cover task reaches a retire
+after a kill and after an init, a retire beside a kill of the other thread,
+two threads retiring in one cycle, and an idle thread checked in a kill
+cycle of the other.
+
+The iq_reissue task holds ``sf_iq`` and ``sf_replay``, connected as in the
+engine, with dispatch restricted to a port of the op's queue that executes
+its class. Sources, wakeups, divider answers, load responses and kills are
+free. A model of each queue entry follows its op from the pick. The op is
+cancelled by a cancel of a shadow bit that its packet still carries, by the
+replay of its own shadow bit as a load from two cycles after the pick, or by
+a divider reject three cycles after the pick. The checker asserts that an
+op in flight stays issued and is picked again only after a cancel, that a
+cancelled op is re-armed, and that it stays in its entry until it is picked
+again or killed.
+The cover task reaches the reissue of a cancelled consumer and of a load
+sent back by a bank conflict.
+
+The rob_order and iq_reissue tasks are bounded, because the induction does
+not close on the state of the whole unit. An induction of depth 4 of the
+iq_reissue properties, tried with and without the assertion that an op in
+flight stays issued, fails on states that no run reaches, and so does one
+of depth 3 of the rob_order properties. The depths are the deepest that
+finish inside the limit at a load average of about 30.
 
 ``make formal-full`` runs the unbounded proofs outside CI with a limit of
 1,200 s. The heads proof passes alone in 1,139 s, and the proofs of the free

@@ -250,10 +250,19 @@ verified at the top level, or not measured:
   whole-engine netlist has run a test. The reset check from unknown values
   passes on the unit netlists listed in the Safi-SMT Engine Implementation
   Data Sheet, section 11;
-* formal proofs cover the free list, the age-matrix pick and the thread
-  handshakes of ``sf_cfg``. Retire order is checked in simulation only, and
-  recovery isolation and reissue once per cancel have no proof. The
-  age-matrix pick is proved at 8 entries and 3 lanes, and the handshakes
+* formal proofs cover the free list, the age-matrix pick, the thread
+  handshakes of ``sf_cfg``, thread isolation in ``sf_rat``, ``sf_ckpt`` and
+  ``sf_rob``, retire order and reissue once per cancel. Retire order and the
+  isolation of the reorder buffer are bounded at 10 cycles, and reissue once
+  per cancel at 8 cycles, which reaches one cancel and its reissue but not a
+  second cancel of the same op or a divider reject behind a busy divider.
+  The reorder buffer proof completes ops through two writeback lanes and
+  the branch lanes only, with no loads, stores or checkpoints, and the queue
+  proof uses two of the wakeup lanes. The isolation of the reorder buffer
+  counts is checked only for a thread that has been idle for four cycles,
+  because the walker's releases after the hold of the thread itself are not
+  visible at the ports of ``sf_rob``. The entries of a busy thread are
+  covered through its retire reports instead. The age-matrix pick is proved at 8 entries and 3 lanes, and the handshakes
   are bounded at 14 cycles without the drain bound, mode changes or fences.
   The reference-count proof of the free list assumes that every head
   offered is free, which is proved to depth 8 in CI and without a bound by
