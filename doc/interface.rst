@@ -621,6 +621,65 @@ write, and such a write changes nothing except the error register. Writes
 honour ``pstrb`` per byte. The registers are listed in the Safi-SMT Engine
 Configuration Registers.
 
+5.14 Latencies
+--------------
+
+The latencies below are the only ones that the engine fixes, and the only
+ones that a testbench may check by exact cycle count. ``S`` is the cycle in
+which an op is selected for issue. Rows marked as input are obligations of
+the execution units and the load-store queue, which the engine relies on.
+
+=======================  ============================  ============================  ==============
+Event                    From                          To                            Latency
+=======================  ============================  ============================  ==============
+Issue packet             selection (``S``)             packet on its port            ``S+1``
+Fixed-latency result     selection (``S``)             ``wb`` lane (input)           ``S+L+1``
+Store halves             selection (``S``)             ``wb`` lane (input)           ``S+2``
+Load response            selection (``S``)             ``ld_resp`` lane (input)      ``S+4``
+Shadow kill              miss or bank conflict         ``skill_mask`` bit            ``S+5``
+                         answer in ``S+4``
+Branch resolution        selection (``S``)             ``br`` lane (input)           ``S+2``
+Divider report           selection (``S``)             ``div_acc`` or ``div_rej``    ``S+2``
+                                                       (input)
+Mispredict kill          ``br_valid`` with             ``kill_valid``                two cycles
+                         ``br_mispredict``
+Trap report              the kill it explains          ``trap_valid``                same cycle
+Kill cycle input         ``kill_valid[t]``             ``in_ready[t]`` low           same cycle
+Thread state             request level first           new state, ``in_ready[t]``    second cycle
+                         sampled, ``MODE`` access      low when it stops             after
+=======================  ============================  ============================  ==============
+
+Every other latency is free or only bounded, as given below. A test that
+aims at a coincidence with one of them must find the cycle in each run by
+watching for it, or sweep its offset, and count the coincidences it
+reached. The change bound is the 1,500 cycles of the Safi-SMT Engine
+Configuration Registers, section 3.2. The progress bound is the 3,000
+cycles within which the testbench requires every running thread that is
+not stopped to retire again.
+
+=======================  ============================  ============================  ==================
+Event                    From                          To                            Bound
+=======================  ============================  ============================  ==================
+Exception or refetch     excepting op oldest and       ``kill_valid``                progress bound
+kill                     complete
+Trap after a refill      ``refill_valid`` of an        ``trap_valid``                progress bound
+                         excepting oldest load
+Retire                   op complete                   retire report                 progress bound
+Restart after a kill     ``kill_valid[t]``             ``in_ready[t]`` high          progress bound
+Interrupt                ``irq_req`` high, thread      kill and trap report at       change bound
+                         active                        the next retire boundary
+Park                     ``park_req`` rises            park kill, ``park_ack``       change bound
+Offline                  ``offline_req`` rises         flush kill, ``offline_ack``   change bound
+Unpark and online        request falls                 acknowledge falls             change bound
+Acknowledge release      request falls                 ``park_ack``,                 four cycles
+                                                       ``offline_ack`` or
+                                                       ``irq_ack`` low
+Register release         retire or walk of the op      register free again           free, all back
+                                                                                     once idle
+Credit return            kill before a slot-filling    credit usable again           free, all back
+                         packet                                                      once idle
+=======================  ============================  ============================  ==================
+
 6 Simultaneous Events
 =====================
 
