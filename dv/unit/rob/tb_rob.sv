@@ -15,6 +15,7 @@ module tb_rob;
   localparam int HIST = 16;
   localparam int BR_CAP = 32;
   localparam int LANE_TURN = 4;
+  localparam int RELEASE_LAG = 2;
   localparam int NPREG = (INT_PREGS > FP_PREGS) ? INT_PREGS : FP_PREGS;
 
   // ---------------------------------------------------------------------------
@@ -203,6 +204,18 @@ module tb_rob;
   // releases the walker still owes, and in-flight count decrements
   int            owe_rel     [int];
   int            owe_occ     [        T_N] [          2];
+
+  // Retire releases and count decrements still due. Either can come on any
+  // lane, from the retire report up to RELEASE_LAG cycles after it.
+  typedef struct {
+    ptag_t tag;
+    int    tid;
+    int    fp;
+    seq_t  seq;
+    int    last;
+  } due_t;
+  due_t          rel_due     [          $];
+  due_t          occ_due     [          $];
 
   // ---------------------------------------------------------------------------
   // Alias tables (speculative as rename holds it, committed model),
@@ -831,19 +844,24 @@ module tb_rob;
           r.fflags != (op.cls == OC_FPU ? op.fflags : '0)) begin
         fail($sformatf("retire report fields of t%0d:%0d", op.tid, op.seq));
       end
-      // the release of the old register travels on the same lane
       old_tag = '{fp: op.adst.fp, preg: op.pold};
-      if (release_bus.rel_valid[s] != (op.maps() && op.pold != '0)) begin
-        fail($sformatf("retire lane %0d release valid wrong for t%0d:%0d", s, op.tid, op.seq));
-      end else if (release_bus.rel_valid[s]) begin
-        if (release_bus.rel_tag[s] != old_tag)
-          fail($sformatf("retire lane %0d released the wrong register", s));
-        else release_reg(old_tag, "retire");
+      if (op.maps() && op.pold != '0) begin
+        due_t d;
+        d.tag  = old_tag;
+        d.tid  = op.tid;
+        d.fp   = int'(op.adst.fp);
+        d.seq  = op.seq;
+        d.last = cyc + RELEASE_LAG;
+        rel_due.push_back(d);
       end
-      if (release_bus.occ_valid[s] != op.alloc) begin
-        fail($sformatf("retire lane %0d count decrement wrong for t%0d:%0d", s, op.tid, op.seq));
-      end else if (op.alloc && (int'(release_bus.occ_tid[s]) != op.tid || release_bus.occ_fp[s] != op.adst.fp)) begin
-        fail($sformatf("retire lane %0d count decrement names the wrong thread or file", s));
+      if (op.alloc) begin
+        due_t d;
+        d.tag  = old_tag;
+        d.tid  = op.tid;
+        d.fp   = int'(op.adst.fp);
+        d.seq  = op.seq;
+        d.last = cyc + RELEASE_LAG;
+        occ_due.push_back(d);
       end
       op.retire_cycle = c;
       if (op.maps()) cmt[op.tid][map_index(op.adst)] = op.pdst.preg;
@@ -855,38 +873,6 @@ module tb_rob;
       n_retired++;
     end
 
-    // walker lanes sit above the retire lanes
-    for (int s = chosen.size(); s < W; s++) begin
-      if (release_bus.rel_valid[s]) begin
-        int key;
-        key = tag_key(release_bus.rel_tag[s]);
-        if (!owe_rel.exists(key) || owe_rel[key] == 0) begin
-          fail($sformatf(
-               "walker released %0d:%0d which nothing owes",
-               release_bus.rel_tag[s].fp,
-               release_bus.rel_tag[s].preg
-               ));
-        end else begin
-          owe_rel[key]--;
-          release_reg(release_bus.rel_tag[s], "walker");
-          n_walk_rel++;
-        end
-      end
-      if (release_bus.occ_valid[s]) begin
-        int t;
-        int f;
-        t = int'(release_bus.occ_tid[s]);
-        f = int'(release_bus.occ_fp[s]);
-        if (owe_occ[t][f] == 0)
-          fail($sformatf("walker count decrement for t%0d file %0d not owed", t, f));
-        else owe_occ[t][f]--;
-      end
-    end
-    for (int s = 0; s < chosen.size(); s++) begin
-      if (release_bus.rel_valid[s] && !chosen[s].maps())
-        fail("release on a retire lane without a mapping");
-    end
-
     // forget ops that no later RT1 can see
     for (int t = 0; t < T_N; t++) begin
       RobOp keep[$];
@@ -896,6 +882,81 @@ module tb_rob;
           keep.push_back(live[t][i]);
       end
       live[t] = keep;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Releases of this cycle, taken as a multiset over the lanes
+  // ---------------------------------------------------------------------------
+  // A tag goes first to the oldest retire release due on it and otherwise to
+  // the walker, which must owe it. No lane is tied to a retire lane.
+  function automatic void check_releases();
+    int occ_seen [T_N][2];
+
+    for (int t = 0; t < T_N; t++) begin
+      occ_seen[t][0] = 0;
+      occ_seen[t][1] = 0;
+    end
+
+    for (int s = 0; s < W; s++) begin
+      int found;
+      int key;
+      if (!release_bus.rel_valid[s]) continue;
+      found = -1;
+      foreach (rel_due[i])
+        if (found < 0 && rel_due[i].tag == release_bus.rel_tag[s]) found = i;
+      if (found >= 0) begin
+        release_reg(rel_due[found].tag, "retire");
+        rel_due.delete(found);
+        continue;
+      end
+      key = tag_key(release_bus.rel_tag[s]);
+      if (!owe_rel.exists(key) || owe_rel[key] == 0) begin
+        fail($sformatf("released %0d:%0d, which no retire or walk owes",
+                       release_bus.rel_tag[s].fp, release_bus.rel_tag[s].preg));
+      end else begin
+        owe_rel[key]--;
+        release_reg(release_bus.rel_tag[s], "walker");
+        n_walk_rel++;
+      end
+    end
+
+    for (int s = 0; s < W; s++) begin
+      int t;
+      if (!release_bus.occ_valid[s]) continue;
+      t = int'(release_bus.occ_tid[s]);
+      if (t >= T_N) fail($sformatf("count decrement for thread %0d", t));
+      else occ_seen[t][int'(release_bus.occ_fp[s])]++;
+    end
+    for (int t = 0; t < T_N; t++) begin
+      for (int f = 0; f < 2; f++) begin
+        while (occ_seen[t][f] > 0) begin
+          int found;
+          found = -1;
+          foreach (occ_due[i])
+            if (found < 0 && occ_due[i].tid == t && occ_due[i].fp == f) found = i;
+          if (found >= 0) occ_due.delete(found);
+          else if (owe_occ[t][f] > 0) owe_occ[t][f]--;
+          else begin
+            fail($sformatf("count decrement for t%0d file %0d that no retire or walk owes", t, f));
+            break;
+          end
+          occ_seen[t][f]--;
+        end
+      end
+    end
+
+    // due ones past their bound
+    while (rel_due.size() > 0 && rel_due[0].last < cyc) begin
+      fail($sformatf("retire of t%0d:%0d released %0d:%0d more than %0d cycles after its report",
+                     rel_due[0].tid, rel_due[0].seq, rel_due[0].tag.fp, rel_due[0].tag.preg,
+                     RELEASE_LAG));
+      void'(rel_due.pop_front());
+    end
+    while (occ_due.size() > 0 && occ_due[0].last < cyc) begin
+      fail($sformatf("retire of t%0d:%0d gave no count decrement within %0d cycles of its report",
+                     occ_due[0].tid, occ_due[0].seq, RELEASE_LAG));
+      void'(occ_due.pop_front());
     end
   endfunction
 
@@ -1220,6 +1281,7 @@ module tb_rob;
 
     if (cyc >= 2) model_retire(cyc - 2);
     else if (rt_valid != '0) fail("retire right after reset");
+    check_releases();
     if (cyc >= 1) model_events(cyc - 1);
 
     // dispatch writes of this cycle
