@@ -96,6 +96,7 @@ class sf_tb_env;
   sf_tb_apb_xfer   occ_reads [$];
   int              occ_thread [$];
   int              occ_max [NUM_THREADS];
+  int              occ_full_samples;
 
   function new(virtual sf_tb_if vif);
     this.vif = vif;
@@ -279,6 +280,7 @@ class sf_tb_env;
     occ_reads.delete();
     occ_thread.delete();
     foreach (occ_max[t]) occ_max[t] = 0;
+    occ_full_samples = 0;
   endfunction
 
   // Occupancy of one resource, read back to back while the threads run,
@@ -288,12 +290,21 @@ class sf_tb_env;
       int t = occ_thread.pop_front();
       sf_tb_apb_xfer x = occ_reads.pop_front();
       if (int'(x.rdata) > occ_max[t]) occ_max[t] = int'(x.rdata);
+      if (t == cfg.expect_full && int'(x.rdata) + WIDTH >= limit[t][cfg.watch_res]) occ_full_samples++;
     end
     if (cfg.watch_res < 0 || !state.config_done || occ_reads.size() > 0) return;
+
+    // The thread that must fill its limit is read between every other read,
+    // so that its peak is seen to within two reads whatever its timing
     for (int t = 0; t < cfg.mode; t++) begin
-      occ_reads.push_back(apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * cfg.watch_res));
-      occ_thread.push_back(t);
+      if (cfg.expect_full >= 0 && t != cfg.expect_full) push_occ_read(cfg.expect_full);
+      push_occ_read(t);
     end
+  endfunction
+
+  function void push_occ_read(int t);
+    occ_reads.push_back(apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * cfg.watch_res));
+    occ_thread.push_back(t);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -619,6 +630,9 @@ class sf_tb_env;
       for (int t = 0; t < cfg.mode; t++)
         $display("MEASURE %s %s thread%0d_occupancy_max_res%0d %0d of limit %0d", cfg.test_name,
                  build, t, cfg.watch_res, occ_max[t], limit[t][cfg.watch_res]);
+      if (cfg.expect_full >= 0)
+        $display("MEASURE %s %s thread%0d_samples_within_a_group_of_limit %0d", cfg.test_name,
+                 build, cfg.expect_full, occ_full_samples);
       if (cfg.expect_full >= 0 &&
           occ_max[cfg.expect_full] + WIDTH < limit[cfg.expect_full][cfg.watch_res])
         tb_error($sformatf("thread %0d never came within a group of its limit of resource %0d",
@@ -654,10 +668,21 @@ class sf_tb_env;
     if (moves < cfg.expect_move_ckpt)
       tb_error($sformatf("%0d eliminated moves outlived a checkpoint restore, %0d needed", moves,
                          cfg.expect_move_ckpt));
-    if (cfg.steer)
-      $display("[tb] steering: %0d loads held, %0d released, %0d mispredicts forced, delay %0d, %0d cycles with two threads held",
+    if (cfg.steer) begin
+      string aims  = "";
+      string hits  = "";
+      string seen  = "";
+      for (int d = sf_tb_exec::TRAP_DELAY_MIN; d <= sf_tb_exec::TRAP_DELAY_MAX; d++) begin
+        aims = {aims, $sformatf(" %0d", units.offset_aims[d])};
+        hits = {hits, $sformatf(" %0d", units.offset_hits[d])};
+        seen = {seen, $sformatf(" %0d", units.trap_delays[d])};
+      end
+      $display("[tb] steering: %0d loads held, %0d released, %0d mispredicts forced, %0d cycles with two threads held",
                units.steered_holds, units.steered_releases, units.forced_mispredicts,
-               units.steer_delay, units.held_pair_cycles);
+               units.held_pair_cycles);
+      $display("MEASURE %s %s steered_offsets %0d..%0d aims%s landed%s traps_seen%s", cfg.test_name,
+               build, sf_tb_exec::TRAP_DELAY_MIN, sf_tb_exec::TRAP_DELAY_MAX, aims, hits, seen);
+    end
     if (units.mix_cycles < cfg.expect_mix)
       tb_error($sformatf("a mispredict kill and an exception kill of another thread met in %0d cycles, %0d needed",
                          units.mix_cycles, cfg.expect_mix));

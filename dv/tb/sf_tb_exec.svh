@@ -27,7 +27,17 @@ class sf_tb_op;
 
 endclass
 
+typedef struct {
+  int     tid;
+  seq_t   seq;
+  longint at;
+} released_t;
+
 class sf_tb_exec;
+
+  localparam int TRAP_DELAY_MIN = 1;
+  localparam int TRAP_DELAY_MAX = 7;
+  localparam int RELEASE_FOLLOW = 256;
 
   virtual sf_tb_if vif;
   sf_tb_cfg        cfg;
@@ -64,16 +74,25 @@ class sf_tb_exec;
   seq_t            mispredict_kill_seq [NUM_THREADS];
   longint          miss_flush_cycles;
   longint          held_pair_cycles;
-  longint          steer_delay;
-  longint          probe_cycle;
-  int              probe_tid;
-  seq_t            probe_seq;
   longint          steered_holds;
   longint          steered_releases;
   longint          forced_mispredicts;
   longint          mix_cycles;
   longint          all_kill_cycles;
   longint          all_kill_aims;
+
+  // Refill-to-trap offsets, swept over the aims and seen on every release
+  released_t       releases [$];
+  longint          trap_delays [TRAP_DELAY_MAX+1];
+  longint          offset_aims [TRAP_DELAY_MAX+1];
+  longint          offset_hits [TRAP_DELAY_MAX+1];
+  int              sweep_next;
+  longint          aim_count;
+  int              aim_offset;
+  longint          aim_kill_at;
+  longint          pick_at;
+  bit              pick_all;
+  bit              aim_released [NUM_THREADS];
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_lsq lsq);
     this.vif = vif;
@@ -103,8 +122,16 @@ class sf_tb_exec;
     div_owed.delete();
     kill_responses = 0;
     excs_planted   = 0;
-    steer_delay        = -1;
-    probe_tid          = -1;
+    releases.delete();
+    trap_delays        = '{default: 0};
+    offset_aims        = '{default: 0};
+    offset_hits        = '{default: 0};
+    sweep_next         = TRAP_DELAY_MIN;
+    aim_count          = 0;
+    aim_offset         = -1;
+    aim_kill_at        = -1;
+    pick_at            = -1;
+    pick_all           = 1'b0;
     steered_holds      = 0;
     steered_releases   = 0;
     forced_mispredicts = 0;
@@ -355,13 +382,36 @@ class sf_tb_exec;
   // Kill steering
   // ---------------------------------------------------------------------------
   // A load that carries a planted exception is answered with a miss and its
-  // refill is held. Once the load is the oldest op of its thread, the refill
-  // is timed so that its trap lands in the cycle of a mispredict kill of
-  // another thread, whose branch packet is on its port three cycles before
-  // that kill. A correct-path branch may be made to mispredict for this.
-  // The refill-to-trap delay is learnt from the first held load, which is
-  // released at once.
+  // refill is held. Once the load is the oldest op of its thread, its refill
+  // is released so that its trap may land in the cycle of a mispredict kill
+  // of another thread. That kill comes three cycles after its branch packet
+  // is on its port, which the interface fixes, but the refill-to-trap delay
+  // is the engine's own. Each aim therefore assumes one delay, taken in turn
+  // from TRAP_DELAY_MIN to TRAP_DELAY_MAX on odd aims and the delay seen most
+  // often so far on even ones, and the kill bus tells whether it landed. An
+  // assumed delay of up to three cycles releases the refill after the branch
+  // is picked, and a longer one releases it first and picks the branch later.
   localparam int BRANCH_TO_KILL = 3;
+
+  function int next_offset();
+    longint most = 0;
+    int     seen = -1;
+    for (int d = TRAP_DELAY_MIN; d <= TRAP_DELAY_MAX; d++)
+      if (trap_delays[d] > most) begin
+        most = trap_delays[d];
+        seen = d;
+      end
+    if (aim_count % 2 == 1 && seen >= 0) return seen;
+    return sweep_next;
+  endfunction
+
+  function void take_offset(int offset);
+    if (aim_count % 2 == 0 || offset == sweep_next)
+      sweep_next = (sweep_next >= TRAP_DELAY_MAX) ? TRAP_DELAY_MIN : sweep_next + 1;
+    aim_count++;
+    aim_offset  = offset;
+    offset_aims[offset]++;
+  endfunction
 
   function void steer();
     sf_tb_op held [NUM_THREADS];
@@ -369,7 +419,14 @@ class sf_tb_exec;
     int      held_count = 0;
     int      pick_count = 0;
     int      threads    = cfg.state.mode;
+    int      offset;
     longint  release_at;
+
+    if (pick_at == tb_cycle) begin
+      pick_branches();
+      return;
+    end
+    if (aim_kill_at >= tb_cycle) return;
 
     foreach (held[t]) begin
       held[t] = null;
@@ -382,23 +439,29 @@ class sf_tb_exec;
           held_count++;
         end
       end
+    if (held_count == 0) return;
 
-    // Learn the delay from one release
-    if (steer_delay < 0) begin
-      if (probe_tid >= 0 || held_count == 0) return;
-      foreach (held[t])
-        if (held[t] != null) begin
+    // Refills first, branches picked later
+    offset = next_offset();
+    if (offset > BRANCH_TO_KILL) begin
+      int lanes = NUM_LD_PORTS;
+      take_offset(offset);
+      foreach (held[t]) begin
+        aim_released[t] = held[t] != null && lanes > 0;
+        if (aim_released[t]) begin
           release_refill(held[t], tb_cycle);
-          probe_tid   = t;
-          probe_seq   = held[t].seq;
-          probe_cycle = tb_cycle;
-          return;
+          lanes--;
         end
+      end
+      aim_kill_at = tb_cycle + offset;
+      pick_at     = aim_kill_at - BRANCH_TO_KILL;
+      pick_all    = cfg.steer_all && mix_cycles > 0;
+      return;
     end
-    if (steer_delay > BRANCH_TO_KILL || held_count == 0) return;
-    release_at = tb_cycle + BRANCH_TO_KILL - steer_delay;
+
+    release_at = tb_cycle + BRANCH_TO_KILL - offset;
     if (cfg.steer_all && mix_cycles > 0) begin
-      aim_all(held, release_at);
+      aim_all(held, release_at, offset);
       return;
     end
 
@@ -411,27 +474,50 @@ class sf_tb_exec;
       end
     end
     if (pick_count == 0) return;
+    if (held_count >= 2) held_pair_cycles++;
 
     // Kills on every thread need the two refill lanes and the two branch
     // lanes in the four-thread build. Short of that, a pair is taken now
     // and then.
-    if (held_count >= 2) held_pair_cycles++;
     if (held_count + pick_count < threads && mix_cycles > 0 && !chance(100)) return;
+    take_offset(offset);
     foreach (pick[t])
-      if (pick[t] != null && !sfm_rec_mispredict(pick[t].id) &&
-          sfm_force_mispredict(pick[t].id))
-        forced_mispredicts++;
+      if (pick[t] != null) force_mispredict(pick[t]);
     foreach (held[t])
       if (held[t] != null && steered_count_at(release_at) < NUM_LD_PORTS)
         release_refill(held[t], release_at);
-    cfg.state.steer_kill_at = tb_cycle + BRANCH_TO_KILL;
+    aim_kill_at = tb_cycle + BRANCH_TO_KILL;
+    cfg.state.steer_kill_at = aim_kill_at;
+  endfunction
+
+  // Second half of an aim whose refills went out first
+  function void pick_branches();
+    sf_tb_op pick [NUM_THREADS];
+    int      covered = 0;
+
+    foreach (pick[t]) begin
+      pick[t] = null;
+      if (aim_released[t]) covered++;
+    end
+    foreach (new_branches[i]) begin
+      sf_tb_op b = new_branches[i];
+      if (!aim_released[b.tid] && pick[b.tid] == null && b.id >= 0) begin
+        pick[b.tid] = b;
+        covered++;
+      end
+    end
+    pick_at = -1;
+    if (pick_all && covered >= cfg.state.mode) all_kill_aims++;
+    foreach (pick[t])
+      if (pick[t] != null) force_mispredict(pick[t]);
+    if (covered > 0) cfg.state.steer_kill_at = aim_kill_at;
   endfunction
 
   // Every thread at once. Held loads take the free refill lanes, and each
   // thread left over needs a branch on its port now, a held thread's own
   // younger branch included. Loads stay held until such a set comes up, or
   // until their hold runs out.
-  function void aim_all(sf_tb_op held [NUM_THREADS], longint release_at);
+  function void aim_all(sf_tb_op held [NUM_THREADS], longint release_at, int offset);
     sf_tb_op pick [NUM_THREADS];
     bit      released [NUM_THREADS];
     int      lanes   = NUM_LD_PORTS - steered_count_at(release_at);
@@ -454,14 +540,18 @@ class sf_tb_exec;
     end
     if (covered < cfg.state.mode) return;
 
+    take_offset(offset);
     all_kill_aims++;
     foreach (pick[t])
-      if (pick[t] != null && !sfm_rec_mispredict(pick[t].id) &&
-          sfm_force_mispredict(pick[t].id))
-        forced_mispredicts++;
+      if (pick[t] != null) force_mispredict(pick[t]);
     foreach (held[t])
       if (released[t]) release_refill(held[t], release_at);
-    cfg.state.steer_kill_at = tb_cycle + BRANCH_TO_KILL;
+    aim_kill_at = tb_cycle + BRANCH_TO_KILL;
+    cfg.state.steer_kill_at = aim_kill_at;
+  endfunction
+
+  function void force_mispredict(sf_tb_op b);
+    if (!sfm_rec_mispredict(b.id) && sfm_force_mispredict(b.id)) forced_mispredicts++;
   endfunction
 
   function int steered_count_at(longint cycle);
@@ -471,8 +561,31 @@ class sf_tb_exec;
   endfunction
 
   function void release_refill(sf_tb_op op, longint cycle);
+    released_t r;
     op.refill_at = cycle;
     steered_releases++;
+    r.tid = op.tid;
+    r.seq = op.seq;
+    r.at  = cycle;
+    releases.push_back(r);
+  endfunction
+
+  // Trap of a released refill, or its end by another kill
+  function void follow_releases();
+    released_t keep [$];
+    foreach (releases[i]) begin
+      released_t r = releases[i];
+      int        t = r.tid;
+      if (r.at <= tb_cycle && vif.trap_valid[t] && vif.trap_kind[t] == TRAP_EXC &&
+          vif.trap_seq[t] == r.seq) begin
+        if (tb_cycle - r.at <= TRAP_DELAY_MAX) trap_delays[tb_cycle - r.at]++;
+        continue;
+      end
+      if (vif.kill_valid[t] && seq_at_or_after(r.seq, vif.kill_seq[t])) continue;
+      if (tb_cycle - r.at > RELEASE_FOLLOW) continue;
+      keep.push_back(r);
+    end
+    releases = keep;
   endfunction
 
   // Coincident kills, counted at the kill bus. A mispredict kill comes two
@@ -487,18 +600,15 @@ class sf_tb_exec;
       mispredict_kill[t] = vif.kill_valid[t] && mispredict_kill_at[t] == tb_cycle;
       exception_kill[t]  = vif.kill_valid[t] && vif.trap_valid[t] && vif.trap_kind[t] == TRAP_EXC;
       if (vif.kill_valid[t]) killed++;
-      if (probe_tid == t && vif.trap_valid[t] && vif.trap_seq[t] == probe_seq) begin
-        steer_delay = tb_cycle - probe_cycle;
-        probe_tid   = -1;
-        $display("[tb] cycle %0d: a trap follows its refill by %0d cycles", tb_cycle, steer_delay);
-      end
     end
+    follow_releases();
     for (int t = 0; t < NUM_THREADS; t++)
       for (int u = 0; u < NUM_THREADS; u++)
         if (t != u && mispredict_kill[t] && exception_kill[u]) mix = 1'b1;
     if (mix) begin
       mix_cycles++;
       cfg.state.mix_at = tb_cycle;
+      if (tb_cycle == aim_kill_at && aim_offset >= 0) offset_hits[aim_offset]++;
     end
     if (cfg.state.mode > 1 && killed == cfg.state.mode) all_kill_cycles++;
   endfunction
