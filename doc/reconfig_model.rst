@@ -219,13 +219,19 @@ with ``+reconfig=<scenario>``, and the tests are the lines of
        thread resolves mispredicted (``+walk_aim``), so that its kill falls
        two cycles into the stop, and the test fails if fewer than 15 of
        their mispredict kills fall within the stops or a stop meets none.
+       The kills that come after the flush kill of the stopping thread and
+       before its ``offline_ack`` meet the release of its committed
+       registers. They are counted, and the test fails if there is none.
    * - ``offline_div``, ``offline_fdiv``
      - The offline request is raised in the cycle an integer or FP divide of
        the thread is on its port.
    * - ``offline_park``
-     - Offline and park requested together, with ``offline_req`` dropped 3
-       to 6 cycles later, the case of section 4. The testbench follows the
-       state the engine reports (``THREAD_STATE`` and ``offline_ack``). A
+     - Offline and park requested together, with ``offline_req`` dropped 1
+       to 8 cycles later in both stop modes, the case of section 4. A stop
+       whose flush kill gives no park report and that ends PARKED without
+       passing OFFLINE had the drop land in its flush, and the test fails
+       if no stop did. The testbench follows the state the engine reports
+       (``THREAD_STATE`` and ``offline_ack``). A
        thread that reached OFFLINE before the request dropped comes back
        PARKED with its numbering restarted, and its program and model
        restart with it; a thread that parked with its registers resumes

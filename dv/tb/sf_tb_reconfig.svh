@@ -175,6 +175,10 @@ class sf_tb_reconfig;
   bit              walk_aim;
   int              stop_kills;
   int              stop_kills_least = -1;
+  int              release_kills;
+  int              stop_release_kills;
+  int              stops_release_met;
+  longint          flush_seen_at;
   int              round_count;
   sf_tb_apb_xfer   mode_write;
   logic [NUM_THREADS-1:0] mode_stops;
@@ -187,6 +191,10 @@ class sf_tb_reconfig;
   bit              stop_offline;
   int              stops_parked;
   int              stops_offline;
+  int              stops_reported;
+  int              stops_unreported_parked;
+  bit              stop_killed;
+  bit              stop_reported;
   int              status_reads;
   int              busy_seen;
   int              park_thread = 1;
@@ -250,7 +258,8 @@ class sf_tb_reconfig;
     mode_effect = -1;
     mode_write  = null;
     mode_stops  = '0;
-    kill_seen_at = -1;
+    kill_seen_at  = -1;
+    flush_seen_at = -1;
     fill_peak    = 0;
     pool_short   = 1'b0;
     stop_delay   = '{-1, -1};
@@ -435,7 +444,9 @@ class sf_tb_reconfig;
   endfunction
 
   // Mispredict kills of other threads while a stop is in progress, which
-  // keep the walker busy in the tests run without checkpoints
+  // keep the walker busy in the tests run without checkpoints. Those after
+  // the flush kill of the stopping thread and before its offline_ack meet
+  // the release of its committed registers.
   function void count_walk_kills();
     foreach (changes[i]) begin
       if (!changes[i].open || changes[i].kind != CH_OFFLINE) continue;
@@ -443,7 +454,16 @@ class sf_tb_reconfig;
         if (!changes[i].named[t] && vif.kill_valid[t] && !vif.trap_valid[t]) begin
           walk_kills++;
           stop_kills++;
+          if (flush_seen_at >= 0 && tb_cycle > flush_seen_at) begin
+            if (stop_release_kills == 0) stops_release_met++;
+            release_kills++;
+            stop_release_kills++;
+          end
         end
+      for (int t = 0; t < NUM_THREADS; t++)
+        if (changes[i].named[t] && flush_seen_at < 0 && vif.kill_valid[t] &&
+            !sfm_ctl_stop_pending(t))
+          flush_seen_at = tb_cycle;
     end
   endfunction
 
@@ -953,8 +973,10 @@ class sf_tb_reconfig;
         end
         if (divide >= 0) div_requests++;
         request_offline(target);
-        stop_kills = 0;
-        phase      = 1;
+        stop_kills         = 0;
+        stop_release_kills = 0;
+        flush_seen_at      = -1;
+        phase              = 1;
       end
       1: begin
         if (!vif.offline_ack[target]) return;
@@ -1546,16 +1568,29 @@ class sf_tb_reconfig;
   endfunction
 
   // The first counterexample of the model: a thread asked offline and then
-  // to park instead, while its stop is under way. Depending on how fast the
-  // stop goes, the thread parks with its registers or goes fully offline and
-  // comes back into PARKED with its numbering restarted. The testbench
-  // follows the state that the engine reports.
+  // to park instead, while its stop is under way. Where the fall of
+  // offline_req lands against the flush decides the outcome: before the flush
+  // begins the stop is a park with its report, during the flush the thread
+  // parks with its registers and no report, and after it the thread goes
+  // fully offline and comes back into PARKED with its numbering restarted.
+  // The flush has no fixed delay, so the fall is swept from one to
+  // OFFLINE_PARK_SWEEP cycles after the request in both stop modes, and the
+  // outcome of each stop is taken from the kill bus, the acknowledges and
+  // THREAD_STATE. The test fails if no fall landed in a flush.
+  localparam int OFFLINE_PARK_SWEEP = 8;
+
   function void run_offline_to_park();
-    if (phase inside {1, 2, 5}) follow_stop(1);
+    if (phase inside {1, 2, 5}) begin
+      follow_stop(1);
+      if (!stop_killed && vif.kill_valid[1] && !sfm_ctl_stop_pending(1)) begin
+        stop_killed   = 1'b1;
+        stop_reported = vif.trap_valid[1] && vif.trap_kind[1] == TRAP_PARK;
+      end
+    end
     case (phase)
       0: begin
         if (tb_cycle < wait_until) return;
-        if (round >= 4) begin
+        if (round >= rounds(2 * OFFLINE_PARK_SWEEP)) begin
           finished = 1'b1;
           phase    = 9;
           return;
@@ -1566,12 +1601,14 @@ class sf_tb_reconfig;
         state.hold[1] = 1'b1;
         sfm_ctl_stop(1, REPORT_EITHER);
         stop_accepting(1);
-        current      = begin_change(CH_PARK, NUM_THREADS'(2));
-        wait_until   = tb_cycle + 3 + round;
-        stop_rank    = 0;
-        stop_offline = 1'b0;
-        state_poll   = null;
-        phase        = 1;
+        current       = begin_change(CH_PARK, NUM_THREADS'(2));
+        wait_until    = tb_cycle + 1 + (round / 2) % OFFLINE_PARK_SWEEP;
+        stop_rank     = 0;
+        stop_offline  = 1'b0;
+        stop_killed   = 1'b0;
+        stop_reported = 1'b0;
+        state_poll    = null;
+        phase         = 1;
       end
       1: begin
         if (tb_cycle < wait_until) return;
@@ -1594,7 +1631,11 @@ class sf_tb_reconfig;
           thread_back_parked(1);
         end else begin
           stops_parked++;
+          if (stop_reported) stops_reported++;
+          else stops_unreported_parked++;
         end
+        if (stop_offline && stop_reported)
+          tb_error("thread 1 gave a park report and then went offline");
         check_held_none(1);
         wait_until = tb_cycle + 100;
         phase      = 3;
@@ -2122,9 +2163,13 @@ class sf_tb_reconfig;
     if (walk_kills_min > 0) begin
       $display("MEASURE %s %s mispredict_kills_of_others_during_stops %0d least_in_one_stop %0d",
                cfg.test_name, build, walk_kills, stop_kills_least);
+      $display("MEASURE %s %s mispredict_kills_of_others_during_releases %0d stops_met %0d",
+               cfg.test_name, build, release_kills, stops_release_met);
       if (walk_kills < walk_kills_min)
         tb_error($sformatf("%0d mispredict kills of other threads met the stops, %0d needed",
                            walk_kills, walk_kills_min));
+      if (release_kills == 0)
+        tb_error("no mispredict kill of another thread came during an offline release");
     end
     if (div_requests > 0)
       $display("MEASURE %s %s stops_with_divide_in_flight %0d", cfg.test_name, build,
@@ -2157,9 +2202,14 @@ class sf_tb_reconfig;
       $display("MEASURE %s %s stop_delay park %0d offline %0d aimed_stops %0d late %0d",
                cfg.test_name, build, stop_delay[1], stop_delay[0], stop_aims, stop_aims_late);
     if (scenario == "fence" && ports_fenced == 0) tb_error("no port was fenced");
-    if (scenario == "offline_park")
+    if (scenario == "offline_park") begin
       $display("MEASURE %s %s stops_parked_with_registers %0d stops_through_offline %0d thread_state_samples %0d",
                cfg.test_name, build, stops_parked, stops_offline, state_samples);
+      $display("MEASURE %s %s park_reports %0d offline_flushes_parked %0d", cfg.test_name, build,
+               stops_reported, stops_unreported_parked);
+      if (finished && stops_unreported_parked == 0)
+        tb_error("no offline_req fall landed in an offline flush, so no thread parked from one");
+    end
     if (scenario == "offline_hold_park") begin
       $display("MEASURE %s %s thread_state_samples_on_return %0d thread_req_samples %0d",
                cfg.test_name, build, state_samples, req_samples);
