@@ -53,8 +53,9 @@ groups the listed tests by cause.
        ``mt_kill_mix``, ``mt_reserve_fill`` and ``reconf_offline_to_park``
        past their checks. A second fix, which packed the releasing retire
        lanes onto the low release lanes, failed the ROB unit test, which
-       expects each retire lane's release on its own lane, and was not
-       kept. The unit test's rule and the fix have not been reconciled.
+       then expected each retire lane's release on its own lane, and was not
+       kept. The unit test now takes the releases of a cycle as a set, so it
+       no longer stands in the way of such a fix.
    * - ``reconf_pool_empty``
      - main
      - With thread 3 parked and the integer room moved from thread 0 to
@@ -370,13 +371,19 @@ are not yet removed:
   checks this in every cycle on both builds, but it is not proved;
 * the bounded check of the segment pool and lists runs to a depth of twelve
   cycles, without the walker and without branch kills;
-* ``mt_kill_mix`` and ``mt_reserve_fill`` depend on exact timing, and a
-  change to retire alone moved them past their checks. ``mt_kill_mix``
-  aims its kills from a refill-to-trap delay that it learns, and it cannot
-  aim any when that delay exceeds the three cycles from a branch on its
-  port to its kill. ``reconf_off_walk`` and ``reconf_off_walk_drain`` raise
-  each offline request at a mispredicted branch, which guarantees one kill
-  per stop, and rely on the natural kill rate for the rest of their 15;
+* ``mt_kill_mix`` and ``reconf_mix`` aim their kills at a refill-to-trap
+  delay that the Safi-SMT Engine Interface Specification does not fix
+  (section 5.14). Every other aim assumes the delay seen most often in the
+  same run and the rest sweep 1 to 7 cycles, so a delay outside that range
+  is never aimed at. ``mt_kill_cancel`` still learns its refill-to-trap and
+  stop-to-flush delays from one release and one stop of each kind, and
+  aims nothing when the trap comes four cycles or more after its refill or
+  the flush kill more than four cycles after its request. A version that
+  swept both delays and made every load of the thread miss while the kill
+  could come was tried. It reached 3 of the 5 required exception meets, 9
+  park and 8 offline meets, and its end-of-run register check read an
+  integer occupancy of 40 for thread 0 where 0 was expected, which was not
+  explained. It was not kept;
 * the age matrix marks an entry older than itself if a lane's order bit for
   itself is set, and that entry is then never granted. The proof assumes
   that the lanes form a strict order, and the checker asserts it;
