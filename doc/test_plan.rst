@@ -1,0 +1,166 @@
+==========================
+Safi-SMT Engine Test Plan
+==========================
+
+1 Design
+========
+
+The top-level tests run the engine against the reference model on the
+committed instruction streams of freestanding RISC-V programs. Each program
+is built by ``dv/tb/programs.mk``, run in QEMU, and its commit trace is fed
+to the testbench front end of one thread. Two groups of tests measure
+throughput: the rate tests, which check the rename rate of the requirements,
+and the share tests, which check the throughput kept by the threads that a
+reconfiguration change does not name.
+
+2 Rate Kernel Sets
+==================
+
+2.1 Sets
+--------
+
+A rate test runs one kernel per thread with a front end that never
+mispredicts (``+oracle``) and measures the ops renamed per cycle over a
+window of at least 21,000 cycles. The main build must rename at least 5.4
+ops per cycle with four threads, and the edge build at least 3.6 with two.
+The edge build runs a pair of kernels of a set. The sets are listed in the
+table below, thread 0 first.
+
+================  =======================================  ========================================
+Set               Kernels                                  Tests
+================  =======================================  ========================================
+rate kernels      ``kern_checksum``, ``kern_sort``,        ``mt_rate``, ``mt_rate_edge``
+                  ``kern_string``, ``kern_chase``
+second set        ``mix_copy``, ``mix_matrix``,            ``mt_rate_mix``, ``mt_rate_mix_edge``,
+                  ``mix_parse``, ``mix_tree``              ``mt_rate_mix_edge_b``
+memory set        ``mem_hash``, ``mem_list``,              ``mt_rate_mem``, ``mt_rate_mem_edge``
+                  ``mem_copy``, ``mem_sort``
+================  =======================================  ========================================
+
+The first two sets need an ALU port for 74% to 83% of their ops and hold
+only 6% to 9% stores and 9% to 18% loads, so the ALU ports bound their rate
+near the main build's target. They stay in the suite as ALU-dense code. The
+memory set has the memory density of ordinary integer code and is held to
+the rule of section 2.2. Its kernels are a chained hash table with inserts,
+lookups and removals (``mem_hash``), a least-recently-used cache kept as an
+index and a doubly linked list (``mem_list``), word and string library
+routines (``mem_copy``) and a byte-wise radix sort of records with binary
+searches (``mem_sort``). The edge build runs ``mem_hash`` and ``mem_list``.
+
+2.2 Class-Mix Rule of the Memory Set
+------------------------------------
+
+The memory set must meet the limits below for the four threads together
+and for each thread alone, on the main build, and its edge pair must meet
+them for both threads together and for each thread, on the edge build.
+Shares are of all committed instructions of a trace.
+
+=====================================  ===========
+Class                                  Share
+=====================================  ===========
+Loads                                  20% to 30%
+Stores                                 8% to 14%
+Branches and jumps                     10% to 20%
+Ops that need an ALU port              at most 66%
+=====================================  ===========
+
+The rule is fixed before any kernel of the set is written and is checked
+from the commit traces alone, with no engine run. The kernels are real
+integer algorithms, a different one on each thread, and they are not
+edited after their first engine run.
+
+2.3 Class-Mix Measurement
+-------------------------
+
+``sf_class_mix`` decodes every instruction of a commit trace with the
+reference model's decoder and counts its class. An op needs an ALU port
+when it is a plain ALU op, a branch or jump, a multiply, a divide or a
+system op. Ops that complete at rename need no port: zero idioms on both
+builds, and integer and FP register moves on the main build only, which
+eliminates them. A load or store of the AMO class counts as neither. The
+tool also gives the ceiling that each port group puts on the rename rate,
+the number of ports of the group divided by its share of ops.
+
+``make class-mix-check`` runs the tool on the memory set for both builds
+and fails when a kernel or a set breaks a limit of section 2.2, or when a
+trace is missing or a line of it cannot be decoded. ``make class-mix``
+prints the mix of every set without a verdict.
+
+3 Share Window
+==============
+
+3.1 Rule
+--------
+
+A share test requests a change while every thread runs a long program and
+compares the ops accepted by the threads that the change does not name in a
+window that starts at the request with those of an equal window just before
+it. The requirements ask that the unnamed threads keep at least 80% of their
+prior throughput. The rule below applies unchanged to every share test
+(``reconf_share_*``, ``reconf_steady_*`` and ``reconf_rand_*``) and is set
+once in the reconfiguration scenario of the testbench (``SHARE_WINDOW``).
+The test lists carry no window of their own.
+
+* Each window is 4,096 cycles long, or as long as the change if that is
+  longer.
+* The ops of all unnamed threads that run through both windows are summed,
+  and the sum during the change must be at least 80% of the sum before it.
+* Changes are at least one window apart, and the first comes three windows
+  into the run.
+
+The lowest single-thread share is reported beside the summed one
+(``change_<kind>_unnamed_thread_share_min``) but is not judged. Note that
+where a change names every thread but one, as most changes of the two-thread
+edge build do, the sum holds that one thread only.
+
+3.2 Choice from the Controls
+----------------------------
+
+The no-change controls (``reconf_rand_control``, ``reconf_share_control`` and
+``reconf_steady_control``) measure the same windows around markers that
+change nothing, so every spread they show comes from the programs. Their
+windows were recomputed offline for several lengths from the accepted ops
+that the testbench logs every eight cycles with ``+share_log=8``, by
+``dv/scripts/sf_share_windows.py``. The window had to be the shortest for
+which the lowest window of every control on both builds is at least 90%,
+both at the controls' own markers and at a marker placed every 64 cycles
+from three windows into the run. The main build was logged with
+``make test-top-main TOP_FILTER='^reconf_(rand|share|steady)_control$'
+TOP_ARGS='+share_log=8 +share_window=8192'`` and the edge build with
+``make test-top-edge TOP_ARGS='+share_log=8'`` in the share test run, both
+on the RTL of 127b2a2. ``reconf_share_control`` runs on the main build only.
+
+The table below gives the lowest windows of the controls, at every 64th
+cycle, for a single thread and for the unnamed threads summed.
+
+===========================  =====  =============  =============  ======
+Control                      Build  Window cycles  Single thread  Summed
+===========================  =====  =============  =============  ======
+``reconf_rand_control``      main   1,024          78.2%          81.9%
+``reconf_rand_control``      main   2,048          85.6%          90.6%
+``reconf_rand_control``      main   4,096          85.5%          94.3%
+``reconf_rand_control``      main   6,144          86.1%          94.2%
+``reconf_share_control``     main   1,024          73.2%          90.5%
+``reconf_share_control``     main   2,048          79.0%          92.3%
+``reconf_share_control``     main   4,096          77.6%          92.3%
+``reconf_share_control``     main   6,144          76.9%          94.7%
+``reconf_steady_control``    main   1,024          76.4%          77.5%
+``reconf_steady_control``    main   2,048          88.5%          89.0%
+``reconf_steady_control``    main   4,096          92.0%          92.5%
+``reconf_steady_control``    main   6,144          94.7%          95.2%
+``reconf_rand_control``      edge   1,024          76.9%          78.0%
+``reconf_rand_control``      edge   2,048          85.6%          91.1%
+``reconf_rand_control``      edge   4,096          81.9%          92.3%
+``reconf_steady_control``    edge   1,024          78.3%          78.4%
+``reconf_steady_control``    edge   2,048          88.9%          89.2%
+``reconf_steady_control``    edge   4,096          94.6%          94.8%
+===========================  =====  =============  =============  ======
+
+No window length that the programs allow brings a single thread of the
+rate kernels to 90%, because each kernel changes pace between its phases by
+more than the windows can average. Summed over the threads, windows of
+2,048 cycles still fall to 89.0% on the steady loop, and windows of 4,096
+cycles keep every control at 92.3% or more, so 4,096 cycles summed is the
+rule. The single-thread floor is the weakness of this rule: a change that
+leaves one thread unnamed is judged against a spread that reaches 81.9% on
+the edge build's random control.
