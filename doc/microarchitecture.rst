@@ -738,13 +738,207 @@ The queue-room stall cycles and the worst rename wait are taken over the
 three rate tests. The rates of the rate tests rose by 2% to 9%, the most in
 ``mt_rate_mix_edge_b``, whose two threads stalled on queue room in more than
 half of their cycles at 127b2a2. ``int_rate`` with one thread lost 4%, and
-its ALU ports issued 2.03 packets per cycle against 2.12. The cause of that
-loss was not traced. Three edge tests that pass at 127b2a2 failed, so the
-sizes were not kept. ``mt_reserve_edge`` reached 89 of 117 integer
-registers, ``reconf_rand_off_drain`` kept 76.8% after an online, and in
-``regs_live`` the starvation bound of the thread select checker fired for
-thread 0 at cycle 9,815. Thread select was not changed, and the cause of
-that wait has not been traced.
+its ALU ports issued 2.03 packets per cycle against 2.12. Three edge tests
+that pass at 127b2a2 failed, so the sizes were not kept. ``mt_reserve_edge``
+reached 89 of 117 integer registers, ``reconf_rand_off_drain`` kept 76.8%
+after an online, and in ``regs_live`` the starvation bound of the thread
+select checker fired for thread 0 at time 9,815. The causes of these
+failures, traced at a later revision, are given below.
+
+Both attempts were built again at revision 0b021d6, which adds the memory
+kernel set, the share window of the Safi-SMT Test Plan and the slot
+accounting of section 2.18. The count taken at once was built for the main
+build only, and the larger queues for the edge build only. The rate tests
+ran with ``TOP_ARGS=+slots``, which also charges the slots of
+``mt_rate_mem`` and ``mt_rate_mem_edge``. The table below gives the ops
+renamed per cycle in the rate window and the slots of that window by cause,
+in percent, from ``make test-top-main`` and ``make test-top-edge``. Other
+holds checkpoints, queue inserts, serialization and credits, each under
+0.3%. No row charges a slot to a register pool or to the ROB.
+
+======================  =========  =====  ======  =======  =====  =====  =====  ======  =======  =====
+Test                    RTL        Rate   Filled  Packing  Guard  Own    Lanes  Fit     No op    Other
+                                                           band   limit         timing  staged
+======================  =========  =====  ======  =======  =====  =====  =====  ======  =======  =====
+``mt_rate``             0b021d6    4.808  80.1    12.2     0.0    0.4    6.2    0.9     0.0      0.1
+``mt_rate``             at once    4.861  81.0    11.5     0.0    0.4    6.3    0.7     0.0      0.1
+``mt_rate_mix``         0b021d6    4.778  79.6    13.7     0.0    0.9    3.8    1.7     0.0      0.2
+``mt_rate_mix``         at once    4.883  81.4    12.8     0.0    0.6    4.0    1.1     0.0      0.1
+``mt_rate_mem``         0b021d6    4.324  72.1    8.0      1.3    4.0    10.6   3.9     0.0      0.1
+``mt_rate_mem``         at once    4.397  73.3    8.1      2.0    2.5    11.1   3.0     0.0      0.1
+``int_rate``, main      0b021d6    4.310  71.8    0.0      0.5    0.0    12.3   2.3     12.8     0.1
+``int_rate``, main      at once    4.325  72.1    0.0      0.9    0.0    12.4   1.5     13.0     0.1
+``mt_rate_edge``        0b021d6    3.206  80.2    3.7      0.0    3.7    0.0    12.4    0.0      0.1
+``mt_rate_edge``        24 and 32  3.259  81.5    4.7      0.0    3.7    0.0    10.0    0.0      0.2
+``mt_rate_mix_edge``    0b021d6    3.112  77.8    5.5      0.1    4.9    0.0    11.6    0.0      0.1
+``mt_rate_mix_edge``    24 and 32  3.212  80.3    6.6      0.2    4.0    0.0    8.8     0.0      0.0
+``mt_rate_mix_edge_b``  0b021d6    2.985  74.6    3.9      0.0    7.3    0.0    14.1    0.0      0.0
+``mt_rate_mix_edge_b``  24 and 32  3.266  81.6    5.0      0.0    3.7    0.0    9.5     0.0      0.1
+``mt_rate_mem_edge``    0b021d6    2.848  71.2    2.9      4.9    11.2   0.0    9.8     0.0      0.0
+``mt_rate_mem_edge``    24 and 32  2.861  71.5    3.0      6.5    11.6   0.0    7.4     0.0      0.0
+``int_rate``, edge      0b021d6    3.273  81.8    0.0      1.6    5.7    0.0    7.4     3.5      0.1
+``int_rate``, edge      24 and 32  3.134  78.3    0.0      2.7    5.6    0.0    9.8     3.5      0.1
+======================  =========  =====  ======  =======  =====  =====  =====  ======  =======  =====
+
+On the main build the count taken at once raised ``mt_rate`` by 1.1%,
+``mt_rate_mix`` by 2.2% and ``mt_rate_mem`` by 1.7%. The slots it recovered
+came from packing, fit timing and own limit, by at most 1.5 points each.
+Packing (8% to 14%) and lanes (4% to 11%)
+remain the largest losses, and neither depends on the queue count. The four
+ALU ports of ``mt_rate`` issued 3.79 packets per cycle with the change,
+against 3.76 at 0b021d6. The worst rename wait over the three sets went
+from 9 to 10 cycles (``mt_rate_mem``).
+
+On the edge build the larger queues raised ``mt_rate_edge`` by 1.7%,
+``mt_rate_mix_edge`` by 3.2%, ``mt_rate_mix_edge_b`` by 9.4% and
+``mt_rate_mem_edge`` by 0.5%. The own-limit slots of the two integer queues
+fell from 3,759 to 1,256 in ``mt_rate_mix_edge_b``, and the fit timing
+fell by 2.4 to 4.6 points in every test with two threads. On the memory set the MEM queue,
+which kept its 24 entries, took the own-limit slots that the integer
+queues gave up (6,727 of them before, 9,287 after), so that set gained
+nothing. The single thread of ``int_rate`` behaves the same way. Its
+own-limit slots moved from INT_B (3,859) and MEM (1,938) to MEM alone
+(6,018), the guard band rose from 1.6% to 2.7% and the fit timing from 7.4%
+to 9.8%, and its ALU ports issued 2.03 packets per cycle against 2.12. The
+loss of 4.2% in ``int_rate`` therefore comes from the MEM queue and the fit
+timing, and not from the integer queues. The worst rename wait over the
+edge sets went from 7 to 9 cycles.
+
+The share tests were run under the window rule of the Safi-SMT Test Plan,
+which compares the ops of the unnamed threads, summed over one 4,096-cycle
+window after a change, with the window before it (``TOP_FILTER`` of
+``^reconf_(steady|share|rand)_``). The table below gives the lowest window
+of each test in percent, with the kind of change that gave it, at 0b021d6
+and with the attempt of its build. A window under 80% fails the test.
+
+=================================  =====  ================  ================
+Test                               Build  0b021d6           Attempt
+=================================  =====  ================  ================
+``reconf_steady_apply``            main   98.0, apply       97.3, apply
+``reconf_steady_control``          main   99.4, interrupt   98.3, interrupt
+``reconf_steady_fence``            main   89.0, fence       89.1, fence
+``reconf_steady_irq``              main   98.7, interrupt   99.4, interrupt
+``reconf_steady_mode``             main   91.8, mode        91.7, mode
+``reconf_steady_off_drain``        main   94.8, online      94.6, online
+``reconf_steady_off_flush``        main   94.1, online      94.2, online
+``reconf_steady_park``             main   94.4, unpark      94.3, unpark
+``reconf_share_control``           main   98.4, interrupt   98.2, interrupt
+``reconf_share_fence``             main   85.0, fence       83.1, fence
+``reconf_share_irq``               main   95.0, interrupt   94.4, interrupt
+``reconf_share_offline``           main   87.1, online      88.6, online
+``reconf_share_offline_steps``     main   89.2, apply       87.3, apply
+``reconf_share_offline_weight``    main   86.1, apply       85.3, apply
+``reconf_share_park``              main   91.6, unpark      91.1, unpark
+``reconf_share_park_steps``        main   80.2, apply       80.8, apply
+``reconf_share_park_weight``       main   77.5, unpark      69.1, park
+``reconf_rand_apply``              main   100.8, apply      96.8, apply
+``reconf_rand_control``            main   99.0, interrupt   97.5, interrupt
+``reconf_rand_fence``              main   83.4, fence       82.5, fence
+``reconf_rand_fence_fp``           main   92.3, fence       91.6, fence
+``reconf_rand_irq``                main   95.4, interrupt   95.1, interrupt
+``reconf_rand_mode``               main   88.2, mode        89.2, mode
+``reconf_rand_off_drain``          main   90.5, online      89.4, online
+``reconf_rand_off_flush``          main   89.9, online      88.3, online
+``reconf_rand_park``               main   89.6, unpark      90.7, unpark
+``reconf_steady_apply``            edge   96.3, apply       94.2, apply
+``reconf_steady_control``          edge   99.5, interrupt   99.0, interrupt
+``reconf_steady_fence``            edge   93.1, fence       91.3, fence
+``reconf_steady_irq``              edge   95.0, interrupt   99.3, interrupt
+``reconf_steady_mode``             edge   96.3, mode        96.1, mode
+``reconf_steady_off_drain``        edge   94.4, online      93.7, online
+``reconf_steady_off_flush``        edge   95.2, online      93.6, online
+``reconf_steady_park``             edge   94.0, unpark      92.3, unpark
+``reconf_rand_apply``              edge   99.3, apply       95.3, apply
+``reconf_rand_control``            edge   92.9, interrupt   91.6, interrupt
+``reconf_rand_fence``              edge   82.9, fence       80.5, fence
+``reconf_rand_fence_fp``           edge   85.9, fence       83.4, fence
+``reconf_rand_irq``                edge   78.5, interrupt   83.8, interrupt
+``reconf_rand_mode``               edge   73.0, mode        72.0, mode
+``reconf_rand_off_drain``          edge   75.3, online      73.0, online
+``reconf_rand_off_flush``          edge   75.5, online      72.9, online
+``reconf_rand_park``               edge   74.4, unpark      72.7, unpark
+=================================  =====  ================  ================
+
+On the main build the count taken at once kept every share test that passes
+at 0b021d6 at 80% or more, and moved no test by more than 4 points but
+one. ``reconf_share_park_weight`` fails on both, at an unpark with 77.5% at
+0b021d6 and at a park with 69.1% with the change, where its unparks keep
+93.9%. The three share tests that the change failed under the earlier
+window rule pass under this one (``reconf_share_offline`` 88.6%,
+``reconf_share_offline_weight`` 85.3%, ``reconf_rand_mode`` 89.2%). Six
+tests of the known failures list pass on the main build with and without
+the change under the new rule (``reconf_share_fence``,
+``reconf_share_park``, ``reconf_share_park_steps``,
+``reconf_share_offline_steps``, ``reconf_rand_fence`` and
+``reconf_rand_fence_fp``), and the list has not been brought up to date.
+
+On the edge build the larger queues lowered 15 of the 17 lowest windows, by
+up to 4.0 points.
+No edge share test that passes at 0b021d6 failed, and the lowest of them,
+``reconf_rand_fence``, kept 80.5%. The four listed failures after a mode
+change, an online or an unpark stay under 80% (72.0% to 73.0%).
+``reconf_rand_irq``, a listed failure with 78.5% at 0b021d6, kept 83.8%.
+
+The failure of ``mt_reserve_edge`` comes from the schedule of its program
+and not from the partition. The test expects thread 0 to come within a
+group of its limit of 117 integer registers while it runs ``int_kernels``
+under the queue limits that the test itself sets (14 entries of INT_A, 22
+of INT_B and 22 of MEM), which the larger queues leave as they are. With
+the larger queues thread 0 peaked at 89 registers. Its stall counters
+(``+read_stalls``) give 2,391 cycles of issue-queue room and none of integer
+registers, against 1,980 and 29 at 0b021d6, where it reached 117. The slot
+accounting of the same run charges 56% of the window to own limits (INT_B
+4,734 slots, load credits 3,764, INT_A 1,784, MEM 1,277) and one slot to the
+integer registers. The ops waiting on missed loads stayed 18.0 and 16.6
+cycles from write to issue in INT_A and INT_B, against 15.2 and 13.2 at
+0b021d6, so the thread met its own queue limits before its register limit.
+Thread select never held it short of a register it was allowed. Whether
+this program reaches the register limit depends on the timing of its
+misses, which the specification does not fix, and the test was listed as a
+known failure for the same reason at an earlier revision (100 of 117).
+``mt_reserve_edge_fill``, whose program leaves room in its queues, reaches
+117 of 117 with the larger queues.
+
+The starvation failure of ``regs_live`` does not depend on the queue sizes
+either. The test draws a new starvation bound from 1 to 32 for each apply
+of a random partition. A probe of the thread select signals showed the
+following sequence for seed 93, one cycle being 10 time units:
+
+* thread 0 is the only ``ACTIVE`` thread and is held from time 9,750 to
+  9,760,
+* thread select may not pick for thread 0 in the two recovery cycles that
+  follow (9,770 and 9,780), and its fit is formed in the next (9,790),
+* thread 0 takes a whole group at 9,800, its first cycle with a fit, and
+  that group is in RN1 at 9,810,
+* the apply takes force at 9,810 and lowers the bound in force from 11 to
+  2.
+
+The checker counts the recovery cycles and the cycle of the fit as waiting
+(section 4.4), so the wait of thread 0 was 3 when the lower bound took
+force, and the assertion fired at 9,815. No other thread was ready, so this
+is no starvation, and thread select served thread 0 as early as it could.
+A wait of 3 follows every hold or kill of a thread with ops staged, so a
+bound of 1 or 2, which the edge build checks as 2, fails in this way on
+either queue size. At 0b021d6, with the edge queues of 16 and 24 entries,
+``regs_live`` fails the same assertion on thread 0 for 5 of the seeds 1 to
+30 (17, 20, 21, 22 and 29), and seed 93 passes there. The Configuration Registers allow bounds from 1,
+and the engine cannot meet a bound under 3 across a hold or kill. Either
+the checker must leave out the recovery cycles and apply a new bound only
+to waits that start after it, or the smallest bound must be raised. Neither
+is changed here, and the main build, which checks every bound under 4 as 4,
+was not probed.
+
+Neither attempt was kept, and the RTL stays as it is at 0b021d6. The larger
+edge queues pass lint and elaboration (``make lint``, ``make elab``), the
+issue-queue unit test of the edge build (``make test-iq-edge``, 32,392
+checks) and every edge rate and share test that passes at 0b021d6, but fail
+``regs_live`` and ``mt_reserve_edge`` as above. The count taken at once
+passes lint, elaboration and ``make test-iq-main`` (46,293 checks) with the
+model of the unit test counting an entry out in the cycle that frees it.
+The whole main suite was not run with it, and its unit timing on the main
+build (``make synth-iq``) was not measured to the end. Its path from the
+port blocks into ``occ`` missed 400 MHz on the edge build (above), and the
+same logic is placed in the main build.
 
 The steering, the packing of thread select and the guard band of
 ``sf_partition`` were not changed. With the even limits summing to each
