@@ -929,16 +929,36 @@ is changed here, and the main build, which checks every bound under 4 as 4,
 was not probed.
 
 Neither attempt was kept, and the RTL stays as it is at 0b021d6. The larger
-edge queues pass lint and elaboration (``make lint``, ``make elab``), the
+edge queues pass lint and elaboration (``make lint``, ``make elab``) and the
 issue-queue unit test of the edge build (``make test-iq-edge``, 32,392
-checks) and every edge rate and share test that passes at 0b021d6, but fail
-``regs_live`` and ``mt_reserve_edge`` as above. The count taken at once
-passes lint, elaboration and ``make test-iq-main`` (46,293 checks) with the
-model of the unit test counting an entry out in the cycle that frees it.
-The whole main suite was not run with it, and its unit timing on the main
-build (``make synth-iq``) was not measured to the end. Its path from the
-port blocks into ``occ`` missed 400 MHz on the edge build (above), and the
-same logic is placed in the main build.
+checks). Of the 113 tests of ``make test-top-edge`` they fail
+``regs_live`` and ``mt_reserve_edge`` as above. Every other test passes or
+is a listed known failure, and ``reconf_rand_irq``, a listed failure,
+passes.
+The count taken at once passes lint, elaboration and ``make test-iq-main``
+(46,293 checks) with the model of the unit test counting an entry out in
+the cycle that frees it. The unit test fails at cycle 4 when the model
+keeps the count of 0b021d6, so it does check the new count. Of the 122
+tests of ``make test-top-main`` none fails that is not listed, 6 listed
+failures fail and 6 pass, as the share tests above do at 0b021d6. The unit
+misses 400 MHz, however. The table below compares
+``make synth-iq`` with the count taken at once against the last recorded
+figures of ``sf_iq`` (revision 49d9a28, Safi-SMT Engine Implementation Data
+Sheet), in picoseconds at the slow corner after synthesis.
+
+=====================  ========  ===============
+Measure                49d9a28   Counted at once
+=====================  ========  ===============
+Cells                  459,997   466,377
+Setup reg-to-reg       +403.8    -680.8
+Setup in-to-reg        +237.1    -922.3
+=====================  ========  ===============
+
+The worst in-to-reg path runs from ``sched_block`` into ``occ`` of INT_A in
+44 cells, and the worst reg-to-reg path from ``lane_slot_q`` into the same
+count in 55 cells. Both reach the count through the next valid flags,
+which the count of 0b021d6 does not read. The wakeup-select loop kept
++939.4 ps.
 
 The steering, the packing of thread select and the guard band of
 ``sf_partition`` were not changed. With the even limits summing to each
