@@ -240,9 +240,38 @@ module sf_rob_entries
   cnt_t [NUM_THREADS-1:0] ld_occ_d;
   cnt_t [NUM_THREADS-1:0] st_occ_d;
 
+  // Retire and walker frees are taken from registers, a cycle after their
+  // clear, so each count stays high for that cycle. That errs on the safe
+  // side and keeps the RT1 pick and the walker off the count adders.
+  typedef logic [SLOT_W+1:0] step_t;
+
+  step_t [NUM_THREADS-1:0] ld_free_q;
+  step_t [NUM_THREADS-1:0] st_free_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ld_free_q <= '0;
+      st_free_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        step_t ld_sum;
+        step_t st_sum;
+        ld_sum = step_t'(rt_ld_free[t]);
+        st_sum = step_t'(rt_st_free[t]);
+        for (int i = 0; i < WIDTH; i++) begin
+          if (wk_free_tid == tid_t'(t)) begin
+            ld_sum = ld_sum + step_t'(wk_ld_free[i]);
+            st_sum = st_sum + step_t'(wk_st_free[i]);
+          end
+        end
+        ld_free_q[t] <= ld_sum;
+        st_free_q[t] <= st_sum;
+      end
+    end
+  end
+
   // Each count moves by the number of its increments less its decrements,
   // so that no lane waits for the lane before it.
-  typedef logic [SLOT_W+1:0] step_t;
 
   always_comb begin
     logic is_load;
@@ -254,8 +283,8 @@ module sf_rob_entries
       step_t st_down;
       ld_up   = '0;
       st_up   = '0;
-      ld_down = step_t'(rt_ld_free[t]);
-      st_down = step_t'(rt_st_free[t]);
+      ld_down = ld_free_q[t];
+      st_down = st_free_q[t];
       // An atomic takes a load credit only, and keeps its store bit for the
       // retire report.
       for (int i = 0; i < WIDTH; i++) begin
@@ -264,10 +293,6 @@ module sf_rob_entries
         if (ds_valid[i] && !ds_killed[i] && ds_tid[i] == tid_t'(t)) begin
           ld_up = ld_up + step_t'(is_load);
           st_up = st_up + step_t'(is_store);
-        end
-        if (wk_free_tid == tid_t'(t)) begin
-          ld_down = ld_down + step_t'(wk_ld_free[i]);
-          st_down = st_down + step_t'(wk_st_free[i]);
         end
       end
       ld_occ_d[t] = ld_occ_q[t] + cnt_t'(ld_up) - cnt_t'(ld_down);
