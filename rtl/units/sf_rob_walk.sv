@@ -168,6 +168,65 @@ module sf_rob_walk
   end
 
   // ---------------------------------------------------------------------------
+  // Window of every thread
+  // ---------------------------------------------------------------------------
+  // Each thread's window, reach and columns are formed from registers beside
+  // the thread choice, which then only selects among them. That keeps the
+  // kill and the choice off the list reads in front of the column reads.
+  seg_t  [NUM_THREADS-1:0]                  fwd_next;
+  seg_t  [NUM_THREADS-1:0]                  back_prev;
+  span_t [NUM_THREADS-1:0]                  fwd_remain;
+  span_t [NUM_THREADS-1:0]                  back_remain;
+  span_t [NUM_THREADS-1:0]                  off_remain;
+  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0]     fwd_spot;
+  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0]     back_spot;
+  seg_t  [NUM_THREADS-1:0][SEG_ENTRIES-1:0] fwd_col;
+  seg_t  [NUM_THREADS-1:0][SEG_ENTRIES-1:0] back_col;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      seg_t  s;
+      offs_t o;
+      span_t q;
+      span_t r;
+      s            = walk_seg_q[t];
+      o            = walk_off_q[t];
+      fwd_next[t]  = seg_next[s];
+      back_prev[t] = seg_prev[back_seg_q[t]];
+
+      if (s == end_seg_q[t]) begin
+        fwd_remain[t] = span_t'(end_off_q[t]) - span_t'(o);
+      end else if (fwd_next[t] == end_seg_q[t]) begin
+        fwd_remain[t] = span_t'(SEG_ENTRIES) - span_t'(o) + span_t'(end_off_q[t]);
+      end else begin
+        fwd_remain[t] = FAR;
+      end
+      if (back_seg_q[t] == s) begin
+        back_remain[t] = span_t'(back_off_q[t]) - span_t'(o);
+      end else if (back_prev[t] == s) begin
+        back_remain[t] = span_t'(back_off_q[t]) + span_t'(SEG_ENTRIES) - span_t'(o);
+      end else begin
+        back_remain[t] = FAR;
+      end
+      if (map_pos_t'(MAP_ENTRIES) - offline_idx_q[t] > map_pos_t'(FAR)) off_remain[t] = FAR;
+      else off_remain[t] = span_t'(map_pos_t'(MAP_ENTRIES) - offline_idx_q[t]);
+
+      for (int j = 0; j < WIDTH; j++) begin
+        q = span_t'(o) + span_t'(j);
+        if (q < span_t'(SEG_ENTRIES)) fwd_spot[t][j] = {s, q[OFF_W-1:0]};
+        else fwd_spot[t][j] = {fwd_next[t], q[OFF_W-1:0]};
+        r = span_t'(SEG_ENTRIES) + span_t'(back_off_q[t]) - span_t'(j + 1);
+        if (r >= span_t'(SEG_ENTRIES)) back_spot[t][j] = {back_seg_q[t], r[OFF_W-1:0]};
+        else back_spot[t][j] = {back_prev[t], r[OFF_W-1:0]};
+      end
+      for (int c = 0; c < SEG_ENTRIES; c++) begin
+        fwd_col[t][c]  = (offs_t'(c) >= o) ? s : fwd_next[t];
+        back_col[t][c] = (offs_t'(c) < back_off_q[t]) ? back_seg_q[t] : back_prev[t];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Window of the chosen thread
   // ---------------------------------------------------------------------------
   span_t                budget;
@@ -178,57 +237,21 @@ module sf_rob_walk
   map_pos_t             map_base;
 
   always_comb begin
-    seg_t  s;
-    seg_t  n;
-    seg_t  p;
-    offs_t o;
-    span_t q;
-    span_t r;
     budget   = span_t'(WIDTH) - span_t'(lane_base);
     remain   = '0;
     spot     = '0;
-    in_range = '0;
-    q        = '0;
-    r        = '0;
-    s        = walk_seg_q[chosen];
-    o        = walk_off_q[chosen];
-    n        = seg_next[s];
-    p        = seg_prev[back_seg_q[chosen]];
     map_base = offline_idx_q[chosen];
 
     unique case (mode)
       MODE_FORWARD: begin
-        if (s == end_seg_q[chosen]) begin
-          remain = span_t'(end_off_q[chosen]) - span_t'(o);
-        end else if (n == end_seg_q[chosen]) begin
-          remain = span_t'(SEG_ENTRIES) - span_t'(o) + span_t'(end_off_q[chosen]);
-        end else begin
-          remain = FAR;
-        end
-        for (int j = 0; j < WIDTH; j++) begin
-          q = span_t'(o) + span_t'(j);
-          if (q < span_t'(SEG_ENTRIES)) spot[j] = {s, q[OFF_W-1:0]};
-          else spot[j] = {n, q[OFF_W-1:0]};
-        end
+        remain = fwd_remain[chosen];
+        spot   = fwd_spot[chosen];
       end
       MODE_UNDO: begin
-        if (back_seg_q[chosen] == s) begin
-          remain = span_t'(back_off_q[chosen]) - span_t'(o);
-        end else if (p == s) begin
-          remain = span_t'(back_off_q[chosen]) + span_t'(SEG_ENTRIES) - span_t'(o);
-        end else begin
-          remain = FAR;
-        end
-        for (int j = 0; j < WIDTH; j++) begin
-          r = span_t'(SEG_ENTRIES) + span_t'(back_off_q[chosen]) - span_t'(j + 1);
-          if (r >= span_t'(SEG_ENTRIES)) spot[j] = {back_seg_q[chosen], r[OFF_W-1:0]};
-          else spot[j] = {p, r[OFF_W-1:0]};
-        end
+        remain = back_remain[chosen];
+        spot   = back_spot[chosen];
       end
-      MODE_OFFLINE: begin
-        if (map_pos_t'(MAP_ENTRIES) - map_base > map_pos_t'(FAR)) remain = FAR;
-        else remain = span_t'(map_pos_t'(MAP_ENTRIES) - map_base);
-      end
+      MODE_OFFLINE: remain = off_remain[chosen];
       default: ;
     endcase
 
@@ -262,15 +285,8 @@ module sf_rob_walk
   spot_word_t [      WIDTH-1:0]                         spot_word;
 
   always_comb begin
-    seg_t back_prev;
-    back_prev = seg_prev[back_seg_q[chosen]];
     for (int c = 0; c < SEG_ENTRIES; c++) begin
-      if (mode == MODE_UNDO) begin
-        col_seg[c] = (offs_t'(c) < back_off_q[chosen]) ? back_seg_q[chosen] : back_prev;
-      end else begin
-        col_seg[c] = (offs_t'(c) >= walk_off_q[chosen]) ? walk_seg_q[chosen] :
-            seg_next[walk_seg_q[chosen]];
-      end
+      col_seg[c] = (mode == MODE_UNDO) ? back_col[chosen][c] : fwd_col[chosen][c];
     end
   end
 
@@ -438,7 +454,7 @@ module sf_rob_walk
           free_valid[1]  = (last != s) && (last != tail_seg[chosen]);
           free_seg[1]    = last;
         end else if (q >= span_t'(SEG_ENTRIES)) begin
-          walk_seg_n[chosen] = seg_next[s];
+          walk_seg_n[chosen] = fwd_next[chosen];
           walk_off_n[chosen] = offs_t'(q - span_t'(SEG_ENTRIES));
           free_valid[0]      = s != tail_seg[chosen];
           free_seg[0]        = s;
@@ -451,7 +467,7 @@ module sf_rob_walk
         if (r >= span_t'(SEG_ENTRIES)) begin
           back_off_d[chosen] = offs_t'(r - span_t'(SEG_ENTRIES));
         end else begin
-          back_seg_d[chosen] = seg_prev[back_seg_q[chosen]];
+          back_seg_d[chosen] = back_prev[chosen];
           back_off_d[chosen] = offs_t'(r);
         end
       end
