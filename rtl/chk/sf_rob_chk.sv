@@ -416,7 +416,8 @@ module sf_rob_chk
     end
     for (int i = 0; i < WIDTH; i++) begin
       if (rt_clr_valid[i]) hit_retire[rt_clr_rob[i]] = 1'b1;
-      if (ds_valid[i]) hit_write[ds_rob[i]] = 1'b1;
+      // the banks write a dispatch group a cycle after dispatch
+      if (ds_valid_q[i]) hit_write[ds_rob_q[i]] = 1'b1;
       if (wk_clr_valid[i]) begin
         hit_walk[wk_clr_rob[i]] = 1'b1;
         if (seg_owner[wk_clr_rob[i]>>OFF_W] != wk_chosen) walk_foreign = 1'b1;

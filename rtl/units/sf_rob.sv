@@ -315,6 +315,20 @@ module sf_rob
   // ---------------------------------------------------------------------------
   // Retire
   // ---------------------------------------------------------------------------
+  // The banks write a dispatch group a cycle late, so retire sees the tail of
+  // the cycle before. A kill or an init moves the tail back at once.
+  seq_t [NUM_THREADS-1:0] written_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_seq_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        written_seq_q[t] <= (kill_valid[t] || ctl.init[t]) ? tail_seq_d[t] : tail_seq[t];
+      end
+    end
+  end
+
   sf_rob_retire u_retire (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -335,7 +349,7 @@ module sf_rob
       .has_seg       (has_seg),
       .head_seg      (head_seg),
       .head_off      (head_off),
-      .tail_seq      (tail_seq),
+      .tail_seq      (written_seq_q),
       .kill_valid    (kill_valid),
       .kill_seq      (kill_seq),
       .block         (block),

@@ -25,6 +25,7 @@ module sf_rob_bank
     input logic      [WIDTH-1:0] ds_two_halves,
     input brtag_t    [WIDTH-1:0] ds_br_tag,
     input logic      [WIDTH-1:0] ds_serial,
+    input logic      [WIDTH-1:0] ds_credit,
     input logic      [WIDTH-1:0] ds_killed,
     input logic      [WIDTH-1:0] ds_undo,
 
@@ -184,6 +185,7 @@ module sf_rob_bank
   vec_t written_pend;
   vec_t written_undo;
   vec_t written_done;
+  vec_t written_credit;
 
   always_comb begin
     retired      = '0;
@@ -193,6 +195,7 @@ module sf_rob_bank
     written_pend = '0;
     written_undo = '0;
     written_done = '0;
+    written_credit = '0;
     for (int i = 0; i < WIDTH; i++) begin
       rt_hit[i] = pick(rt_clr_valid[i], rt_clr_rob[i], seg);
       wk_hit[i] = pick(wk_clr_valid[i], wk_clr_rob[i], seg);
@@ -204,6 +207,7 @@ module sf_rob_bank
       if (ds_killed[i]) written_pend = written_pend | ds_hit[i];
       if (ds_undo[i]) written_undo = written_undo | ds_hit[i];
       if (ds_done[i]) written_done = written_done | ds_hit[i];
+      if (ds_credit[i]) written_credit = written_credit | ds_hit[i];
     end
   end
 
@@ -222,7 +226,7 @@ module sf_rob_bank
       credit_q     <= '0;
     end else begin
       live_q <= (live_q & ~killed & ~retired & ~written) | written_live;
-      credit_q <= (credit_q & ~retired & ~walked & ~written) | written_live;
+      credit_q <= (credit_q & ~retired & ~walked & ~written) | written_credit;
       pend_q <= ((pend_q | killed) & ~walked & ~written) | written_pend;
       undo_q <= ((undo_q | killed) & ~walked & ~written & ~{SEG_ENTRIES{undo_drop}}) | written_undo;
       done_q <= ((done_q | (live_q & complete)) & ~written) | written_done;

@@ -142,6 +142,128 @@ module sf_rob_entries
   end
 
   // ---------------------------------------------------------------------------
+  // Dispatch group held for the bank writes
+  // ---------------------------------------------------------------------------
+  // The banks write the group a cycle after dispatch. Each group of
+  // GROUP_BANKS banks has its own copy, loaded only by the lanes that write
+  // into it, so that no dispatch pin or held flop drives every entry. The
+  // different load enables also keep synthesis from merging the copies.
+  localparam int GROUP_BANKS = 4;
+  localparam int GROUPS      = (ROB_SEGS + GROUP_BANKS - 1) / GROUP_BANKS;
+
+  typedef struct packed {
+    rob_id_t   rob;
+    seq_t      seq;
+    op_class_e cls;
+    areg_t     adst;
+    ptag_t     pdst;
+    preg_t     pold;
+    logic      alloc;
+    logic      done;
+    logic      two_halves;
+    brtag_t    br_tag;
+    logic      serial;
+  } held_t;
+
+  logic  [ GROUPS-1:0][WIDTH-1:0] group_valid_q;
+  held_t [ GROUPS-1:0][WIDTH-1:0] group_word_q;
+  logic  [  WIDTH-1:0]            held_valid_q;
+  tid_t  [  WIDTH-1:0]            held_tid_q;
+  seq_t  [  WIDTH-1:0]            held_seq_q;
+  logic  [  WIDTH-1:0]            held_killed_q;
+  logic  [  WIDTH-1:0]            held_undo_q;
+  logic  [  WIDTH-1:0]            held_killed;
+  logic  [  WIDTH-1:0]            held_undo;
+  logic  [GROUPS-1:0][WIDTH-1:0]  group_load;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        group_load[g][i] = ds_valid[i] && (int'(ds_rob[i][ROB_ID_W-1:OFF_W]) / GROUP_BANKS == g);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_valid_q <= '0;
+      held_valid_q  <= '0;
+    end else begin
+      group_valid_q <= group_load;
+      held_valid_q  <= ds_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        if (group_load[g][i]) begin
+          group_word_q[g][i] <= '{
+              rob: ds_rob[i],
+              seq: ds_seq[i],
+              cls: ds_cls[i],
+              adst: ds_adst[i],
+              pdst: ds_pdst[i],
+              pold: ds_pold[i],
+              alloc: ds_alloc[i],
+              done: ds_done[i],
+              two_halves: ds_two_halves[i],
+              br_tag: ds_br_tag[i],
+              serial: ds_serial[i]
+          };
+        end
+      end
+    end
+    held_tid_q    <= ds_tid;
+    held_seq_q    <= ds_seq;
+    held_killed_q <= ds_killed;
+    held_undo_q   <= ds_undo;
+  end
+
+  rob_id_t   [GROUPS-1:0][WIDTH-1:0] group_rob;
+  seq_t      [GROUPS-1:0][WIDTH-1:0] group_seq;
+  op_class_e [GROUPS-1:0][WIDTH-1:0] group_cls;
+  areg_t     [GROUPS-1:0][WIDTH-1:0] group_adst;
+  ptag_t     [GROUPS-1:0][WIDTH-1:0] group_pdst;
+  preg_t     [GROUPS-1:0][WIDTH-1:0] group_pold;
+  logic      [GROUPS-1:0][WIDTH-1:0] group_alloc;
+  logic      [GROUPS-1:0][WIDTH-1:0] group_done;
+  logic      [GROUPS-1:0][WIDTH-1:0] group_two_halves;
+  brtag_t    [GROUPS-1:0][WIDTH-1:0] group_br_tag;
+  logic      [GROUPS-1:0][WIDTH-1:0] group_serial;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        group_rob[g][i]        = group_word_q[g][i].rob;
+        group_seq[g][i]        = group_word_q[g][i].seq;
+        group_cls[g][i]        = group_word_q[g][i].cls;
+        group_adst[g][i]       = group_word_q[g][i].adst;
+        group_pdst[g][i]       = group_word_q[g][i].pdst;
+        group_pold[g][i]       = group_word_q[g][i].pold;
+        group_alloc[g][i]      = group_word_q[g][i].alloc;
+        group_done[g][i]       = group_word_q[g][i].done;
+        group_two_halves[g][i] = group_word_q[g][i].two_halves;
+        group_br_tag[g][i]     = group_word_q[g][i].br_tag;
+        group_serial[g][i]     = group_word_q[g][i].serial;
+      end
+    end
+  end
+
+  // A kill in the write cycle also reaches the held ops. They are written
+  // killed and keep their credit, which the walker gives back as for any
+  // entry killed live.
+  always_comb begin
+    for (int i = 0; i < WIDTH; i++) begin
+      logic late;
+      late = held_valid_q[i] && kill_valid[held_tid_q[i]] &&
+          seq_at_or_after(held_seq_q[i], kill_seq[held_tid_q[i]]);
+      held_killed[i] = held_killed_q[i] || late;
+      held_undo[i]   = (held_undo_q[i] || late) && !restored[held_tid_q[i]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Segment banks
   // ---------------------------------------------------------------------------
   // Each segment is its own instance of one module, so that synthesis maps
@@ -171,20 +293,21 @@ module sf_rob_entries
         .rst_n            (rst_n),
         .seg              (seg_t'(s)),
         .owner            (seg_owner[s]),
-        .ds_valid         (ds_valid),
-        .ds_rob           (ds_rob),
-        .ds_seq           (ds_seq),
-        .ds_cls           (ds_cls),
-        .ds_adst          (ds_adst),
-        .ds_pdst          (ds_pdst),
-        .ds_pold          (ds_pold),
-        .ds_alloc         (ds_alloc),
-        .ds_done          (ds_done),
-        .ds_two_halves    (ds_two_halves),
-        .ds_br_tag        (ds_br_tag),
-        .ds_serial        (ds_serial),
-        .ds_killed        (ds_killed),
-        .ds_undo          (ds_undo),
+        .ds_valid         (group_valid_q[s/GROUP_BANKS]),
+        .ds_rob           (group_rob[s/GROUP_BANKS]),
+        .ds_seq           (group_seq[s/GROUP_BANKS]),
+        .ds_cls           (group_cls[s/GROUP_BANKS]),
+        .ds_adst          (group_adst[s/GROUP_BANKS]),
+        .ds_pdst          (group_pdst[s/GROUP_BANKS]),
+        .ds_pold          (group_pold[s/GROUP_BANKS]),
+        .ds_alloc         (group_alloc[s/GROUP_BANKS]),
+        .ds_done          (group_done[s/GROUP_BANKS]),
+        .ds_two_halves    (group_two_halves[s/GROUP_BANKS]),
+        .ds_br_tag        (group_br_tag[s/GROUP_BANKS]),
+        .ds_serial        (group_serial[s/GROUP_BANKS]),
+        .ds_credit        (~held_killed_q),
+        .ds_killed        (held_killed),
+        .ds_undo          (held_undo),
         .kill_valid       (kill_valid),
         .kill_seq         (kill_seq),
         .restored         (restored),

@@ -141,9 +141,18 @@ module sf_rob_walk
   mode_e                      mode;
   tid_t                       chosen;
 
+  // A thread is not walked in its kill cycle nor in the cycle after it,
+  // because the ops dispatched in the kill cycle reach the banks only then.
+  logic [NUM_THREADS-1:0] kill_after_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) kill_after_q <= '0;
+    else kill_after_q <= kill_valid;
+  end
+
   always_comb begin
-    want_undo    = back_q & ~restore_pend & ~kill_valid;
-    want_forward = walk_q & ~back_q & ~kill_valid;
+    want_undo    = back_q & ~restore_pend & ~kill_valid & ~kill_after_q;
+    want_forward = walk_q & ~back_q & ~kill_valid & ~kill_after_q;
     want_offline = release_q & ~offline_done_q & idle;
     if (want_offline != '0 && turn_q == '0) begin
       want = want_offline;
