@@ -81,6 +81,7 @@ module sf_rob_retire
   tid_t    [      WIDTH-1:0]           rt2_tid_q;
   rob_id_t [      WIDTH-1:0]           rt2_rob_q;
   seq_t    [      WIDTH-1:0]           rt2_seq_q;
+  logic    [      WIDTH-1:0]           rt2_lane_q;
   count_t                              rt2_count_q;
   logic    [      WIDTH-1:0]           rt_valid_q;
   retire_t [      WIDTH-1:0]           rt_q;
@@ -93,7 +94,7 @@ module sf_rob_retire
   // offset. Each offset column is read across the segments once, from the
   // head segment or the one after it, and every slot picks its column.
   localparam int FLAG_W = 4;
-  localparam int KIND_W = 2;
+  localparam int KIND_W = 3;
   localparam int HEAD_W = CAUSE_W + BRTAG_W;
   localparam int COL_W  = FLAG_W + KIND_W + HEAD_W;
 
@@ -120,13 +121,20 @@ module sf_rob_retire
     end
   end
 
+  // An op needs a release lane when it frees a register or decrements an
+  // occupancy count.
+  function automatic logic uses_lane(logic alloc, areg_t dst, preg_t pold);
+    return alloc || (dst.valid && (dst.fp || dst.idx != '0) && pold != '0);
+  endfunction
+
   always_comb begin
     for (int s = 0; s < ROB_SEGS; s++) begin
       for (int c = 0; c < SEG_ENTRIES; c++) begin
         rob_id_t e;
         e = {seg_t'(s), OFF_W'(c)};
         col_data[c][s] = {ent_done[e], ent_exc[e], ent_serial[e], ent_mispredict[e],
-                          ent_load[e], ent_store[e], ent_cause[e], ent_br_tag[e]};
+                          ent_load[e], ent_store[e], uses_lane(ent_alloc[e], ent_adst[e], ent_pold[e]),
+                          ent_cause[e], ent_br_tag[e]};
       end
     end
   end
@@ -199,36 +207,59 @@ module sf_rob_retire
   // ---------------------------------------------------------------------------
   // RT1 slot fill from the rotating thread
   // ---------------------------------------------------------------------------
-  count_t [NUM_THREADS-1:0] base;
-  logic    [      WIDTH-1:0] pick_valid;
-  tid_t    [      WIDTH-1:0] pick_tid;
-  rob_id_t [      WIDTH-1:0] pick_rob;
-  seq_t    [      WIDTH-1:0] pick_seq;
-  count_t                    pick_count;
+  // In the walker's turn at most WIDTH-2 picks may take a release lane. Ops
+  // that need no lane are not held back by it.
+  count_t  [NUM_THREADS-1:0]          base;
+  count_t  [NUM_THREADS-1:0][WIDTH:0] lanes_before;
+  logic    [      WIDTH-1:0]          pick_valid;
+  logic    [      WIDTH-1:0]          pick_lane;
+  tid_t    [      WIDTH-1:0]          pick_tid;
+  rob_id_t [      WIDTH-1:0]          pick_rob;
+  seq_t    [      WIDTH-1:0]          pick_seq;
+  count_t                             pick_lanes;
 
   always_comb begin
-    count_t                   cap;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      lanes_before[t][0] = '0;
+      for (int j = 0; j < WIDTH; j++) begin
+        lanes_before[t][j+1] = lanes_before[t][j] + count_t'(kinds[t][j][0]);
+      end
+    end
+  end
+
+  always_comb begin
+    count_t                   lane_cap;
     count_t                   used;
+    count_t                   used_lanes;
     count_t [NUM_THREADS-1:0] order_take;
     count_t [NUM_THREADS-1:0] order_base;
-    cap  = lane_reserve ? count_t'(WIDTH - 2) : count_t'(WIDTH);
-    used = '0;
+    lane_cap   = lane_reserve ? count_t'(WIDTH - 2) : count_t'(WIDTH);
+    used       = '0;
+    used_lanes = '0;
     for (int k = 0; k < NUM_THREADS; k++) begin
-      count_t avail;
-      count_t room;
-      avail         = ready[rotate_q+tid_t'(k)];
-      room          = cap - used;
-      order_take[k] = (avail < room) ? avail : room;
+      tid_t   t;
+      count_t take;
+      t    = rotate_q + tid_t'(k);
+      take = '0;
+      for (int j = 1; j <= WIDTH; j++) begin
+        if (count_t'(j) <= ready[t] && used + count_t'(j) <= count_t'(WIDTH) &&
+            used_lanes + lanes_before[t][j] <= lane_cap) begin
+          take = count_t'(j);
+        end
+      end
+      order_take[k] = take;
       order_base[k] = used;
-      used          = used + order_take[k];
+      used          = used + take;
+      used_lanes    = used_lanes + lanes_before[t][take];
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       rt_take[t] = order_take[tid_t'(t)-rotate_q];
       base[t]    = order_base[tid_t'(t)-rotate_q];
     end
-    pick_count = used;
+    pick_lanes = used_lanes;
 
     pick_valid = '0;
+    pick_lane  = '0;
     pick_tid   = '0;
     pick_rob   = '0;
     pick_seq   = '0;
@@ -236,6 +267,7 @@ module sf_rob_retire
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (count_t'(s) >= base[t] && count_t'(s) < base[t] + rt_take[t]) begin
           pick_valid[s] = 1'b1;
+          pick_lane[s]  = kinds[t][SLOT_W'(count_t'(s)-base[t])][0];
           pick_tid[s]   = tid_t'(t);
           pick_rob[s]   = window[t][SLOT_W'(count_t'(s)-base[t])];
           pick_seq[s]   = next_seq_q[t] + seq_t'(SLOT_W'(count_t'(s) - base[t]));
@@ -259,7 +291,7 @@ module sf_rob_retire
       ld_free[t] = '0;
       st_free[t] = '0;
       for (int j = 0; j < WIDTH; j++) begin
-        {load, store} = kinds[t][j];
+        {load, store} = kinds[t][j][2:1];
         taken         = count_t'(j) < rt_take[t];
         ld_free[t]    = ld_free[t] + count_t'(taken && load);
         st_free[t]    = st_free[t] + count_t'(taken && store && !load);
@@ -272,12 +304,14 @@ module sf_rob_retire
       next_seq_q  <= '0;
       rotate_q    <= '0;
       rt2_valid_q <= '0;
+      rt2_lane_q  <= '0;
       rt2_count_q <= '0;
     end else begin
       next_seq_q  <= next_seq_d;
       rotate_q    <= rotate_q + 1'b1;
       rt2_valid_q <= pick_valid;
-      rt2_count_q <= pick_count;
+      rt2_lane_q  <= pick_lane;
+      rt2_count_q <= pick_lanes;
     end
   end
 
@@ -342,6 +376,12 @@ module sf_rob_retire
     );
   end
 
+  logic  [WIDTH-1:0] slot_rel_valid;
+  ptag_t [WIDTH-1:0] slot_rel_tag;
+  logic  [WIDTH-1:0] slot_occ_valid;
+  tid_t  [WIDTH-1:0] slot_occ_tid;
+  logic  [WIDTH-1:0] slot_occ_fp;
+
   always_comb begin
     report_count = '0;
     rt2_busy     = '0;
@@ -358,11 +398,11 @@ module sf_rob_retire
       cw_areg[s] = dst;
       cw_preg[s] = word.pdst;
 
-      rel_valid[s] = rt2_valid_q[s] && maps && (word.pold != '0);
-      rel_tag[s] = '{fp: dst.fp, preg: word.pold};
-      occ_valid[s] = rt2_valid_q[s] && word.alloc;
-      occ_tid[s] = rt2_tid_q[s];
-      occ_fp[s] = dst.fp;
+      slot_rel_valid[s] = rt2_valid_q[s] && maps && (word.pold != '0);
+      slot_rel_tag[s] = '{fp: dst.fp, preg: word.pold};
+      slot_occ_valid[s] = rt2_valid_q[s] && word.alloc;
+      slot_occ_tid[s] = rt2_tid_q[s];
+      slot_occ_fp[s] = dst.fp;
 
       report_valid[s] = rt2_valid_q[s];
       report[s] = '{
@@ -378,6 +418,29 @@ module sf_rob_retire
       if (rt2_valid_q[s]) begin
         report_count[rt2_tid_q[s]] = report_count[rt2_tid_q[s]] + 1'b1;
         rt2_busy[rt2_tid_q[s]]     = 1'b1;
+      end
+    end
+  end
+
+  // Slots that use a release lane are packed onto the low lanes, in slot
+  // order, which leaves the lanes from rt2_count up to the walker. The lane
+  // flags come from RT1 registers, so the packing waits for no entry read.
+  always_comb begin
+    rel_valid = '0;
+    rel_tag   = '0;
+    occ_valid = '0;
+    occ_tid   = '0;
+    occ_fp    = '0;
+    for (int s = 0; s < WIDTH; s++) begin
+      count_t lane;
+      lane = '0;
+      for (int k = 0; k < s; k++) lane = lane + count_t'(rt2_lane_q[k]);
+      if (rt2_lane_q[s]) begin
+        rel_valid[SLOT_W'(lane)] = slot_rel_valid[s];
+        rel_tag[SLOT_W'(lane)]   = slot_rel_tag[s];
+        occ_valid[SLOT_W'(lane)] = slot_occ_valid[s];
+        occ_tid[SLOT_W'(lane)]   = slot_occ_tid[s];
+        occ_fp[SLOT_W'(lane)]    = slot_occ_fp[s];
       end
     end
   end
