@@ -522,8 +522,9 @@ committed, and a retired store may be committed by the load-store queue. A
 retire report never holds an op at or after a kill point of the same cycle,
 and never holds an op younger than a mispredicted branch of its thread.
 Retire fills all ``W`` lanes when that many ops are ready, except that in
-one cycle of every four it can stop at ``W-2`` while the walker needs release
-lanes (Safi-SMT Engine Microarchitecture, section 2.12).
+one cycle of every four, while the walker needs release lanes, at most
+``W-2`` of the ops it retires may release a register or decrement an
+occupancy count (Safi-SMT Engine Microarchitecture, section 2.12).
 
 5.11 Trap Report
 ----------------

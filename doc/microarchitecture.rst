@@ -445,14 +445,20 @@ offline release goes first in one cycle of every four whatever else is
 pending, so mispredictions on other threads cannot hold an offline change
 past its bound.
 
-Retire and the walker share the release lanes, and the walker takes the
-lanes above the last one that retire fills. Retire uses its full width in
-every cycle but the offline turn. In that cycle it leaves two lanes free if
-an offline release is pending or the walker was refused a lane since the
-previous turn. A thread that no walk or release names can therefore lose at
+Retire and the walker share the release lanes of ``sf_release_if``. An op
+needs a release lane when it releases an old register or decrements an
+occupancy count (``occ_valid``), and an entry records this at dispatch. RT2
+packs the retiring ops that need a lane onto the low release lanes, in the
+order of their retire lanes, and the walker takes the lanes above them. A
+release lane therefore does not name the retire lane of its op, and the
+registers released in a cycle form a set. Retire uses its full width in
+every cycle but the offline turn. In that cycle at most two fewer picks than
+the width may need a lane if an offline release is pending or the walker
+was refused a lane since the previous turn, and picks that need no lane are
+not limited. A thread that no walk or release names can therefore lose at
 most two retire lanes in one cycle of every four, which is one twelfth of the
 retire width on the main build and one eighth on the edge build, and only
-while the walker is short of lanes. A walker refused a lane finds two lanes
+while the walker is short of lanes and its ops need them. A walker refused a lane finds two lanes
 free at most five cycles later, and a release of the 63 committed entries
 that can hold a register takes at most 33 turns (132 cycles). The bound
 checker asserts the free lanes of the offline turn, the five-cycle wait and
@@ -534,16 +540,35 @@ one cycle after the pick. A retired entry therefore stays live for one more
 cycle, which is safe because retire stops short of every op that a kill of
 the next cycle can reach.
 
+The banks write a dispatch group one cycle after its DS cycle. The group is
+held in one copy per four banks (ten copies on the main build, six on the
+edge build), and a copy loads only the lanes that write into its banks, so
+no dispatch pin and no held flop drives every entry. A kill in the write
+cycle reaches the held ops through a compare of their sequence numbers, and
+they are written as killed. They keep the load or store credit that dispatch
+counted, and the walker gives it back as it does for an entry killed live.
+No entry is read in its write cycle. RT1 takes the tail of each thread as it
+was one cycle earlier (a kill or an init moves it back at once), and the
+walker serves no thread in its kill cycle or in the cycle after it, when the
+ops dispatched in the kill cycle reach the banks. Completions reach the banks
+from the pin registers, so a writeback, load response or branch resolution
+can name an op from the cycle after its DS cycle.
+
 The load and store counts of a thread move once per cycle by the number of
 their increments less the number of their decrements, so no lane of the
-update waits for the lane before it. The RT1 column reads also carry the load
-and store bits of each window slot, so the credits of retired ops are counted
-per thread over the slots that it takes, in the pick cycle. The
-credits of walked entries are counted in the cycle that the walker clears
-them. A count therefore falls in the same cycle as it would if the entries
-were cleared at the pick. Counting the credits later would hold a load or
-store at dispatch for a cycle whenever the credit check binds, which it often
-does on the edge build.
+update waits for the lane before it. Dispatch adds its loads and stores in
+the DS cycle. The RT1 column reads carry the load and store bits of each
+window slot, so the credits of retired ops are counted per thread over the
+slots that it takes. Those credits and the credits of walked entries are
+summed into registers and subtracted one cycle after the pick or the walker
+clear. A count is therefore one high for each freed credit in that cycle,
+which errs on the safe side, and neither the RT1 pick nor the walker reaches
+the count adders.
+
+Each walker window, its reach and its column selects are formed for every
+thread from registers, beside the choice of the thread, which then selects
+among them. The kill and the thread choice are therefore not in front of the
+list reads that place the window.
 
 The walker takes the offline release request from a register, so a release
 starts one cycle after ``release_req`` rises. This is safe because a

@@ -81,7 +81,6 @@ module sf_rob_retire
   tid_t    [      WIDTH-1:0]           rt2_tid_q;
   rob_id_t [      WIDTH-1:0]           rt2_rob_q;
   seq_t    [      WIDTH-1:0]           rt2_seq_q;
-  logic    [      WIDTH-1:0]           rt2_lane_q;
   count_t                              rt2_count_q;
   logic    [      WIDTH-1:0]           rt_valid_q;
   retire_t [      WIDTH-1:0]           rt_q;
@@ -212,7 +211,6 @@ module sf_rob_retire
   count_t  [NUM_THREADS-1:0]          base;
   count_t  [NUM_THREADS-1:0][WIDTH:0] lanes_before;
   logic    [      WIDTH-1:0]          pick_valid;
-  logic    [      WIDTH-1:0]          pick_lane;
   tid_t    [      WIDTH-1:0]          pick_tid;
   rob_id_t [      WIDTH-1:0]          pick_rob;
   seq_t    [      WIDTH-1:0]          pick_seq;
@@ -259,7 +257,6 @@ module sf_rob_retire
     pick_lanes = used_lanes;
 
     pick_valid = '0;
-    pick_lane  = '0;
     pick_tid   = '0;
     pick_rob   = '0;
     pick_seq   = '0;
@@ -267,7 +264,6 @@ module sf_rob_retire
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (count_t'(s) >= base[t] && count_t'(s) < base[t] + rt_take[t]) begin
           pick_valid[s] = 1'b1;
-          pick_lane[s]  = kinds[t][SLOT_W'(count_t'(s)-base[t])][0];
           pick_tid[s]   = tid_t'(t);
           pick_rob[s]   = window[t][SLOT_W'(count_t'(s)-base[t])];
           pick_seq[s]   = next_seq_q[t] + seq_t'(SLOT_W'(count_t'(s) - base[t]));
@@ -304,13 +300,11 @@ module sf_rob_retire
       next_seq_q  <= '0;
       rotate_q    <= '0;
       rt2_valid_q <= '0;
-      rt2_lane_q  <= '0;
       rt2_count_q <= '0;
     end else begin
       next_seq_q  <= next_seq_d;
       rotate_q    <= rotate_q + 1'b1;
       rt2_valid_q <= pick_valid;
-      rt2_lane_q  <= pick_lane;
       rt2_count_q <= pick_lanes;
     end
   end
@@ -423,8 +417,7 @@ module sf_rob_retire
   end
 
   // Slots that use a release lane are packed onto the low lanes, in slot
-  // order, which leaves the lanes from rt2_count up to the walker. The lane
-  // flags come from RT1 registers, so the packing waits for no entry read.
+  // order, which leaves the lanes from rt2_count up to the walker.
   always_comb begin
     rel_valid = '0;
     rel_tag   = '0;
@@ -434,8 +427,8 @@ module sf_rob_retire
     for (int s = 0; s < WIDTH; s++) begin
       count_t lane;
       lane = '0;
-      for (int k = 0; k < s; k++) lane = lane + count_t'(rt2_lane_q[k]);
-      if (rt2_lane_q[s]) begin
+      for (int k = 0; k < s; k++) lane = lane + count_t'(slot_rel_valid[k] || slot_occ_valid[k]);
+      if (slot_rel_valid[s] || slot_occ_valid[s]) begin
         rel_valid[SLOT_W'(lane)] = slot_rel_valid[s];
         rel_tag[SLOT_W'(lane)]   = slot_rel_tag[s];
         occ_valid[SLOT_W'(lane)] = slot_occ_valid[s];
