@@ -225,36 +225,56 @@ module sf_rob_retire
     end
   end
 
+  // The fill keeps the slots and lanes used so far as a one-hot state. The
+  // take of every state is formed beside the threads ahead in the rotation,
+  // so each thread adds only an AND-OR over the states to the chain.
+  localparam int STATES = (WIDTH + 1) * (WIDTH + 1);
+
+  typedef logic [STATES-1:0] fill_t;
+
+  count_t [NUM_THREADS-1:0] order_take;
+  count_t [NUM_THREADS-1:0] order_base;
+
   always_comb begin
-    count_t                   lane_cap;
-    count_t                   used;
-    count_t                   used_lanes;
-    count_t [NUM_THREADS-1:0] order_take;
-    count_t [NUM_THREADS-1:0] order_base;
+    count_t lane_cap;
+    fill_t  state;
+    fill_t  next;
     lane_cap   = lane_reserve ? count_t'(WIDTH - 2) : count_t'(WIDTH);
-    used       = '0;
-    used_lanes = '0;
+    state      = fill_t'(1);
+    pick_lanes = '0;
     for (int k = 0; k < NUM_THREADS; k++) begin
-      tid_t   t;
-      count_t take;
-      t    = rotate_q + tid_t'(k);
-      take = '0;
-      for (int j = 1; j <= WIDTH; j++) begin
-        if (count_t'(j) <= ready[t] && used + count_t'(j) <= count_t'(WIDTH) &&
-            used_lanes + lanes_before[t][j] <= lane_cap) begin
-          take = count_t'(j);
+      tid_t t;
+      t             = rotate_q + tid_t'(k);
+      next          = '0;
+      order_take[k] = '0;
+      order_base[k] = '0;
+      for (int u = 0; u <= WIDTH; u++) begin
+        for (int l = 0; l <= u; l++) begin
+          count_t take;
+          take = '0;
+          for (int j = 1; j <= WIDTH - u; j++) begin
+            if (count_t'(j) <= ready[t] && count_t'(l) + lanes_before[t][j] <= lane_cap) begin
+              take = count_t'(j);
+            end
+          end
+          if (state[u*(WIDTH+1)+l]) begin
+            next[(u+int'(take))*(WIDTH+1)+l+int'(lanes_before[t][take])] = 1'b1;
+            order_take[k] = order_take[k] | take;
+            order_base[k] = order_base[k] | count_t'(u);
+          end
         end
       end
-      order_take[k] = take;
-      order_base[k] = used;
-      used          = used + take;
-      used_lanes    = used_lanes + lanes_before[t][take];
+      state = next;
+    end
+    for (int u = 0; u <= WIDTH; u++) begin
+      for (int l = 0; l <= u; l++) begin
+        if (state[u*(WIDTH+1)+l]) pick_lanes = pick_lanes | count_t'(l);
+      end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       rt_take[t] = order_take[tid_t'(t)-rotate_q];
       base[t]    = order_base[tid_t'(t)-rotate_q];
     end
-    pick_lanes = used_lanes;
 
     pick_valid = '0;
     pick_tid   = '0;
