@@ -173,8 +173,8 @@ module sf_rob_retire
       logic   stop;
       count_t run;
 
-      // The kill point and the block act on each slot from registers, off
-      // the path through the flags.
+      // The kill point acts on each slot from registers, off the path
+      // through the flags.
       in_flight = tail_seq[t] - next_seq_q[t];
       to_kill   = kill_seq[t] - next_seq_q[t];
       stop      = 1'b0;
@@ -187,15 +187,16 @@ module sf_rob_retire
         logic open;
         logic ok;
         {done, exc, serial, mispredict} = flags[t][j];
-        open = has_seg[t] && (in_flight > seq_t'(j)) && !block[t] &&
-            !(kill_valid[t] && to_kill <= seq_t'(j));
+        open = has_seg[t] && (in_flight > seq_t'(j)) && !(kill_valid[t] && to_kill <= seq_t'(j));
         ok = open && done && !exc && !(serial && j != 0);
         if (!ok) stop = 1'b1;
         if (!stop) run = run + 1'b1;
         // Ops behind a mispredicted branch are about to be killed.
         if (ok && mispredict) stop = 1'b1;
       end
-      ready[t]                        = run;
+      // The block comes from pins through recovery, so it clears the run
+      // after the chain rather than every slot in it.
+      ready[t]                        = block[t] ? '0 : run;
 
       head_valid[t]                   = has_seg[t] && (in_flight != '0);
       head_exc[t]                     = head_valid[t] && flags[t][0][2];

@@ -176,6 +176,28 @@ module sf_rob_walk
     end
   end
 
+  // One-hot choice for the column selects only. It keeps their fanout off
+  // the nets of the binary choice, which reach every other part of the
+  // walker.
+  logic [NUM_THREADS-1:0] pick_forward;
+  logic [NUM_THREADS-1:0] pick_back;
+
+  always_comb begin
+    logic seen;
+    seen         = 1'b0;
+    pick_forward = '0;
+    pick_back    = '0;
+    for (int k = 0; k < NUM_THREADS; k++) begin
+      tid_t t;
+      t = rotate_q + tid_t'(k);
+      if (want[t] && !seen) begin
+        pick_forward[t] = mode != MODE_UNDO;
+        pick_back[t]    = mode == MODE_UNDO;
+      end
+      seen = seen || want[t];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Window of every thread
   // ---------------------------------------------------------------------------
@@ -295,7 +317,11 @@ module sf_rob_walk
 
   always_comb begin
     for (int c = 0; c < SEG_ENTRIES; c++) begin
-      col_seg[c] = (mode == MODE_UNDO) ? back_col[chosen][c] : fwd_col[chosen][c];
+      col_seg[c] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (pick_forward[t]) col_seg[c] = col_seg[c] | fwd_col[t][c];
+        if (pick_back[t]) col_seg[c] = col_seg[c] | back_col[t][c];
+      end
     end
   end
 
@@ -336,10 +362,21 @@ module sf_rob_walk
     end
   end
 
+  // Committed entries under every thread's offline window
+  preg_t [NUM_THREADS-1:0][WIDTH-1:0] off_tag;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < WIDTH; j++) begin
+        off_tag[t][j] = cm_map[t][MAP_W'(offline_idx_q[t]+map_pos_t'(j))];
+      end
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < WIDTH; j++) begin
       if (mode == MODE_OFFLINE) begin
-        need[j] = cm_map[chosen][MAP_W'(map_base+map_pos_t'(j))] != '0;
+        need[j] = off_tag[chosen][j] != '0;
       end else begin
         need[j] = spot_word[j].pend && writes_map(spot_word[j].adst) &&
             spot_word[j].pdst.preg != '0;
@@ -393,7 +430,7 @@ module sf_rob_walk
           cm_clr_idx[j]   = MAP_W'(map_base + map_pos_t'(j));
           if (need[j]) begin
             rel_valid[lane] = 1'b1;
-            rel_tag[lane]   = '{fp: cm_clr_idx[j][MAP_W-1], preg: cm_map[chosen][cm_clr_idx[j]]};
+            rel_tag[lane]   = '{fp: cm_clr_idx[j][MAP_W-1], preg: off_tag[chosen][j]};
           end
         end else begin
           clr_valid[j] = 1'b1;
