@@ -570,6 +570,39 @@ thread from registers, beside the choice of the thread, which then selects
 among them. The kill and the thread choice are therefore not in front of the
 list reads that place the window.
 
+The changes that let ``sf_rob`` reach 400 MHz move some of its events by a
+cycle. The table below gives the cost of each in cycles. None of them moves
+a refill, a completion or a branch resolution relative to its kill or trap.
+
+==============================  ===============================================
+Change                          Cost
+==============================  ===============================================
+Registered credit frees         a freed load or store credit reaches the count
+                                one cycle later
+Held dispatch group             an op can retire from the second cycle after
+                                DS instead of the first, and a walk starts two
+                                cycles after its kill instead of one
+Walker windows of every thread  none
+Kill marking by compare         none (unchanged)
+Packed release lanes            none, and picks that need no release lane are
+                                no longer held back in the walker's turn
+==============================  ===============================================
+
+The rename rates of the main build before and after the changes are given
+below, from ``make test-top-main TOP_FILTER='^(int_rate|mt_rate|mt_rate_mix)$'``
+(ops renamed per cycle, over the measured window of the four-thread tests
+and over the whole run of ``int_rate``). The first column is
+revision 127b2a2, before the changes, and the second holds the registered
+frees, the held dispatch group and the packed release lanes together.
+
+=================  =======  =======
+Test               127b2a2  287fbb0
+=================  =======  =======
+``int_rate``       4.310    4.310
+``mt_rate``        4.808    4.804
+``mt_rate_mix``    4.778    4.781
+=================  =======  =======
+
 The walker takes the offline release request from a register, so a release
 starts one cycle after ``release_req`` rises. This is safe because a
 releasing thread holds its request until ``release_done`` answers it.
