@@ -202,6 +202,7 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_thread_sel``  ddb876b  189,282  11,636  605.4       89.8       578.0       690.5
 ``sf_rob``         4b53083  580,102  28,707  -630.7      -1,428.3   -79.5       -405.2
 ``sf_rob``         2b6bc76  586,975  28,693  -1,063.5    -1,553.2   -105.2      -389.3
+``sf_rob``         3856cda  620,498  32,587  -659.0      -296.1     -111.5      -31.2
 ``sf_thread_sel``  7724e97  153,226  11,636  478.7       97.5       623.8       724.4
 ``sf_thread_sel``  dcaaa31  153,382  11,644  445.1       88.7       487.4       684.1
 ``sf_iq``          49d9a28  459,997  23,343  403.8       237.1      374.3       257.2
@@ -248,6 +249,7 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_thread_sel``  ``make synth-thread_sel``             ddb876b  1,506 s    97 s
 ``sf_rob``         ``make synth-rob``                    4b53083  3,192 s    210 s
 ``sf_rob``         ``make synth-rob``                    2b6bc76  572 s      152 s
+``sf_rob``         ``make synth-rob``                    3856cda  1,823 s    557 s
 ``sf_thread_sel``  ``make synth-thread_sel``             7724e97  1,874 s    109 s
 ``sf_thread_sel``  ``make synth-thread_sel``             dcaaa31  1,669 s    387 s
 ``sf_iq``          ``make synth-iq``                     49d9a28  2,706 s    1,342 s
@@ -356,6 +358,27 @@ and ``reconf_rand_off_drain`` past their checks, so ``sf_rob`` stays at
 revision 2b6bc76. Its worst reg-to-out path then ran from the segment
 owners through the branch-entry read into ``recov_res_valid``, because each
 bank gated its branch select with ``br_cpl_valid`` (401 loads).
+
+Revisions f73f248 to 3856cda of ``sf_rob`` take the retire and walker
+credit frees into registers before the counts, form every thread's walker
+window beside the thread choice and write the dispatch group into the banks
+a cycle late, from ten held copies of four banks each (Safi-SMT Engine
+Microarchitecture, section 2.15). ``make synth-rob`` at 3856cda, with
+``SYN_TIME_LIMIT=4200`` at a load average of 30 to 35, gives 620,498 cells
+and misses by 659.0 ps. The input of 321 loads is gone, and no path reaches
+a count from the RT1 pick or the walker. The worst reg-to-reg path runs from
+the kill (``u_recov/kill_valid``) through the walker's thread choice, whose
+select fans out through a chain of twelve buffers (550 ps) to the column
+reads, and on through the processed prefix into the tail room register
+(``rob_ds.tail_room``), 64 cells deep. The worst in-to-reg path runs from
+``ctl_state`` through the interrupt block of recovery and the RT1 fill into
+a retire credit register (-296.1 ps). The worst reg-to-out path runs from
+the registered branch port (``br_cpl_rob``) through the entry read of a
+branch into ``recov_res_valid`` (-111.5 ps), and the in-to-out path from
+``rob_ds_valid`` to ``rob_ds_rob_id`` (-31.2 ps). The kill compare in each
+bank is on none of these worst paths, and the kill still marks entries by a
+sequence compare. The report of this run was overwritten by the next one,
+so its cells per submodule are not given.
 
 At revision adc27bd the worst path of ``sf_thread_sel`` starts at the
 allowance input (``allow_allow``), runs through the first and second slot
