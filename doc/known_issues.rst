@@ -44,17 +44,18 @@ groups the listed tests by cause.
        and the no-change run ``reconf_rand_control`` of the main build pass
        since the queue write was moved a cycle later, which changed the
        schedule under random traffic.
-   * - ``mt_retire_walk``, ``mt_retire_walk_edge``
+   * - ``make test-rob``
      - main, edge
-     - While another thread walks after a mispredict without a checkpoint,
-       retire leaves two lanes to the walker in one cycle of four, and a lane
-       that releases no register still counts against the walker. A fix that
-       gave such lanes back was built and then withdrawn, because it moved
-       ``mt_kill_mix``, ``mt_reserve_fill`` and ``reconf_offline_to_park``
-       past their checks. A second fix, which packed the releasing retire
-       lanes onto the low release lanes, failed the ROB unit test, which
-       expects each retire lane's release on its own lane, and was not
-       kept. The unit test's rule and the fix have not been reconciled.
+     - The ROB unit test checks each retiring op's release and count
+       decrement on its own retire lane and models RT1 with an op ready in
+       the cycle after its DS cycle. Retire now packs the lanes that release
+       or decrement onto the low release lanes and leaves the lanes above
+       them to the walker, and the banks write a dispatch group a cycle late,
+       so an op can retire one cycle later than the model expects (Safi-SMT
+       Engine Microarchitecture, sections 2.12 and 2.15). Every run of the
+       test stops at its error limit on these two differences, so the rest
+       of its checks do not run until the test checks the released
+       registers of a cycle as a set.
    * - ``reconf_pool_empty``
      - main
      - With thread 3 parked and the integer room moved from thread 0 to
