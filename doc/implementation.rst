@@ -203,6 +203,7 @@ Unit               Commit   Cells    Flops   Reg-to-reg  In-to-reg  Reg-to-out  
 ``sf_rob``         4b53083  580,102  28,707  -630.7      -1,428.3   -79.5       -405.2
 ``sf_rob``         2b6bc76  586,975  28,693  -1,063.5    -1,553.2   -105.2      -389.3
 ``sf_rob``         3856cda  620,498  32,587  -659.0      -296.1     -111.5      -31.2
+``sf_rob``         c0486c9  633,617  32,586  -681.6      -374.4     -141.4      -31.2
 ``sf_thread_sel``  7724e97  153,226  11,636  478.7       97.5       623.8       724.4
 ``sf_thread_sel``  dcaaa31  153,382  11,644  445.1       88.7       487.4       684.1
 ``sf_iq``          49d9a28  459,997  23,343  403.8       237.1      374.3       257.2
@@ -250,6 +251,7 @@ Unit               Target                                Commit   Synthesis  Tim
 ``sf_rob``         ``make synth-rob``                    4b53083  3,192 s    210 s
 ``sf_rob``         ``make synth-rob``                    2b6bc76  572 s      152 s
 ``sf_rob``         ``make synth-rob``                    3856cda  1,823 s    557 s
+``sf_rob``         ``make synth-rob``                    c0486c9  2,274 s    285 s
 ``sf_thread_sel``  ``make synth-thread_sel``             7724e97  1,874 s    109 s
 ``sf_thread_sel``  ``make synth-thread_sel``             dcaaa31  1,669 s    387 s
 ``sf_iq``          ``make synth-iq``                     49d9a28  2,706 s    1,342 s
@@ -379,6 +381,43 @@ branch into ``recov_res_valid`` (-111.5 ps), and the in-to-out path from
 bank is on none of these worst paths, and the kill still marks entries by a
 sequence compare. The report of this run was overwritten by the next one,
 so its cells per submodule are not given.
+
+Revisions fddd37f to c0486c9 pack the releasing retire lanes, fill the RT1
+slots through a one-hot state of slots and lanes used, select the walker
+columns by a one-hot choice, read every thread's offline window beside the
+choice and clear a blocked run after the RT1 chain. ``make synth-rob`` at
+c0486c9, with ``SYN_TIME_LIMIT=4200`` at a load average near 33, gives
+633,617 cells and misses by 681.6 ps. The walker path of 3856cda no longer
+leads. The worst reg-to-reg path now runs from the segment head
+(``u_segs/head_seg``) through the RT1 column reads, the completed prefix and
+the slot fill into the retire credits, and on through the sum of the retire
+and walker frees in ``sf_rob_entries`` (550 ps of its 3,161 ps) into the
+free register (``st_free_q``), 70 cells deep. The worst in-to-reg path
+reaches the same register from ``ctl_state`` through the interrupt block
+(-374.4 ps). Registering the retire and walker frees as they leave their
+units, and summing them after the register, takes that sum off both paths.
+The worst reg-to-out path runs from the segment head through the oldest-op
+exception and the recovery event into ``recov_res_valid`` (-141.4 ps), and
+the in-to-out path is unchanged. The table below gives the cells of each
+submodule. Each ``sf_rob_bank`` was merged into one body, which the flow
+log shows mapped once.
+
+================================  =========  =============  =======
+Submodule                         Instances  Cells of one   Cells
+================================  =========  =============  =======
+``sf_rob_bank``                   40         6,491          259,640
+RT2 reads                         6          26,427         158,562
+RT1 column reads                  32         1,531          48,992
+Walker column reads               8          2,448          19,584
+``sf_rob_cmt_table``              4          8,554          34,216
+``sf_rob_walk``                   1          28,536         28,536
+``sf_rob_segs``                   1          19,663         19,663
+``sf_rob_recov``                  1          19,540         19,540
+``sf_rob_entries``                1          15,380         15,380
+``sf_rob_retire``                 1          14,472         14,472
+``sf_rob_tags``                   1          13,534         13,534
+``sf_rob``                        1          1,498          1,498
+================================  =========  =============  =======
 
 At revision adc27bd the worst path of ``sf_thread_sel`` starts at the
 allowance input (``allow_allow``), runs through the first and second slot

@@ -106,13 +106,11 @@ Engine Implementation Data Sheet with their revisions.
        pass on both builds, and park and unpark on main
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
-     - -1,553.2 ps (best kept -630.7 ps reg-to-reg and -1,428.3 ps in-to-reg
-       at 4b53083)
-     - ``make synth-rob`` at 2b6bc76, from ``rob_ds_seq`` (321 loads, no
-       buffer) into a bank, and from the kill through the walker into the
-       store count. A second restructure reached -676.4 ps (reg-to-out)
-       but added a cycle between a refill and its trap, which failed five
-       top-level tests, so it was not kept (Data Sheet, section 5)
+     - -681.6 ps (-659.0 ps at 3856cda, -1,553.2 ps at 2b6bc76)
+     - ``make synth-rob`` at c0486c9, from the segment head through the RT1
+       fill and the sum of the retire and walker frees into a free
+       register, and from ``ctl_state`` into the same register (-374.4 ps)
+       (Data Sheet, section 5)
    * - Whole engine at 400 MHz, slow corner, main build
      - 0 ps or more
      - -941.2 ps (-2,507.2 ps on the RTL of ffcd817)
