@@ -395,7 +395,8 @@ and walker frees in ``sf_rob_entries`` (550 ps of its 3,161 ps) into the
 free register (``st_free_q``), 70 cells deep. The worst in-to-reg path
 reaches the same register from ``ctl_state`` through the interrupt block
 (-374.4 ps). Registering the retire and walker frees as they leave their
-units, and summing them after the register, takes that sum off both paths.
+units, and summing them after the register, would take that sum off both
+paths. It has not been built.
 The worst reg-to-out path runs from the segment head through the oldest-op
 exception and the recovery event into ``recov_res_valid`` (-141.4 ps), and
 the in-to-out path is unchanged. The table below gives the cells of each

@@ -207,17 +207,16 @@ deviation 5.3 points), its 2,048-cycle windows to 88.4% (3.2 points) and its
 3,072-cycle windows to 90.2%, almost all of the spread coming from the
 tree-walk thread. The window of the share tests has not been changed.
 
-``sf_rob`` now reads its retire and walker windows by offset column,
-clears retired entries from the RT2 lane registers and takes the offline
-release request into a register. It falls from 884,051 to 586,975 cells and
-maps in 572 s (``make synth-rob`` at 2b6bc76), inside the 60-minute bound
-that every unit now meets, but every path group still misses. Registering
-the load and store credits as well moved the edge schedule and made
-``mt_kill_mix`` learn a refill-to-trap delay of four cycles, so the credits
-are counted in the pick and clear cycle again. The remaining misses are an
-unbuffered input of 321 loads (``rob_ds_seq``) and the path from the kill
-through the walker into the store count, 70 cells deep. This is the first
-design attempt at the clock of ``sf_rob``.
+``sf_rob`` now counts its load and store frees from registers, writes a
+dispatch group into its banks a cycle late from held copies, forms every
+thread's walker window beside the thread choice and gives the walker the
+release lanes that retire leaves unused. ``make synth-rob`` at c0486c9 maps
+633,617 cells in 2,274 s, inside the 60-minute bound, and misses by
+681.6 ps reg-to-reg, 374.4 ps in-to-reg, 141.4 ps reg-to-out and 31.2 ps
+in-to-out. The input of 321 loads and the walker path into the counts are
+gone. The leading paths run through the RT1 fill into the sum of the retire
+and walker frees ahead of their register. The whole-engine run has not been
+repeated on these revisions.
 
 The whole engine of both builds synthesizes bottom up and is timed as one
 netlist. The main build at 790b13a took 9,616 s from its start to its
