@@ -29,7 +29,7 @@ groups the listed tests by cause.
        change). The change, which lets the unit meet 400 MHz, and its cost
        are described in section 2.
    * - ``reconf_share_fence``, ``reconf_share_park``,
-       ``reconf_share_park_weight``, ``reconf_share_park_steps``,
+       ``reconf_share_park_weight``,
        ``reconf_share_offline_steps``
      - main
      - With the four rate kernels, which together ask for more than the
