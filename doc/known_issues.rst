@@ -40,18 +40,6 @@ groups the listed tests by cause.
      - Under random traffic the one unnamed thread keeps under 80% after an
        unpark, an online or a MODE write that brings the other thread back,
        and in one window after an interrupt (section 2).
-   * - ``mt_retire_walk``, ``mt_retire_walk_edge``
-     - main, edge
-     - While another thread walks after a mispredict without a checkpoint,
-       retire leaves two lanes to the walker in one cycle of four, and a lane
-       that releases no register still counts against the walker. A fix that
-       gave such lanes back was built and then withdrawn, because it moved
-       ``mt_kill_mix``, ``mt_reserve_fill`` and ``reconf_offline_to_park``
-       past their checks. A second fix, which packed the releasing retire
-       lanes onto the low release lanes, failed the ROB unit test, which
-       then expected each retire lane's release on its own lane, and was not
-       kept. The unit test now takes the releases of a cycle as a set, so it
-       no longer stands in the way of such a fix.
    * - ``reconf_pool_empty``
      - main
      - With thread 3 parked and the integer room moved from thread 0 to
@@ -105,13 +93,11 @@ Engine Implementation Data Sheet with their revisions.
        the main build, and apply and fence on the edge build
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
-     - -1,553.2 ps (best kept -630.7 ps reg-to-reg and -1,428.3 ps in-to-reg
-       at 4b53083)
-     - ``make synth-rob`` at 2b6bc76, from ``rob_ds_seq`` (321 loads, no
-       buffer) into a bank, and from the kill through the walker into the
-       store count. A second restructure reached -676.4 ps (reg-to-out)
-       but added a cycle between a refill and its trap, which failed five
-       top-level tests, so it was not kept (Data Sheet, section 5)
+     - -681.6 ps (-659.0 ps at 3856cda, -1,553.2 ps at 2b6bc76)
+     - ``make synth-rob`` at c0486c9, from the segment head through the RT1
+       fill and the sum of the retire and walker frees into a free
+       register, and from ``ctl_state`` into the same register (-374.4 ps)
+       (Data Sheet, section 5)
    * - Whole engine at 400 MHz, slow corner, main build
      - 0 ps or more
      - -941.2 ps (-2,507.2 ps on the RTL of ffcd817)
@@ -245,17 +231,16 @@ windows also leave fewer windows per test. On the edge build the random
 park, offline and online tests measure one window of six rounds, because a
 thread that returned less than two windows before a request is left out.
 
-``sf_rob`` now reads its retire and walker windows by offset column,
-clears retired entries from the RT2 lane registers and takes the offline
-release request into a register. It falls from 884,051 to 586,975 cells and
-maps in 572 s (``make synth-rob`` at 2b6bc76), inside the 60-minute bound
-that every unit now meets, but every path group still misses. Registering
-the load and store credits as well moved the edge schedule and made
-``mt_kill_mix`` learn a refill-to-trap delay of four cycles, so the credits
-are counted in the pick and clear cycle again. The remaining misses are an
-unbuffered input of 321 loads (``rob_ds_seq``) and the path from the kill
-through the walker into the store count, 70 cells deep. This is the first
-design attempt at the clock of ``sf_rob``.
+``sf_rob`` now counts its load and store frees from registers, writes a
+dispatch group into its banks a cycle late from held copies, forms every
+thread's walker window beside the thread choice and gives the walker the
+release lanes that retire leaves unused. ``make synth-rob`` at c0486c9 maps
+633,617 cells in 2,274 s, inside the 60-minute bound, and misses by
+681.6 ps reg-to-reg, 374.4 ps in-to-reg, 141.4 ps reg-to-out and 31.2 ps
+in-to-out. The input of 321 loads and the walker path into the counts are
+gone. The leading paths run through the RT1 fill into the sum of the retire
+and walker frees ahead of their register. The whole-engine run has not been
+repeated on these revisions.
 
 The whole engine of both builds synthesizes bottom up and is timed as one
 netlist. The main build at 790b13a took 9,616 s from its start to its

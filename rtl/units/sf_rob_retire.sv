@@ -93,7 +93,7 @@ module sf_rob_retire
   // offset. Each offset column is read across the segments once, from the
   // head segment or the one after it, and every slot picks its column.
   localparam int FLAG_W = 4;
-  localparam int KIND_W = 2;
+  localparam int KIND_W = 3;
   localparam int HEAD_W = CAUSE_W + BRTAG_W;
   localparam int COL_W  = FLAG_W + KIND_W + HEAD_W;
 
@@ -120,13 +120,20 @@ module sf_rob_retire
     end
   end
 
+  // An op needs a release lane when it frees a register or decrements an
+  // occupancy count.
+  function automatic logic uses_lane(logic alloc, areg_t dst, preg_t pold);
+    return alloc || (dst.valid && (dst.fp || dst.idx != '0) && pold != '0);
+  endfunction
+
   always_comb begin
     for (int s = 0; s < ROB_SEGS; s++) begin
       for (int c = 0; c < SEG_ENTRIES; c++) begin
         rob_id_t e;
         e = {seg_t'(s), OFF_W'(c)};
         col_data[c][s] = {ent_done[e], ent_exc[e], ent_serial[e], ent_mispredict[e],
-                          ent_load[e], ent_store[e], ent_cause[e], ent_br_tag[e]};
+                          ent_load[e], ent_store[e], uses_lane(ent_alloc[e], ent_adst[e], ent_pold[e]),
+                          ent_cause[e], ent_br_tag[e]};
       end
     end
   end
@@ -166,8 +173,8 @@ module sf_rob_retire
       logic   stop;
       count_t run;
 
-      // The kill point and the block act on each slot from registers, off
-      // the path through the flags.
+      // The kill point acts on each slot from registers, off the path
+      // through the flags.
       in_flight = tail_seq[t] - next_seq_q[t];
       to_kill   = kill_seq[t] - next_seq_q[t];
       stop      = 1'b0;
@@ -180,15 +187,16 @@ module sf_rob_retire
         logic open;
         logic ok;
         {done, exc, serial, mispredict} = flags[t][j];
-        open = has_seg[t] && (in_flight > seq_t'(j)) && !block[t] &&
-            !(kill_valid[t] && to_kill <= seq_t'(j));
+        open = has_seg[t] && (in_flight > seq_t'(j)) && !(kill_valid[t] && to_kill <= seq_t'(j));
         ok = open && done && !exc && !(serial && j != 0);
         if (!ok) stop = 1'b1;
         if (!stop) run = run + 1'b1;
         // Ops behind a mispredicted branch are about to be killed.
         if (ok && mispredict) stop = 1'b1;
       end
-      ready[t]                        = run;
+      // The block comes from pins through recovery, so it clears the run
+      // after the chain rather than every slot in it.
+      ready[t]                        = block[t] ? '0 : run;
 
       head_valid[t]                   = has_seg[t] && (in_flight != '0);
       head_exc[t]                     = head_valid[t] && flags[t][0][2];
@@ -199,34 +207,75 @@ module sf_rob_retire
   // ---------------------------------------------------------------------------
   // RT1 slot fill from the rotating thread
   // ---------------------------------------------------------------------------
-  count_t [NUM_THREADS-1:0] base;
-  logic    [      WIDTH-1:0] pick_valid;
-  tid_t    [      WIDTH-1:0] pick_tid;
-  rob_id_t [      WIDTH-1:0] pick_rob;
-  seq_t    [      WIDTH-1:0] pick_seq;
-  count_t                    pick_count;
+  // In the walker's turn at most WIDTH-2 picks may take a release lane. Ops
+  // that need no lane are not held back by it.
+  count_t  [NUM_THREADS-1:0]          base;
+  count_t  [NUM_THREADS-1:0][WIDTH:0] lanes_before;
+  logic    [      WIDTH-1:0]          pick_valid;
+  tid_t    [      WIDTH-1:0]          pick_tid;
+  rob_id_t [      WIDTH-1:0]          pick_rob;
+  seq_t    [      WIDTH-1:0]          pick_seq;
+  count_t                             pick_lanes;
 
   always_comb begin
-    count_t                   cap;
-    count_t                   used;
-    count_t [NUM_THREADS-1:0] order_take;
-    count_t [NUM_THREADS-1:0] order_base;
-    cap  = lane_reserve ? count_t'(WIDTH - 2) : count_t'(WIDTH);
-    used = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      lanes_before[t][0] = '0;
+      for (int j = 0; j < WIDTH; j++) begin
+        lanes_before[t][j+1] = lanes_before[t][j] + count_t'(kinds[t][j][0]);
+      end
+    end
+  end
+
+  // The fill keeps the slots and lanes used so far as a one-hot state. The
+  // take of every state is formed beside the threads ahead in the rotation,
+  // so each thread adds only an AND-OR over the states to the chain.
+  localparam int STATES = (WIDTH + 1) * (WIDTH + 1);
+
+  typedef logic [STATES-1:0] fill_t;
+
+  count_t [NUM_THREADS-1:0] order_take;
+  count_t [NUM_THREADS-1:0] order_base;
+
+  always_comb begin
+    count_t lane_cap;
+    fill_t  state;
+    fill_t  next;
+    lane_cap   = lane_reserve ? count_t'(WIDTH - 2) : count_t'(WIDTH);
+    state      = fill_t'(1);
+    pick_lanes = '0;
     for (int k = 0; k < NUM_THREADS; k++) begin
-      count_t avail;
-      count_t room;
-      avail         = ready[rotate_q+tid_t'(k)];
-      room          = cap - used;
-      order_take[k] = (avail < room) ? avail : room;
-      order_base[k] = used;
-      used          = used + order_take[k];
+      tid_t t;
+      t             = rotate_q + tid_t'(k);
+      next          = '0;
+      order_take[k] = '0;
+      order_base[k] = '0;
+      for (int u = 0; u <= WIDTH; u++) begin
+        for (int l = 0; l <= u; l++) begin
+          count_t take;
+          take = '0;
+          for (int j = 1; j <= WIDTH - u; j++) begin
+            if (count_t'(j) <= ready[t] && count_t'(l) + lanes_before[t][j] <= lane_cap) begin
+              take = count_t'(j);
+            end
+          end
+          if (state[u*(WIDTH+1)+l]) begin
+            next[(u+int'(take))*(WIDTH+1)+l+int'(lanes_before[t][take])] = 1'b1;
+            order_take[k] = order_take[k] | take;
+            order_base[k] = order_base[k] | count_t'(u);
+          end
+        end
+      end
+      state = next;
+    end
+    for (int u = 0; u <= WIDTH; u++) begin
+      for (int l = 0; l <= u; l++) begin
+        if (state[u*(WIDTH+1)+l]) pick_lanes = pick_lanes | count_t'(l);
+      end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       rt_take[t] = order_take[tid_t'(t)-rotate_q];
       base[t]    = order_base[tid_t'(t)-rotate_q];
     end
-    pick_count = used;
 
     pick_valid = '0;
     pick_tid   = '0;
@@ -259,7 +308,7 @@ module sf_rob_retire
       ld_free[t] = '0;
       st_free[t] = '0;
       for (int j = 0; j < WIDTH; j++) begin
-        {load, store} = kinds[t][j];
+        {load, store} = kinds[t][j][2:1];
         taken         = count_t'(j) < rt_take[t];
         ld_free[t]    = ld_free[t] + count_t'(taken && load);
         st_free[t]    = st_free[t] + count_t'(taken && store && !load);
@@ -277,7 +326,7 @@ module sf_rob_retire
       next_seq_q  <= next_seq_d;
       rotate_q    <= rotate_q + 1'b1;
       rt2_valid_q <= pick_valid;
-      rt2_count_q <= pick_count;
+      rt2_count_q <= pick_lanes;
     end
   end
 
@@ -342,6 +391,12 @@ module sf_rob_retire
     );
   end
 
+  logic  [WIDTH-1:0] slot_rel_valid;
+  ptag_t [WIDTH-1:0] slot_rel_tag;
+  logic  [WIDTH-1:0] slot_occ_valid;
+  tid_t  [WIDTH-1:0] slot_occ_tid;
+  logic  [WIDTH-1:0] slot_occ_fp;
+
   always_comb begin
     report_count = '0;
     rt2_busy     = '0;
@@ -358,11 +413,11 @@ module sf_rob_retire
       cw_areg[s] = dst;
       cw_preg[s] = word.pdst;
 
-      rel_valid[s] = rt2_valid_q[s] && maps && (word.pold != '0);
-      rel_tag[s] = '{fp: dst.fp, preg: word.pold};
-      occ_valid[s] = rt2_valid_q[s] && word.alloc;
-      occ_tid[s] = rt2_tid_q[s];
-      occ_fp[s] = dst.fp;
+      slot_rel_valid[s] = rt2_valid_q[s] && maps && (word.pold != '0);
+      slot_rel_tag[s] = '{fp: dst.fp, preg: word.pold};
+      slot_occ_valid[s] = rt2_valid_q[s] && word.alloc;
+      slot_occ_tid[s] = rt2_tid_q[s];
+      slot_occ_fp[s] = dst.fp;
 
       report_valid[s] = rt2_valid_q[s];
       report[s] = '{
@@ -378,6 +433,28 @@ module sf_rob_retire
       if (rt2_valid_q[s]) begin
         report_count[rt2_tid_q[s]] = report_count[rt2_tid_q[s]] + 1'b1;
         rt2_busy[rt2_tid_q[s]]     = 1'b1;
+      end
+    end
+  end
+
+  // Slots that use a release lane are packed onto the low lanes, in slot
+  // order, which leaves the lanes from rt2_count up to the walker.
+  always_comb begin
+    rel_valid = '0;
+    rel_tag   = '0;
+    occ_valid = '0;
+    occ_tid   = '0;
+    occ_fp    = '0;
+    for (int s = 0; s < WIDTH; s++) begin
+      count_t lane;
+      lane = '0;
+      for (int k = 0; k < s; k++) lane = lane + count_t'(slot_rel_valid[k] || slot_occ_valid[k]);
+      if (slot_rel_valid[s] || slot_occ_valid[s]) begin
+        rel_valid[SLOT_W'(lane)] = slot_rel_valid[s];
+        rel_tag[SLOT_W'(lane)]   = slot_rel_tag[s];
+        occ_valid[SLOT_W'(lane)] = slot_occ_valid[s];
+        occ_tid[SLOT_W'(lane)]   = slot_occ_tid[s];
+        occ_fp[SLOT_W'(lane)]    = slot_occ_fp[s];
       end
     end
   end

@@ -141,9 +141,18 @@ module sf_rob_walk
   mode_e                      mode;
   tid_t                       chosen;
 
+  // A thread is not walked in its kill cycle nor in the cycle after it,
+  // because the ops dispatched in the kill cycle reach the banks only then.
+  logic [NUM_THREADS-1:0] kill_after_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) kill_after_q <= '0;
+    else kill_after_q <= kill_valid;
+  end
+
   always_comb begin
-    want_undo    = back_q & ~restore_pend & ~kill_valid;
-    want_forward = walk_q & ~back_q & ~kill_valid;
+    want_undo    = back_q & ~restore_pend & ~kill_valid & ~kill_after_q;
+    want_forward = walk_q & ~back_q & ~kill_valid & ~kill_after_q;
     want_offline = release_q & ~offline_done_q & idle;
     if (want_offline != '0 && turn_q == '0) begin
       want = want_offline;
@@ -167,6 +176,87 @@ module sf_rob_walk
     end
   end
 
+  // One-hot choice for the column selects only. It keeps their fanout off
+  // the nets of the binary choice, which reach every other part of the
+  // walker.
+  logic [NUM_THREADS-1:0] pick_forward;
+  logic [NUM_THREADS-1:0] pick_back;
+
+  always_comb begin
+    logic seen;
+    seen         = 1'b0;
+    pick_forward = '0;
+    pick_back    = '0;
+    for (int k = 0; k < NUM_THREADS; k++) begin
+      tid_t t;
+      t = rotate_q + tid_t'(k);
+      if (want[t] && !seen) begin
+        pick_forward[t] = mode != MODE_UNDO;
+        pick_back[t]    = mode == MODE_UNDO;
+      end
+      seen = seen || want[t];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window of every thread
+  // ---------------------------------------------------------------------------
+  // Each thread's window, reach and columns are formed from registers beside
+  // the thread choice, which then only selects among them. That keeps the
+  // kill and the choice off the list reads in front of the column reads.
+  seg_t  [NUM_THREADS-1:0]                  fwd_next;
+  seg_t  [NUM_THREADS-1:0]                  back_prev;
+  span_t [NUM_THREADS-1:0]                  fwd_remain;
+  span_t [NUM_THREADS-1:0]                  back_remain;
+  span_t [NUM_THREADS-1:0]                  off_remain;
+  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0]     fwd_spot;
+  rob_id_t [NUM_THREADS-1:0][WIDTH-1:0]     back_spot;
+  seg_t  [NUM_THREADS-1:0][SEG_ENTRIES-1:0] fwd_col;
+  seg_t  [NUM_THREADS-1:0][SEG_ENTRIES-1:0] back_col;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      seg_t  s;
+      offs_t o;
+      span_t q;
+      span_t r;
+      s            = walk_seg_q[t];
+      o            = walk_off_q[t];
+      fwd_next[t]  = seg_next[s];
+      back_prev[t] = seg_prev[back_seg_q[t]];
+
+      if (s == end_seg_q[t]) begin
+        fwd_remain[t] = span_t'(end_off_q[t]) - span_t'(o);
+      end else if (fwd_next[t] == end_seg_q[t]) begin
+        fwd_remain[t] = span_t'(SEG_ENTRIES) - span_t'(o) + span_t'(end_off_q[t]);
+      end else begin
+        fwd_remain[t] = FAR;
+      end
+      if (back_seg_q[t] == s) begin
+        back_remain[t] = span_t'(back_off_q[t]) - span_t'(o);
+      end else if (back_prev[t] == s) begin
+        back_remain[t] = span_t'(back_off_q[t]) + span_t'(SEG_ENTRIES) - span_t'(o);
+      end else begin
+        back_remain[t] = FAR;
+      end
+      if (map_pos_t'(MAP_ENTRIES) - offline_idx_q[t] > map_pos_t'(FAR)) off_remain[t] = FAR;
+      else off_remain[t] = span_t'(map_pos_t'(MAP_ENTRIES) - offline_idx_q[t]);
+
+      for (int j = 0; j < WIDTH; j++) begin
+        q = span_t'(o) + span_t'(j);
+        if (q < span_t'(SEG_ENTRIES)) fwd_spot[t][j] = {s, q[OFF_W-1:0]};
+        else fwd_spot[t][j] = {fwd_next[t], q[OFF_W-1:0]};
+        r = span_t'(SEG_ENTRIES) + span_t'(back_off_q[t]) - span_t'(j + 1);
+        if (r >= span_t'(SEG_ENTRIES)) back_spot[t][j] = {back_seg_q[t], r[OFF_W-1:0]};
+        else back_spot[t][j] = {back_prev[t], r[OFF_W-1:0]};
+      end
+      for (int c = 0; c < SEG_ENTRIES; c++) begin
+        fwd_col[t][c]  = (offs_t'(c) >= o) ? s : fwd_next[t];
+        back_col[t][c] = (offs_t'(c) < back_off_q[t]) ? back_seg_q[t] : back_prev[t];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Window of the chosen thread
   // ---------------------------------------------------------------------------
@@ -178,57 +268,21 @@ module sf_rob_walk
   map_pos_t             map_base;
 
   always_comb begin
-    seg_t  s;
-    seg_t  n;
-    seg_t  p;
-    offs_t o;
-    span_t q;
-    span_t r;
     budget   = span_t'(WIDTH) - span_t'(lane_base);
     remain   = '0;
     spot     = '0;
-    in_range = '0;
-    q        = '0;
-    r        = '0;
-    s        = walk_seg_q[chosen];
-    o        = walk_off_q[chosen];
-    n        = seg_next[s];
-    p        = seg_prev[back_seg_q[chosen]];
     map_base = offline_idx_q[chosen];
 
     unique case (mode)
       MODE_FORWARD: begin
-        if (s == end_seg_q[chosen]) begin
-          remain = span_t'(end_off_q[chosen]) - span_t'(o);
-        end else if (n == end_seg_q[chosen]) begin
-          remain = span_t'(SEG_ENTRIES) - span_t'(o) + span_t'(end_off_q[chosen]);
-        end else begin
-          remain = FAR;
-        end
-        for (int j = 0; j < WIDTH; j++) begin
-          q = span_t'(o) + span_t'(j);
-          if (q < span_t'(SEG_ENTRIES)) spot[j] = {s, q[OFF_W-1:0]};
-          else spot[j] = {n, q[OFF_W-1:0]};
-        end
+        remain = fwd_remain[chosen];
+        spot   = fwd_spot[chosen];
       end
       MODE_UNDO: begin
-        if (back_seg_q[chosen] == s) begin
-          remain = span_t'(back_off_q[chosen]) - span_t'(o);
-        end else if (p == s) begin
-          remain = span_t'(back_off_q[chosen]) + span_t'(SEG_ENTRIES) - span_t'(o);
-        end else begin
-          remain = FAR;
-        end
-        for (int j = 0; j < WIDTH; j++) begin
-          r = span_t'(SEG_ENTRIES) + span_t'(back_off_q[chosen]) - span_t'(j + 1);
-          if (r >= span_t'(SEG_ENTRIES)) spot[j] = {back_seg_q[chosen], r[OFF_W-1:0]};
-          else spot[j] = {p, r[OFF_W-1:0]};
-        end
+        remain = back_remain[chosen];
+        spot   = back_spot[chosen];
       end
-      MODE_OFFLINE: begin
-        if (map_pos_t'(MAP_ENTRIES) - map_base > map_pos_t'(FAR)) remain = FAR;
-        else remain = span_t'(map_pos_t'(MAP_ENTRIES) - map_base);
-      end
+      MODE_OFFLINE: remain = off_remain[chosen];
       default: ;
     endcase
 
@@ -262,14 +316,11 @@ module sf_rob_walk
   spot_word_t [      WIDTH-1:0]                         spot_word;
 
   always_comb begin
-    seg_t back_prev;
-    back_prev = seg_prev[back_seg_q[chosen]];
     for (int c = 0; c < SEG_ENTRIES; c++) begin
-      if (mode == MODE_UNDO) begin
-        col_seg[c] = (offs_t'(c) < back_off_q[chosen]) ? back_seg_q[chosen] : back_prev;
-      end else begin
-        col_seg[c] = (offs_t'(c) >= walk_off_q[chosen]) ? walk_seg_q[chosen] :
-            seg_next[walk_seg_q[chosen]];
+      col_seg[c] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (pick_forward[t]) col_seg[c] = col_seg[c] | fwd_col[t][c];
+        if (pick_back[t]) col_seg[c] = col_seg[c] | back_col[t][c];
       end
     end
   end
@@ -311,10 +362,21 @@ module sf_rob_walk
     end
   end
 
+  // Committed entries under every thread's offline window
+  preg_t [NUM_THREADS-1:0][WIDTH-1:0] off_tag;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < WIDTH; j++) begin
+        off_tag[t][j] = cm_map[t][MAP_W'(offline_idx_q[t]+map_pos_t'(j))];
+      end
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < WIDTH; j++) begin
       if (mode == MODE_OFFLINE) begin
-        need[j] = cm_map[chosen][MAP_W'(map_base+map_pos_t'(j))] != '0;
+        need[j] = off_tag[chosen][j] != '0;
       end else begin
         need[j] = spot_word[j].pend && writes_map(spot_word[j].adst) &&
             spot_word[j].pdst.preg != '0;
@@ -368,7 +430,7 @@ module sf_rob_walk
           cm_clr_idx[j]   = MAP_W'(map_base + map_pos_t'(j));
           if (need[j]) begin
             rel_valid[lane] = 1'b1;
-            rel_tag[lane]   = '{fp: cm_clr_idx[j][MAP_W-1], preg: cm_map[chosen][cm_clr_idx[j]]};
+            rel_tag[lane]   = '{fp: cm_clr_idx[j][MAP_W-1], preg: off_tag[chosen][j]};
           end
         end else begin
           clr_valid[j] = 1'b1;
@@ -438,7 +500,7 @@ module sf_rob_walk
           free_valid[1]  = (last != s) && (last != tail_seg[chosen]);
           free_seg[1]    = last;
         end else if (q >= span_t'(SEG_ENTRIES)) begin
-          walk_seg_n[chosen] = seg_next[s];
+          walk_seg_n[chosen] = fwd_next[chosen];
           walk_off_n[chosen] = offs_t'(q - span_t'(SEG_ENTRIES));
           free_valid[0]      = s != tail_seg[chosen];
           free_seg[0]        = s;
@@ -451,7 +513,7 @@ module sf_rob_walk
         if (r >= span_t'(SEG_ENTRIES)) begin
           back_off_d[chosen] = offs_t'(r - span_t'(SEG_ENTRIES));
         end else begin
-          back_seg_d[chosen] = seg_prev[back_seg_q[chosen]];
+          back_seg_d[chosen] = back_prev[chosen];
           back_off_d[chosen] = offs_t'(r);
         end
       end
