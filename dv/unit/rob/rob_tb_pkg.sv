@@ -79,6 +79,8 @@ package rob_tb_pkg;
     rob_id_t   rob;
     int        kill_cycle   = NEVER;
     int        retire_cycle = NEVER;
+    int        ready_at     = NEVER;
+    bit        late;
     int        done_vis     = NEVER;
     int        exc_vis      = NEVER;
     int        halves_seen;

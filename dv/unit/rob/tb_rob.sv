@@ -16,6 +16,8 @@ module tb_rob;
   localparam int BR_CAP = 32;
   localparam int LANE_TURN = 4;
   localparam int RELEASE_LAG = 2;
+  localparam int DS_TO_RT1 = 2;
+  localparam int RETIRE_BOUND = 16;
   localparam int NPREG = (INT_PREGS > FP_PREGS) ? INT_PREGS : FP_PREGS;
 
   // ---------------------------------------------------------------------------
@@ -161,6 +163,9 @@ module tb_rob;
   int          n_undo_writes;
   int          n_walk_rel;
   int          n_wide_in_walk;
+  int          n_full_due;
+  int          n_turn_short;
+  int          worst_wait;
   int          n_traps;
   int          n_stale;
   int          n_table_checks;
@@ -737,97 +742,156 @@ module tb_rob;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Model of RT1 in cycle c, checked against the report of c+2
+  // RT1 of cycle c, checked against the report of c+2
   // ---------------------------------------------------------------------------
-  function automatic void model_retire(int c);
-    RobOp window      [T_N] [$];
-    int   ready       [T_N];
-    RobOp lanes_full  [  $];
-    RobOp lanes_less  [  $];
-    RobOp chosen      [  $];
-    int   rotate;
-    bit   match_full;
-    bit   match_less;
-    bit   may_reserve;
+  // The report is checked for order, completion and kills. Which ready ops
+  // are picked in a cycle is left to the unit, but the lanes must be full
+  // when the ready ops fill them, and a ready op must retire within
+  // RETIRE_BOUND cycles. An op is ready from the second cycle after its DS
+  // cycle, when the held dispatch write has reached the banks.
+  function automatic bit needs_lane(RobOp op);
+    return op.alloc || (op.maps() && op.pold != '0);
+  endfunction
 
-    rotate = c % T_N;
+  function automatic string op_name(RobOp op);
+    return $sformatf("t%0d:%0d", op.tid, op.seq);
+  endfunction
+
+  function automatic string report_lanes();
+    string s;
+    s = "";
+    for (int l = 0; l < W; l++) if (rt_valid[l]) s = {s, $sformatf(" t%0d:%0d", rt[l].tid, rt[l].seq)};
+    return s;
+  endfunction
+
+  function automatic void model_retire(int c);
+    RobOp pending [T_N] [$];
+    int   ready   [T_N];
+    int   taken   [T_N];
+    bit   wrong   [T_N];
+    RobOp chosen  [  $];
+    int   lane_of [  $];
+    int   ready_total;
+    int   lanes_used;
+    int   owed;
+    bit   gap;
+
+    // pending ops of every thread in program order, and the ready prefix
     for (int t = 0; t < T_N; t++) begin
       bit stop;
-      window[t] = {};
+      pending[t] = {};
       foreach (live[t][i]) begin
-        RobOp op;
-        op = live[t][i];
-        if (window[t].size() < W && op.ds_cycle <= c - 1 && op.kill_cycle > c &&
-            op.retire_cycle == NEVER) begin
-          window[t].push_back(op);
-        end
+        if (live[t][i].retire_cycle == NEVER && live[t][i].kill_cycle > c)
+          pending[t].push_back(live[t][i]);
       end
       ready[t] = 0;
+      taken[t] = 0;
+      wrong[t] = 1'b0;
       stop     = h_block[hi(c)][t];
-      foreach (window[t][j]) begin
+      foreach (pending[t][j]) begin
         RobOp op;
-        bit   ok;
-        op = window[t][j];
-        ok = op.done_vis <= c && op.exc_vis > c && !(op.serial && j != 0);
-        if (!ok) stop = 1'b1;
-        if (!stop) ready[t]++;
-        if (ok && op.is_branch && op.mispredict) stop = 1'b1;
+        op = pending[t][j];
+        if (stop || j >= W) break;
+        if (op.ds_cycle > c - DS_TO_RT1 || op.done_vis > c || op.exc_vis <= c ||
+            op.kill_cycle <= c + 1 || (op.serial && j != 0))
+          break;
+        ready[t]++;
+        if (op.ready_at == NEVER) op.ready_at = c;
+        if (op.is_branch && op.mispredict) stop = 1'b1;
       end
     end
 
-    for (int pass = 0; pass < 2; pass++) begin
-      int cap;
-      int used;
-      cap  = (pass == 0) ? W : W - 2;
-      used = 0;
-      for (int k = 0; k < T_N; k++) begin
-        int t;
-        int take;
-        t    = (rotate + k) % T_N;
-        take = (ready[t] < cap - used) ? ready[t] : cap - used;
-        for (int j = 0; j < take; j++) begin
-          if (pass == 0) lanes_full.push_back(window[t][j]);
-          else lanes_less.push_back(window[t][j]);
-        end
-        used += take;
+    // lanes of the report
+    gap = 1'b0;
+    for (int l = 0; l < W; l++) begin
+      int   t;
+      int   j;
+      RobOp op;
+      if (!rt_valid[l]) begin
+        gap = 1'b1;
+        continue;
       end
+      if (gap) fail($sformatf("RT1 of cycle %0d: lane %0d valid above an empty lane [%s ]", c, l,
+                              report_lanes()));
+      t = int'(rt[l].tid);
+      if (t >= T_N) begin
+        fail($sformatf("RT1 of cycle %0d: lane %0d names thread %0d", c, l, t));
+        continue;
+      end
+
+      // the next pending op of the thread, or the op it skipped to
+      j = -1;
+      for (int i = taken[t]; i < pending[t].size() && j < 0; i++)
+        if (pending[t][i].seq == rt[l].seq) j = i;
+      if (j < 0) begin
+        RobOp gone;
+        gone = null;
+        foreach (live[t][i])
+          if (live[t][i].seq == rt[l].seq && (gone == null || live[t][i].retire_cycle == NEVER))
+            gone = live[t][i];
+        if (gone == null)
+          fail($sformatf("RT1 of cycle %0d: retired t%0d:%0d, which is not in flight [%s ]", c, t,
+                         rt[l].seq, report_lanes()));
+        else if (gone.retire_cycle != NEVER)
+          fail($sformatf("RT1 of cycle %0d: retired %s again, first in cycle %0d", c,
+                         op_name(gone), gone.retire_cycle));
+        else
+          fail($sformatf("RT1 of cycle %0d: retired %s, killed in cycle %0d", c, op_name(gone),
+                         gone.kill_cycle));
+        continue;
+      end
+      if (j != taken[t]) begin
+        fail($sformatf("RT1 of cycle %0d: retired %s ahead of %s [%s ]", c,
+                       op_name(pending[t][j]), op_name(pending[t][taken[t]]), report_lanes()));
+      end
+      op = pending[t][j];
+
+      // the op itself
+      if (op.ds_cycle > c - DS_TO_RT1)
+        fail($sformatf("RT1 of cycle %0d: retired %s dispatched in cycle %0d", c, op_name(op),
+                       op.ds_cycle));
+      if (op.done_vis > c)
+        fail($sformatf("RT1 of cycle %0d: retired %s before it completed", c, op_name(op)));
+      if (op.exc_vis <= c)
+        fail($sformatf("RT1 of cycle %0d: retired %s with its exception", c, op_name(op)));
+      if (op.kill_cycle <= c + 1)
+        fail($sformatf("RT1 of cycle %0d: retired %s, which the kill of cycle %0d reaches", c,
+                       op_name(op), op.kill_cycle));
+      if (op.serial && j != 0)
+        fail($sformatf("RT1 of cycle %0d: serializing %s retired behind an older op", c,
+                       op_name(op)));
+      if (wrong[t])
+        fail($sformatf("RT1 of cycle %0d: retired %s past a mispredicted branch", c, op_name(op)));
+      if (h_block[hi(c)][t])
+        fail($sformatf("RT1 of cycle %0d: retired %s while a flush or interrupt was due", c,
+                       op_name(op)));
+      if (op.is_branch && op.mispredict) wrong[t] = 1'b1;
+
+      // ops of the thread between the last pick and this one stay pending
+      taken[t] = j + 1;
+      chosen.push_back(op);
+      lane_of.push_back(l);
     end
 
-    match_full = 1'b1;
-    match_less = 1'b1;
-    for (int s = 0; s < W; s++) begin
-      bit got;
-      got = rt_valid[s];
-      if (got != (s < lanes_full.size())) match_full = 1'b0;
-      else if (got && (int'(rt[s].tid) != lanes_full[s].tid || rt[s].seq != lanes_full[s].seq))
-        match_full = 1'b0;
-      if (got != (s < lanes_less.size())) match_less = 1'b0;
-      else if (got && (int'(rt[s].tid) != lanes_less[s].tid || rt[s].seq != lanes_less[s].seq))
-        match_less = 1'b0;
-    end
-    // The walker may hold back two lanes only in the cycle before its turn.
-    may_reserve = (c % LANE_TURN) == LANE_TURN - 1;
-    if (match_full) chosen = lanes_full;
-    else if (match_less && may_reserve) chosen = lanes_less;
-    else begin
-      string got_s;
-      string exp_s;
-      got_s = "";
-      exp_s = "";
-      for (int s = 0; s < W; s++)
-      if (rt_valid[s]) got_s = {got_s, $sformatf(" t%0d:%0d", rt[s].tid, rt[s].seq)};
-      foreach (lanes_full[s])
-      exp_s = {exp_s, $sformatf(" t%0d:%0d", lanes_full[s].tid, lanes_full[s].seq)};
-      fail($sformatf(
-           "RT1 of cycle %0d: retired [%s ] expected [%s ]%s",
-           c,
-           got_s,
-           exp_s,
-           may_reserve ? $sformatf(
-               " (or the first %0d)", W - 2
-           ) : ""
-           ));
-      return;
+    // full lanes whenever the ready ops fill them
+    ready_total = 0;
+    for (int t = 0; t < T_N; t++) ready_total += ready[t];
+    owed       = (ready_total < W) ? ready_total : W;
+    lanes_used = 0;
+    foreach (chosen[s]) if (needs_lane(chosen[s])) lanes_used++;
+    if (owed == W) n_full_due++;
+    if (chosen.size() < owed) begin
+      // In the walker's turn the picks stop at W-2 ops that need a lane, and
+      // only an op that needs one may then be left behind.
+      bit excused;
+      excused = (c % LANE_TURN) == LANE_TURN - 1 && lanes_used == W - 2;
+      for (int t = 0; t < T_N; t++) begin
+        if (taken[t] < ready[t] && !needs_lane(pending[t][taken[t]])) excused = 1'b0;
+      end
+      if (excused) n_turn_short++;
+      else
+        fail($sformatf("RT1 of cycle %0d: retired %0d ops [%s ] with %0d ready", c,
+                       chosen.size(), report_lanes(), owed));
     end
 
     if (h_walk[hi(c)] && chosen.size() > W - 2) n_wide_in_walk++;
@@ -837,7 +901,7 @@ module tb_rob;
       retire_t r;
       ptag_t   old_tag;
       op = chosen[s];
-      r  = rt[s];
+      r  = rt[lane_of[s]];
       if (r.br_tag != op.br_tag || r.dst != op.adst || r.pdst != op.pdst.preg ||
           r.store != (op.cls inside {OC_STORE, OC_STA, OC_STD, OC_AMO}) ||
           r.load != (op.cls inside {OC_LOAD, OC_AMO}) ||
@@ -871,6 +935,21 @@ module tb_rob;
       end
       retired_log[op.tid].push_back(op);
       n_retired++;
+      if (c - op.ready_at > worst_wait) worst_wait = c - op.ready_at;
+    end
+
+    // ready ops past their bound
+    for (int t = 0; t < T_N; t++) begin
+      foreach (pending[t][j]) begin
+        RobOp op;
+        op = pending[t][j];
+        if (op.retire_cycle == NEVER && op.ready_at != NEVER && !op.late &&
+            c - op.ready_at >= RETIRE_BOUND) begin
+          op.late = 1'b1;
+          fail($sformatf("%s ready since cycle %0d and not retired within %0d cycles",
+                         op_name(op), op.ready_at, RETIRE_BOUND));
+        end
+      end
     end
 
     // forget ops that no later RT1 can see
@@ -2224,6 +2303,7 @@ module tb_rob;
       if (n_kill_in_undo == 0 && !EDGE_BUILD) fail("no kill arrived during a backward walk");
       if (n_stale == 0) fail("no stale completion was sent");
       if (n_wide_in_walk == 0) fail("no retire wider than the reserved width during a walk");
+      if (n_full_due == 0) fail("no cycle had enough ready ops to fill the retire lanes");
       if (n_table_checks == 0 || n_commit_checks == 0) fail("no recovery was checked");
       if (n_branch_kills == 0) fail("no branch kill was checked");
     end
@@ -2232,9 +2312,10 @@ module tb_rob;
       fail("R10: the second kill missed the backward walk");
 
     $display(
-        "%s seed %0d: %0d cycles, %0d retired, %0d kills (%0d during walks, %0d during backward walks), %0d traps, %0d undo writes, %0d walker releases, %0d wide retires during walks, %0d stale, %0d table checks, %0d committed table checks",
+        "%s seed %0d: %0d cycles, %0d retired, %0d kills (%0d during walks, %0d during backward walks), %0d traps, %0d undo writes, %0d walker releases, %0d wide retires during walks, %0d stale, %0d table checks, %0d committed table checks, %0d cycles owed full lanes, %0d short in the walker's turn, longest retire wait %0d",
         test_name, seed, cyc, n_retired, n_kills, n_kill_in_walk, n_kill_in_undo, n_traps,
-        n_undo_writes, n_walk_rel, n_wide_in_walk, n_stale, n_table_checks, n_commit_checks);
+        n_undo_writes, n_walk_rel, n_wide_in_walk, n_stale, n_table_checks, n_commit_checks,
+        n_full_due, n_turn_short, worst_wait);
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
     $display("PASS %s", test_name);
     $finish;
