@@ -829,9 +829,15 @@ module tb_rob;
         foreach (live[t][i])
           if (live[t][i].seq == rt[l].seq && (gone == null || live[t][i].retire_cycle == NEVER))
             gone = live[t][i];
+        foreach (retired_log[t][i])
+          if (gone == null && i + 2 * W >= retired_log[t].size() && retired_log[t][i].seq == rt[l].seq)
+            gone = retired_log[t][i];
         if (gone == null)
           fail($sformatf("RT1 of cycle %0d: retired t%0d:%0d, which is not in flight [%s ]", c, t,
                          rt[l].seq, report_lanes()));
+        else if (gone.retire_cycle == NEVER && gone.kill_cycle > c)
+          fail($sformatf("RT1 of cycle %0d: retired %s behind a younger op [%s ]", c,
+                         op_name(gone), report_lanes()));
         else if (gone.retire_cycle != NEVER)
           fail($sformatf("RT1 of cycle %0d: retired %s again, first in cycle %0d", c,
                          op_name(gone), gone.retire_cycle));
