@@ -252,11 +252,13 @@ module sf_rob_entries
 
   // A kill in the write cycle also reaches the held ops. They are written
   // killed and keep their credit, which the walker gives back as for any
-  // entry killed live.
+  // entry killed live. An op killed already in its DS cycle keeps the undo
+  // decided there, because a restore in that cycle has already put back its
+  // alias-table write and no later walk covers it again.
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
       logic late;
-      late = held_valid_q[i] && kill_valid[held_tid_q[i]] &&
+      late = held_valid_q[i] && !held_killed_q[i] && kill_valid[held_tid_q[i]] &&
           seq_at_or_after(held_seq_q[i], kill_seq[held_tid_q[i]]);
       held_killed[i] = held_killed_q[i] || late;
       held_undo[i]   = (held_undo_q[i] || late) && !restored[held_tid_q[i]];
