@@ -47,6 +47,15 @@ groups the listed tests by cause.
        to at most 77 of the 163 registers at seed 318, so the free list
        never runs empty. Thread 0's ops fill the integer queues, and the
        takers' reserves stay at the floor (section 3).
+   * - ``mt_reserve_edge``
+     - edge
+     - Thread 0 reaches 79 of its 117 integer registers, where the test
+       asks for 113. It counts no stall cycle on integer registers and
+       2,725 on issue-queue room, so its queue limits bind first, and how
+       near the register limit ``int_kernels`` comes depends on the timing
+       of its loads, which the Interface Specification does not fix. With
+       larger edge queues it reached 89, and ``mt_reserve_edge_fill``
+       reaches 115 of 117 (``make test-top-edge`` at 76a2646).
 
 2 Missed Targets
 ================
@@ -86,11 +95,12 @@ Engine Implementation Data Sheet with their revisions.
        ``reconf_steady_*`` test passes on both builds
    * - Throughput kept by threads a change does not name, random traffic
      - at least 80%
-     - edge 73.0% (mode), 74.4% (unpark), 75.3% and 75.5% (online in drain
+     - edge 73.0% (mode), 74.4% (unpark), 78.1% and 75.5% (online in drain
        and flush policy), 78.5% (interrupt)
      - ``make test-top-edge`` at 78b6094, tests ``reconf_rand_*``, lowest
-       summed 4,096-cycle window; every ``reconf_rand_*`` test passes on
-       the main build, and apply and fence on the edge build
+       summed 4,096-cycle window, with ``reconf_rand_off_drain`` at
+       76a2646; every ``reconf_rand_*`` test passes on the main build, and
+       apply and fence on the edge build
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
      - -681.6 ps (-659.0 ps at 3856cda, -1,553.2 ps at 2b6bc76)
