@@ -28,5 +28,6 @@ bind sf_thread_sel sf_thread_sel_chk u_sf_thread_sel_chk (
     .allow       (allow.allow),
     .reach       (allow.reach),
     .pool        (allow.pool),
-    .room_short  (room_short)
+    .room_short  (room_short),
+    .fit_open    (open)
 );

@@ -47,7 +47,8 @@ module sf_thread_sel_chk
     input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow,
     input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] reach,
     input cnt_t [    NUM_RES-1:0]              pool,
-    input logic [NUM_THREADS-1:0]              room_short
+    input logic [NUM_THREADS-1:0]              room_short,
+    input logic [NUM_THREADS-1:0]              fit_open
 );
 
   // ===========================================================================
@@ -271,8 +272,15 @@ module sf_thread_sel_chk
   // select. A bound below the thread count is met as the thread count,
   // because every thread may fill a group in turn. Readiness is taken in the
   // pick cycle and service from the group in RN1.
+  //
+  // A pick cycle with no fit kept for the thread, after its own kill or hold
+  // or after a change of state, limit, reserve or fence, neither counts nor
+  // clears the wait, because no order can serve the thread in it. A closed
+  // run after a hold followed by one after an apply lasts six cycles, past
+  // a bound of 4 or 5.
   logic [NUM_THREADS-1:0]      ready;
   logic [NUM_THREADS-1:0]      served;
+  logic [NUM_THREADS-1:0]      open_q;
   logic [NUM_THREADS-1:0][6:0] wait_q;
   logic [            6:0]      bound;
 
@@ -292,12 +300,14 @@ module sf_thread_sel_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q <= '0;
+      open_q  <= '0;
       wait_q  <= '0;
     end else begin
       ready_q <= ready;
+      open_q  <= fit_open;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (!ready_q[t] || served[t]) wait_q[t] <= '0;
-        else if (wait_q[t] != '1) wait_q[t] <= wait_q[t] + 1'b1;
+        else if (open_q[t] && wait_q[t] != '1) wait_q[t] <= wait_q[t] + 1'b1;
       end
     end
   end
