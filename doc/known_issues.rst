@@ -360,6 +360,18 @@ verified at the top level, or not measured:
 The weaknesses below were found by reasoning, by probes or by the tests and
 are not yet removed:
 
+* thread select forms the order of the next group from wait counts that do
+  not yet include the services of the current cycle, so a thread just served
+  can lead the next group on its old wait and take rank 0 twice in a row.
+  With four busy threads a thread can then wait six groups, which breaks a
+  ``STARVE_BOUND`` below 6 (``mt_rate`` with ``+starve_bound=4`` fires the
+  starvation assertion for thread 3 at cycle 2,735). At the reset bound and
+  in every test of the suites the waits stay within the bound, and the
+  longest measured wait is 15 cycles against the 32 of the requirements. A
+  fix that forms the order with each thread's wait cleared as well was
+  built, but it is not part of this revision, because ``sf_thread_sel`` has
+  not been synthesized with it and its in-to-reg margin in the engine is
+  46.6 ps;
 * a thread renames past any number of open branches without a checkpoint,
   at most one per group. A misprediction of the oldest of them walks back as
   far as the thread's ROB limit, which reopens the case of design review
@@ -369,10 +381,6 @@ are not yet removed:
   more lenient than the bound. It also counts a queue entry as held until 8
   cycles after its issue and leaves out 16 cycles after a kill and 64 after
   a mispredict without a checkpoint;
-* the ready tables and the queue sources wake each source only from the
-  lanes of the files its op classes allow (an FP op reads an integer register
-  only as its first source, and so on). The checkers assert these rules, but
-  the Interface Specification does not yet state them;
 * the wakeup lanes leave ``sf_busy`` without that cycle's kill, cancel and
   clear, and every receiver applies them itself. A load of a throttled
   thread wakes its consumers one cycle later than before (S+6);
