@@ -56,6 +56,11 @@ groups the listed tests by cause.
        of its loads, which the Interface Specification does not fix. With
        larger edge queues it reached 89, and ``mt_reserve_edge_fill``
        reaches 115 of 117 (``make test-top-edge`` at 76a2646).
+   * - ``mt_starve_low``
+     - main
+     - Under a ``STARVE_BOUND`` of 4 with four busy threads, a thread just
+       served can lead the next group again, and another thread waits six
+       groups, so the starvation assertion fires (section 4).
 
 2 Missed Targets
 ================
