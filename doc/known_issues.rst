@@ -35,11 +35,11 @@ groups the listed tests by cause.
        sum holds one thread, which slows on its own before the request
        (section 2).
    * - ``reconf_rand_park``, ``reconf_rand_off_flush``,
-       ``reconf_rand_off_drain``, ``reconf_rand_mode``, ``reconf_rand_irq``
+       ``reconf_rand_off_drain``, ``reconf_rand_mode``
      - edge
      - Under random traffic the one unnamed thread keeps under 80% after an
-       unpark, an online or a MODE write that brings the other thread back,
-       and in one window after an interrupt (section 2).
+       unpark, an online or a MODE write that brings the other thread back
+       (section 2).
    * - ``reconf_pool_empty``
      - main
      - With thread 3 parked and the integer room moved from thread 0 to
@@ -240,8 +240,9 @@ Summing hides single threads. In ``reconf_share_fence`` one thread keeps
 83.4%. Where a change leaves one thread unnamed, the sum is that thread, and
 the random control's single-thread windows reach 81.9% on the edge build
 with no change at all. The interrupt window of ``reconf_rand_irq`` on the
-edge build (78.5%) is of this kind: the interrupted thread keeps its pace
-while the unnamed thread leaves a faster phase of its program. The longer
+edge build was of this kind (78.5% at 78b6094, where the unnamed thread left
+a faster phase of its program), and it keeps 81.4% since the restructure of
+``sf_rob`` moved the schedule (``make test-top-edge`` at 260f840). The longer
 windows also leave fewer windows per test. On the edge build the random
 park, offline and online tests measure one window of six rounds, because a
 thread that returned less than two windows before a request is left out.
