@@ -34,6 +34,13 @@ groups the listed tests by cause.
      - In the last unpark, two of the four rate kernels have ended, and the
        sum holds one thread, which slows on its own before the request
        (section 2).
+   * - ``reconf_share_park_steps``
+     - main
+     - After the APPLY that raises the returning thread's weight again, the
+       unnamed threads keep 79.0% of their summed ops, because that thread
+       then takes more of the rename slots and ALU ports they were using
+       (``make test-top-main`` at 260f840; it passed at 78b6094, before the
+       restructure of ``sf_rob`` moved the schedule).
    * - ``reconf_rand_park``, ``reconf_rand_off_flush``,
        ``reconf_rand_off_drain``, ``reconf_rand_mode``
      - edge
