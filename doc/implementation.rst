@@ -394,9 +394,17 @@ the slot fill into the retire credits, and on through the sum of the retire
 and walker frees in ``sf_rob_entries`` (550 ps of its 3,161 ps) into the
 free register (``st_free_q``), 70 cells deep. The worst in-to-reg path
 reaches the same register from ``ctl_state`` through the interrupt block
-(-374.4 ps). Registering the retire and walker frees as they leave their
-units, and summing them after the register, would take that sum off both
-paths. It has not been built.
+(-374.4 ps). A third attempt registered the retire and walker free bits as
+they leave their units and summed them after the register. With that change
+alone ``make synth-rob`` gave 638,055 cells and -755.3 ps: the in-to-reg
+path rose to -16.4 ps and the free register left every worst path, but the
+walker path of 3856cda came back as the worst one, from the kill
+(``u_recov/kill_valid``) through the walker's thread choice (1,234 ps) and
+a column read into the tail room (``rob_ds.tail_room``), 69 cells deep.
+That attempt, and two changes for the reg-to-out and in-to-out paths that
+were built on it and not synthesized, are not part of this revision,
+because the miss grew and the three changes had passed only a subset of
+the tests.
 The worst reg-to-out path runs from the segment head through the oldest-op
 exception and the recovery event into ``recov_res_valid`` (-141.4 ps), and
 the in-to-out path is unchanged. The table below gives the cells of each
