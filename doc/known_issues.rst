@@ -34,24 +34,19 @@ groups the listed tests by cause.
      - In the last unpark, two of the four rate kernels have ended, and the
        sum holds one thread, which slows on its own before the request
        (section 2).
+   * - ``reconf_share_park_steps``
+     - main
+     - After the APPLY that raises the returning thread's weight again, the
+       unnamed threads keep 79.0% of their summed ops, because that thread
+       then takes more of the rename slots and ALU ports they were using
+       (``make test-top-main`` at 260f840; it passed at 78b6094, before the
+       restructure of ``sf_rob`` moved the schedule).
    * - ``reconf_rand_park``, ``reconf_rand_off_flush``,
-       ``reconf_rand_off_drain``, ``reconf_rand_mode``, ``reconf_rand_irq``
+       ``reconf_rand_off_drain``, ``reconf_rand_mode``
      - edge
      - Under random traffic the one unnamed thread keeps under 80% after an
-       unpark, an online or a MODE write that brings the other thread back,
-       and in one window after an interrupt (section 2).
-   * - ``mt_retire_walk``, ``mt_retire_walk_edge``
-     - main, edge
-     - While another thread walks after a mispredict without a checkpoint,
-       retire leaves two lanes to the walker in one cycle of four, and a lane
-       that releases no register still counts against the walker. A fix that
-       gave such lanes back was built and then withdrawn, because it moved
-       ``mt_kill_mix``, ``mt_reserve_fill`` and ``reconf_offline_to_park``
-       past their checks. A second fix, which packed the releasing retire
-       lanes onto the low release lanes, failed the ROB unit test, which
-       then expected each retire lane's release on its own lane, and was not
-       kept. The unit test now takes the releases of a cycle as a set, so it
-       no longer stands in the way of such a fix.
+       unpark, an online or a MODE write that brings the other thread back
+       (section 2).
    * - ``reconf_pool_empty``
      - main
      - With thread 3 parked and the integer room moved from thread 0 to
@@ -59,6 +54,20 @@ groups the listed tests by cause.
        to at most 77 of the 163 registers at seed 318, so the free list
        never runs empty. Thread 0's ops fill the integer queues, and the
        takers' reserves stay at the floor (section 3).
+   * - ``mt_reserve_edge``
+     - edge
+     - Thread 0 reaches 79 of its 117 integer registers, where the test
+       asks for 113. It counts no stall cycle on integer registers and
+       2,725 on issue-queue room, so its queue limits bind first, and how
+       near the register limit ``int_kernels`` comes depends on the timing
+       of its loads, which the Interface Specification does not fix. With
+       larger edge queues it reached 89, and ``mt_reserve_edge_fill``
+       reaches 115 of 117 (``make test-top-edge`` at 76a2646).
+   * - ``mt_starve_low``
+     - main
+     - Under a ``STARVE_BOUND`` of 4 with four busy threads, a thread just
+       served can lead the next group again, and another thread waits six
+       groups, so the starvation assertion fires (section 4).
 
 2 Missed Targets
 ================
@@ -98,20 +107,19 @@ Engine Implementation Data Sheet with their revisions.
        ``reconf_steady_*`` test passes on both builds
    * - Throughput kept by threads a change does not name, random traffic
      - at least 80%
-     - edge 73.0% (mode), 74.4% (unpark), 75.3% and 75.5% (online in drain
+     - edge 73.0% (mode), 74.4% (unpark), 78.1% and 75.5% (online in drain
        and flush policy), 78.5% (interrupt)
      - ``make test-top-edge`` at 78b6094, tests ``reconf_rand_*``, lowest
-       summed 4,096-cycle window; every ``reconf_rand_*`` test passes on
-       the main build, and apply and fence on the edge build
+       summed 4,096-cycle window, with ``reconf_rand_off_drain`` at
+       76a2646; every ``reconf_rand_*`` test passes on the main build, and
+       apply and fence on the edge build
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
-     - -1,553.2 ps (best kept -630.7 ps reg-to-reg and -1,428.3 ps in-to-reg
-       at 4b53083)
-     - ``make synth-rob`` at 2b6bc76, from ``rob_ds_seq`` (321 loads, no
-       buffer) into a bank, and from the kill through the walker into the
-       store count. A second restructure reached -676.4 ps (reg-to-out)
-       but added a cycle between a refill and its trap, which failed five
-       top-level tests, so it was not kept (Data Sheet, section 5)
+     - -681.6 ps (-659.0 ps at 3856cda, -1,553.2 ps at 2b6bc76)
+     - ``make synth-rob`` at c0486c9, from the segment head through the RT1
+       fill and the sum of the retire and walker frees into a free
+       register, and from ``ctl_state`` into the same register (-374.4 ps)
+       (Data Sheet, section 5)
    * - Whole engine at 400 MHz, slow corner, main build
      - 0 ps or more
      - -941.2 ps (-2,507.2 ps on the RTL of ffcd817)
@@ -239,23 +247,23 @@ Summing hides single threads. In ``reconf_share_fence`` one thread keeps
 83.4%. Where a change leaves one thread unnamed, the sum is that thread, and
 the random control's single-thread windows reach 81.9% on the edge build
 with no change at all. The interrupt window of ``reconf_rand_irq`` on the
-edge build (78.5%) is of this kind: the interrupted thread keeps its pace
-while the unnamed thread leaves a faster phase of its program. The longer
+edge build was of this kind (78.5% at 78b6094, where the unnamed thread left
+a faster phase of its program), and it keeps 81.4% since the restructure of
+``sf_rob`` moved the schedule (``make test-top-edge`` at 260f840). The longer
 windows also leave fewer windows per test. On the edge build the random
 park, offline and online tests measure one window of six rounds, because a
 thread that returned less than two windows before a request is left out.
 
-``sf_rob`` now reads its retire and walker windows by offset column,
-clears retired entries from the RT2 lane registers and takes the offline
-release request into a register. It falls from 884,051 to 586,975 cells and
-maps in 572 s (``make synth-rob`` at 2b6bc76), inside the 60-minute bound
-that every unit now meets, but every path group still misses. Registering
-the load and store credits as well moved the edge schedule and made
-``mt_kill_mix`` learn a refill-to-trap delay of four cycles, so the credits
-are counted in the pick and clear cycle again. The remaining misses are an
-unbuffered input of 321 loads (``rob_ds_seq``) and the path from the kill
-through the walker into the store count, 70 cells deep. This is the first
-design attempt at the clock of ``sf_rob``.
+``sf_rob`` now counts its load and store frees from registers, writes a
+dispatch group into its banks a cycle late from held copies, forms every
+thread's walker window beside the thread choice and gives the walker the
+release lanes that retire leaves unused. ``make synth-rob`` at c0486c9 maps
+633,617 cells in 2,274 s, inside the 60-minute bound, and misses by
+681.6 ps reg-to-reg, 374.4 ps in-to-reg, 141.4 ps reg-to-out and 31.2 ps
+in-to-out. The input of 321 loads and the walker path into the counts are
+gone. The leading paths run through the RT1 fill into the sum of the retire
+and walker frees ahead of their register. The whole-engine run has not been
+repeated on these revisions.
 
 The whole engine of both builds synthesizes bottom up and is timed as one
 netlist. The main build at 790b13a took 9,616 s from its start to its
@@ -365,6 +373,18 @@ verified at the top level, or not measured:
 The weaknesses below were found by reasoning, by probes or by the tests and
 are not yet removed:
 
+* thread select forms the order of the next group from wait counts that do
+  not yet include the services of the current cycle, so a thread just served
+  can lead the next group on its old wait and take rank 0 twice in a row.
+  With four busy threads a thread can then wait six groups, which breaks a
+  ``STARVE_BOUND`` below 6 (``mt_rate`` with ``+starve_bound=4`` fires the
+  starvation assertion for thread 3 at cycle 2,735). At the reset bound and
+  in every test of the suites the waits stay within the bound, and the
+  longest measured wait is 15 cycles against the 32 of the requirements. A
+  fix that forms the order with each thread's wait cleared as well was
+  built, but it is not part of this revision, because ``sf_thread_sel`` has
+  not been synthesized with it and its in-to-reg margin in the engine is
+  46.6 ps;
 * a thread renames past any number of open branches without a checkpoint,
   at most one per group. A misprediction of the oldest of them walks back as
   far as the thread's ROB limit, which reopens the case of design review
@@ -374,10 +394,6 @@ are not yet removed:
   more lenient than the bound. It also counts a queue entry as held until 8
   cycles after its issue and leaves out 16 cycles after a kill and 64 after
   a mispredict without a checkpoint;
-* the ready tables and the queue sources wake each source only from the
-  lanes of the files its op classes allow (an FP op reads an integer register
-  only as its first source, and so on). The checkers assert these rules, but
-  the Interface Specification does not yet state them;
 * the wakeup lanes leave ``sf_busy`` without that cycle's kill, cancel and
   clear, and every receiver applies them itself. A load of a throttled
   thread wakes its consumers one cycle later than before (S+6);

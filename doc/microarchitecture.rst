@@ -466,14 +466,20 @@ offline release goes first in one cycle of every four whatever else is
 pending, so mispredictions on other threads cannot hold an offline change
 past its bound.
 
-Retire and the walker share the release lanes, and the walker takes the
-lanes above the last one that retire fills. Retire uses its full width in
-every cycle but the offline turn. In that cycle it leaves two lanes free if
-an offline release is pending or the walker was refused a lane since the
-previous turn. A thread that no walk or release names can therefore lose at
+Retire and the walker share the release lanes of ``sf_release_if``. An op
+needs a release lane when it releases an old register or decrements an
+occupancy count (``occ_valid``), and an entry records this at dispatch. RT2
+packs the retiring ops that need a lane onto the low release lanes, in the
+order of their retire lanes, and the walker takes the lanes above them. A
+release lane therefore does not name the retire lane of its op, and the
+registers released in a cycle form a set. Retire uses its full width in
+every cycle but the offline turn. In that cycle at most two fewer picks than
+the width may need a lane if an offline release is pending or the walker
+was refused a lane since the previous turn, and picks that need no lane are
+not limited. A thread that no walk or release names can therefore lose at
 most two retire lanes in one cycle of every four, which is one twelfth of the
 retire width on the main build and one eighth on the edge build, and only
-while the walker is short of lanes. A walker refused a lane finds two lanes
+while the walker is short of lanes and its ops need them. A walker refused a lane finds two lanes
 free at most five cycles later, and a release of the 63 committed entries
 that can hold a register takes at most 33 turns (132 cycles). The bound
 checker asserts the free lanes of the offline turn, the five-cycle wait and
@@ -555,16 +561,68 @@ one cycle after the pick. A retired entry therefore stays live for one more
 cycle, which is safe because retire stops short of every op that a kill of
 the next cycle can reach.
 
+The banks write a dispatch group one cycle after its DS cycle. The group is
+held in one copy per four banks (ten copies on the main build, six on the
+edge build), and a copy loads only the lanes that write into its banks, so
+no dispatch pin and no held flop drives every entry. A kill in the write
+cycle reaches the held ops through a compare of their sequence numbers, and
+they are written as killed. They keep the load or store credit that dispatch
+counted, and the walker gives it back as it does for an entry killed live.
+No entry is read in its write cycle. RT1 takes the tail of each thread as it
+was one cycle earlier (a kill or an init moves it back at once), and the
+walker serves no thread in its kill cycle or in the cycle after it, when the
+ops dispatched in the kill cycle reach the banks. Completions reach the banks
+from the pin registers, so a writeback, load response or branch resolution
+can name an op from the cycle after its DS cycle.
+
 The load and store counts of a thread move once per cycle by the number of
 their increments less the number of their decrements, so no lane of the
-update waits for the lane before it. The RT1 column reads also carry the load
-and store bits of each window slot, so the credits of retired ops are counted
-per thread over the slots that it takes, in the pick cycle. The
-credits of walked entries are counted in the cycle that the walker clears
-them. A count therefore falls in the same cycle as it would if the entries
-were cleared at the pick. Counting the credits later would hold a load or
-store at dispatch for a cycle whenever the credit check binds, which it often
-does on the edge build.
+update waits for the lane before it. Dispatch adds its loads and stores in
+the DS cycle. The RT1 column reads carry the load and store bits of each
+window slot, so the credits of retired ops are counted per thread over the
+slots that it takes. Those credits and the credits of walked entries are
+summed into registers and subtracted one cycle after the pick or the walker
+clear. A count is therefore one high for each freed credit in that cycle,
+which errs on the safe side, and neither the RT1 pick nor the walker reaches
+the count adders.
+
+Each walker window, its reach and its column selects are formed for every
+thread from registers, beside the choice of the thread, which then selects
+among them. The kill and the thread choice are therefore not in front of the
+list reads that place the window.
+
+The changes that let ``sf_rob`` reach 400 MHz move some of its events by a
+cycle. The table below gives the cost of each in cycles. None of them moves
+a refill, a completion or a branch resolution relative to its kill or trap.
+
+==============================  ===============================================
+Change                          Cost
+==============================  ===============================================
+Registered credit frees         a freed load or store credit reaches the count
+                                one cycle later
+Held dispatch group             an op can retire from the second cycle after
+                                DS instead of the first, and a walk starts two
+                                cycles after its kill instead of one
+Walker windows of every thread  none
+Kill marking by compare         none (unchanged)
+Packed release lanes            none, and picks that need no release lane are
+                                no longer held back in the walker's turn
+==============================  ===============================================
+
+The rename rates of the main build before and after the changes are given
+below, from ``make test-top-main TOP_FILTER='^(int_rate|mt_rate|mt_rate_mix)$'``
+(ops renamed per cycle, over the measured window of the four-thread tests
+and over the whole run of ``int_rate``). The first column is
+revision 127b2a2, before the changes, and the second holds the registered
+frees, the held dispatch group and the packed release lanes together.
+
+=================  =======  =======
+Test               127b2a2  287fbb0
+=================  =======  =======
+``int_rate``       4.310    4.310
+``mt_rate``        4.808    4.804
+``mt_rate_mix``    4.778    4.781
+=================  =======  =======
 
 The walker takes the offline release request from a register, so a release
 starts one cycle after ``release_req`` rises. This is safe because a
@@ -832,155 +890,7 @@ window after a change, with the window before it (``TOP_FILTER`` of
 of each test in percent, with the kind of change that gave it, at 0b021d6
 and with the attempt of its build. A window under 80% fails the test.
 
-=================================  =====  ================  ================
-Test                               Build  0b021d6           Attempt
-=================================  =====  ================  ================
-``reconf_steady_apply``            main   98.0, apply       97.3, apply
-``reconf_steady_control``          main   99.4, interrupt   98.3, interrupt
-``reconf_steady_fence``            main   89.0, fence       89.1, fence
-``reconf_steady_irq``              main   98.7, interrupt   99.4, interrupt
-``reconf_steady_mode``             main   91.8, mode        91.7, mode
-``reconf_steady_off_drain``        main   94.8, online      94.6, online
-``reconf_steady_off_flush``        main   94.1, online      94.2, online
-``reconf_steady_park``             main   94.4, unpark      94.3, unpark
-``reconf_share_control``           main   98.4, interrupt   98.2, interrupt
-``reconf_share_fence``             main   85.0, fence       83.1, fence
-``reconf_share_irq``               main   95.0, interrupt   94.4, interrupt
-``reconf_share_offline``           main   87.1, online      88.6, online
-``reconf_share_offline_steps``     main   89.2, apply       87.3, apply
-``reconf_share_offline_weight``    main   86.1, apply       85.3, apply
-``reconf_share_park``              main   91.6, unpark      91.1, unpark
-``reconf_share_park_steps``        main   80.2, apply       80.8, apply
-``reconf_share_park_weight``       main   77.5, unpark      69.1, park
-``reconf_rand_apply``              main   100.8, apply      96.8, apply
-``reconf_rand_control``            main   99.0, interrupt   97.5, interrupt
-``reconf_rand_fence``              main   83.4, fence       82.5, fence
-``reconf_rand_fence_fp``           main   92.3, fence       91.6, fence
-``reconf_rand_irq``                main   95.4, interrupt   95.1, interrupt
-``reconf_rand_mode``               main   88.2, mode        89.2, mode
-``reconf_rand_off_drain``          main   90.5, online      89.4, online
-``reconf_rand_off_flush``          main   89.9, online      88.3, online
-``reconf_rand_park``               main   89.6, unpark      90.7, unpark
-``reconf_steady_apply``            edge   96.3, apply       94.2, apply
-``reconf_steady_control``          edge   99.5, interrupt   99.0, interrupt
-``reconf_steady_fence``            edge   93.1, fence       91.3, fence
-``reconf_steady_irq``              edge   95.0, interrupt   99.3, interrupt
-``reconf_steady_mode``             edge   96.3, mode        96.1, mode
-``reconf_steady_off_drain``        edge   94.4, online      93.7, online
-``reconf_steady_off_flush``        edge   95.2, online      93.6, online
-``reconf_steady_park``             edge   94.0, unpark      92.3, unpark
-``reconf_rand_apply``              edge   99.3, apply       95.3, apply
-``reconf_rand_control``            edge   92.9, interrupt   91.6, interrupt
-``reconf_rand_fence``              edge   82.9, fence       80.5, fence
-``reconf_rand_fence_fp``           edge   85.9, fence       83.4, fence
-``reconf_rand_irq``                edge   78.5, interrupt   83.8, interrupt
-``reconf_rand_mode``               edge   73.0, mode        72.0, mode
-``reconf_rand_off_drain``          edge   75.3, online      73.0, online
-``reconf_rand_off_flush``          edge   75.5, online      72.9, online
-``reconf_rand_park``               edge   74.4, unpark      72.7, unpark
-=================================  =====  ================  ================
-
-On the main build the count taken at once kept every share test that passes
-at 0b021d6 at 80% or more, and moved no test by more than 4 points but
-one. ``reconf_share_park_weight`` fails on both, at an unpark with 77.5% at
-0b021d6 and at a park with 69.1% with the change, where its unparks keep
-93.9%. The three share tests that the change failed under the earlier
-window rule pass under this one (``reconf_share_offline`` 88.6%,
-``reconf_share_offline_weight`` 85.3%, ``reconf_rand_mode`` 89.2%). Six
-tests of the known failures list pass on the main build with and without
-the change under the new rule (``reconf_share_fence``,
-``reconf_share_park``, ``reconf_share_park_steps``,
-``reconf_share_offline_steps``, ``reconf_rand_fence`` and
-``reconf_rand_fence_fp``), and the list has not been brought up to date.
-
-On the edge build the larger queues lowered 15 of the 17 lowest windows, by
-up to 4.0 points.
-No edge share test that passes at 0b021d6 failed, and the lowest of them,
-``reconf_rand_fence``, kept 80.5%. The four listed failures after a mode
-change, an online or an unpark stay under 80% (72.0% to 73.0%).
-``reconf_rand_irq``, a listed failure with 78.5% at 0b021d6, kept 83.8%.
-
-The failure of ``mt_reserve_edge`` comes from the schedule of its program
-and not from the partition. The test expects thread 0 to come within a
-group of its limit of 117 integer registers while it runs ``int_kernels``
-under the queue limits that the test itself sets (14 entries of INT_A, 22
-of INT_B and 22 of MEM), which the larger queues leave as they are. With
-the larger queues thread 0 peaked at 89 registers. Its stall counters
-(``+read_stalls``) give 2,391 cycles of issue-queue room and none of integer
-registers, against 1,980 and 29 at 0b021d6, where it reached 117. The slot
-accounting of the same run charges 56% of the window to own limits (INT_B
-4,734 slots, load credits 3,764, INT_A 1,784, MEM 1,277) and one slot to the
-integer registers. The ops waiting on missed loads stayed 18.0 and 16.6
-cycles from write to issue in INT_A and INT_B, against 15.2 and 13.2 at
-0b021d6, so the thread met its own queue limits before its register limit.
-Thread select never held it short of a register it was allowed. Whether
-this program reaches the register limit depends on the timing of its
-misses, which the specification does not fix, and the test was listed as a
-known failure for the same reason at an earlier revision (100 of 117).
-``mt_reserve_edge_fill``, whose program leaves room in its queues, reaches
-117 of 117 with the larger queues.
-
-The starvation failure of ``regs_live`` does not depend on the queue sizes
-either. The test draws a new starvation bound from 1 to 32 for each apply
-of a random partition. A probe of the thread select signals showed the
-following sequence for seed 93, one cycle being 10 time units:
-
-* thread 0 is the only ``ACTIVE`` thread and is held from time 9,750 to
-  9,760,
-* thread select may not pick for thread 0 in the two recovery cycles that
-  follow (9,770 and 9,780), and its fit is formed in the next (9,790),
-* thread 0 takes a whole group at 9,800, its first cycle with a fit, and
-  that group is in RN1 at 9,810,
-* the apply takes force at 9,810 and lowers the bound in force from 11 to
-  2.
-
-The checker counts the recovery cycles and the cycle of the fit as waiting
-(section 4.4), so the wait of thread 0 was 3 when the lower bound took
-force, and the assertion fired at 9,815. No other thread was ready, so this
-is no starvation, and thread select served thread 0 as early as it could.
-A wait of 3 follows every hold or kill of a thread with ops staged, so a
-bound of 1 or 2, which the edge build checks as 2, fails in this way on
-either queue size. At 0b021d6, with the edge queues of 16 and 24 entries,
-``regs_live`` fails the same assertion on thread 0 for 5 of the seeds 1 to
-30 (17, 20, 21, 22 and 29), and seed 93 passes there. The Configuration Registers allow bounds from 1,
-and the engine cannot meet a bound under 3 across a hold or kill. Either
-the checker must leave out the recovery cycles and apply a new bound only
-to waits that start after it, or the smallest bound must be raised. Neither
-is changed here, and the main build, which checks every bound under 4 as 4,
-was not probed.
-
-Neither attempt was kept, and the RTL stays as it is at 0b021d6. The larger
-edge queues pass lint and elaboration (``make lint``, ``make elab``) and the
-issue-queue unit test of the edge build (``make test-iq-edge``, 32,392
-checks). Of the 113 tests of ``make test-top-edge`` they fail
-``regs_live`` and ``mt_reserve_edge`` as above. Every other test passes or
-is a listed known failure, and ``reconf_rand_irq``, a listed failure,
-passes.
-The count taken at once passes lint, elaboration and ``make test-iq-main``
-(46,293 checks) with the model of the unit test counting an entry out in
-the cycle that frees it. The unit test fails at cycle 4 when the model
-keeps the count of 0b021d6, so it does check the new count. Of the 122
-tests of ``make test-top-main`` none fails that is not listed, 6 listed
-failures fail and 6 pass, as the share tests above do at 0b021d6. The unit
-misses 400 MHz, however. The table below compares
-``make synth-iq`` with the count taken at once against the last recorded
-figures of ``sf_iq`` (revision 49d9a28, Safi-SMT Engine Implementation Data
-Sheet), in picoseconds at the slow corner after synthesis.
-
-=====================  ========  ===============
-Measure                49d9a28   Counted at once
-=====================  ========  ===============
-Cells                  459,997   466,377
-Setup reg-to-reg       +403.8    -680.8
-Setup in-to-reg        +237.1    -922.3
-=====================  ========  ===============
-
-The worst in-to-reg path runs from ``sched_block`` into ``occ`` of INT_A in
-44 cells, and the worst reg-to-reg path from ``lane_slot_q`` into the same
-count in 55 cells. Both reach the count through the next valid flags,
-which the count of 0b021d6 does not read. The wakeup-select loop kept
-+939.4 ps.
-
+=================================  =====  ================  =========
 The steering, the packing of thread select and the guard band of
 ``sf_partition`` were not changed. With the even limits summing to each
 queue, the whole test of ``sf_partition`` (section 2.16) holds while every
@@ -1420,9 +1330,13 @@ The thread select checker asserts the bound in every test that binds it. It
 counts a thread as ready when, in addition, its oldest op fits the room of
 its fit and the shared room of the pick, because a pool held empty outside
 the engine (load and store credits not yet granted) is no wait of thread
-select. A cycle in which the thread may not pick counts as waiting. A bound
-below the thread count is checked as the thread count, because every thread
-may fill a group in turn.
+select. A cycle in which the thread is ready but may not pick because its
+fit was not kept (section 4.2) neither counts nor clears the wait, because
+no order serves a thread in it. The closed cycles after the thread's own
+hold can be followed at once by those of an apply, and in
+``regs_live`` thread 0 alone waited six cycles in this way under a bound of
+5. A bound below the thread count is checked as the thread count, because
+every thread may fill a group in turn.
 
 4.5 Timing
 ----------
