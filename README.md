@@ -59,10 +59,13 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Checkpoint store; configuration registers, thread state machines and handshakes at unit level | `make test-ckpt`, `make test-cfg` |
 | Issue queues with age matrices, producer-entry wakeup and spare picks between sibling ports | `make test-iq` |
 | Busy table with cancels and hit clears taken a cycle late and applied by the queue to the entry it writes, scheduled and speculative wakeups, selective replay | `make test-sched`, `make model` |
-| Reorder buffer, retire at full width outside the walker's offline turn, recovery merge, walker, and a unit test that shows the walker's offline turn is needed | `make test-rob` |
+| Reorder buffer with the dispatch group written a cycle late from held copies, load and store frees counted from registers, retire at full width outside the walker's offline turn with the releasing lanes packed low and the lanes above them left to the walker, recovery merge, walker; a unit test that checks retire by order, completion, kills and a bound and the released registers of a cycle as a set, and shows the walker's offline turn is needed | `make test-rob`, tests `mt_retire_walk`, `mt_retire_walk_edge` |
+| Where every rename slot of a rate window goes: each empty slot charged to exactly one cause, checked to sum to the slot count, with the packets per cycle of every port and the hold time of every queue entry | rate tests with `+slots` (`make test-top-main`, `make test-top-edge`) |
+| Three rate kernel sets, the third held to a class-mix rule (loads, stores, branches, ALU-port share) checked from the commit traces alone | `make class-mix-check` (run by `make programs`) |
+| Tests aimed at coincidences (a kill at a refill, an offline request at a mispredict, an offline release beside a walk) find or sweep their cycle and fail when they reach none; the latencies the Interface Specification fixes and those it only bounds are stated there | tests `mt_kill_mix`, `reconf_mix`, `reconf_offline_to_park`, `reconf_off_walk`, `mt_reserve_fill` |
 | Formal proofs at small sizes: free list heads, reference counts, free totals and occupancy against a shadow of every register's state; the age-matrix pick of a port pair; the flush, release, park and offline handshakes with their response bounds; the segment pool and lists of the reorder buffer, bounded; alias tables and checkpoints of one thread left alone by another thread's recovery; retire order and retired contents of each thread across kills, walks, park and offline, bounded; one reissue per cancel in the issue queues with the replay unit, bounded; mutants m29 and m47 proved equivalent (m47 at the formal and reduced sizes) | `make formal` (in CI), `make formal-full` (outside CI) |
-| Line and branch coverage of the RTL over the unit and top-level suites of both builds, merged, per unit against 90%, and the test plan's cover points at the ports, APB and reference model | `make coverage`, `make ci` |
-| Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run | `make mutants-ci`, `make mutants-check` |
+| Line and branch coverage of the RTL over the unit and top-level suites of both builds, merged, per unit against 90%, and the test plan's cover points at the ports, APB and reference model | `make coverage`, `make regress` |
+| Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run | `make mutants-ci` (in `make regress`), `make mutants-check` |
 | Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
 | Unit synthesis through the stock OpenROAD flow's synthesis step with identical module bodies merged before mapping, timed with OpenSTA; bottom-up engine synthesis and timing of the linked unit netlists | `make synth-<unit>`, `make synth`, `make synth-edge` (outside CI) |
 | Layout of `sf_replay` and of the reduced-build `sf_dispatch` at both corners, with a check that fails on a missing figure or names the stage of a stopped run; reset from unknown values in Icarus on unit netlists | `make pnr`, `make pnr-check`, `make gl-reset`, `make gl-reset-unit` (outside CI) |
@@ -174,22 +177,22 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 
 | Figure | Target | Main | Edge | Make target |
 |--------|--------|------|------|-------------|
-| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions: rate kernels | at least 5.4 (edge 3.6) | 4.81 (missed) | 3.21 (missed) | `make test-top-main`, `make test-top-edge` (tests `mt_rate`, `mt_rate_edge`) |
-| Same, second kernel set (copy and compare, matrix and histogram, table-driven tokenizer, tree and list walks) | at least 5.4 (edge 3.6) | 4.78 (missed) | 3.11 and 2.99 (missed) | same (tests `mt_rate_mix`, `mt_rate_mix_edge`, `mt_rate_mix_edge_b`) |
-| Same, memory set (hash table, LRU cache, library copies and compares, radix sort), held to the class-mix rule of the Safi-SMT Engine Test Plan | at least 5.4 (edge 3.6) | 4.32 (missed) | 2.85 (missed) | same (tests `mt_rate_mem`, `mt_rate_mem_edge`, at 78b6094) |
-| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.50% (11.2% of loads missed) | 0.74% (9.7% of loads missed) | same, test `mt_miss10` |
-| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 15 | 13 | same, MEASURE `rename_wait_max` of the `mt_*` tests |
-| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 427, 462, 49, 27, 11 | 229, 69, 39, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
-| Throughput kept by unnamed threads during a change, steady loop, lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3): interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 89.0% or more, every `reconf_steady_*` test passes | 93.1% or more, every test passes | `make test-top-main`, `make test-top-edge` at 78b6094, tests `reconf_steady_*` |
-| Same, four rate kernels that together exceed the rename rate | at least 80% | 77.5% in the last unpark of `reconf_share_park_weight`, where one thread is left in the sum (missed); every other `reconf_share_*` test passes | not run (main-only tests) | `make test-top-main` at 78b6094, tests `reconf_share_*` |
-| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 83.4% or more, every `reconf_rand_*` test passes | apply and fence pass; mode 73.0%, unpark 74.4%, online 75.3% and 75.5%, interrupt 78.5% (missed) | same, tests `reconf_rand_*` (no change: lowest summed window 99.0% main, 92.9% edge) |
+| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions: rate kernels | at least 5.4 (edge 3.6) | 4.80 (missed) | 3.21 (missed) | `make test-top-main`, `make test-top-edge` at 260f840 (tests `mt_rate`, `mt_rate_edge`) |
+| Same, second kernel set (copy and compare, matrix and histogram, table-driven tokenizer, tree and list walks) | at least 5.4 (edge 3.6) | 4.78 (missed) | 3.12 and 2.99 (missed) | same (tests `mt_rate_mix`, `mt_rate_mix_edge`, `mt_rate_mix_edge_b`) |
+| Same, memory set (hash table, LRU cache, library copies and compares, radix sort), held to the class-mix rule of the Safi-SMT Engine Test Plan | at least 5.4 (edge 3.6) | 4.32 (missed) | 2.85 (missed) | same (tests `mt_rate_mem`, `mt_rate_mem_edge`) |
+| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.53% (10.0% of loads missed) | 0.60% (8.4% of loads missed) | same, test `mt_miss10` |
+| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 16 (`mt_reserve_fill`) | 32 (`mt_reserve_edge_fill`, at the bound) | same, MEASURE `rename_wait_max` of the `mt_*` tests |
+| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 259, 456, 36, 27, 11 | 143, 71, 38, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
+| Throughput kept by unnamed threads during a change, steady loop, lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3): interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 88.9% or more, every `reconf_steady_*` test passes | 92.7% or more, every test passes | same, tests `reconf_steady_*` |
+| Same, four rate kernels that together exceed the rename rate | at least 80% | 75.1% in the last unpark of `reconf_share_park_weight`, where one thread is left in the sum, and 79.0% after the weight step of `reconf_share_park_steps` (missed); every other `reconf_share_*` test passes, 85.3% or more | not run (main-only tests) | same, tests `reconf_share_*` |
+| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 82.4% or more, every `reconf_rand_*` test passes | apply, interrupt and fence pass, 81.3% or more; mode 72.5%, unpark 77.1%, online 78.1% and 74.8% (missed) | same, tests `reconf_rand_*` (no change: lowest summed window 98.6% main, 92.4% edge) |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.31 | 3.27 | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +912 ps | not run | `make synth-iq` at 49d9a28 |
-| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +226, +372, +330, +720, +428, +168 ps | +289, +403, +461, +891, +454, +521 ps | the parts of the engine run at 790b13a (main) and of `make synth-edge` at f837670 (edge) |
-| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +237 ps (459,997 cells), `sf_dispatch` +260 ps | +459, +450 ps before the queue write moved a cycle later | `make synth-iq` at 49d9a28; `sf_dispatch` from its part of the engine run at 790b13a; edge from `make synth-edge` at f837670 |
-| Worst setup slack of `sf_rob` alone | 0 ps or more | -1,553 ps (missed), 586,975 cells, 572 s | -97 ps in-to-reg (missed) | `make synth-rob` at 2b6bc76; edge from `make synth-edge` at f837670 |
-| Worst setup slack and size of `sf_thread_sel` alone | 0 ps or more, well under 173,249 cells | +89 ps, 153,382 cells | +222 ps (RTL before the last two thread select changes) | `make synth-thread_sel` at dcaaa31; edge from `make synth-edge` at f837670 |
-| Whole engine, linked unit netlists | 0 ps or more, in three hours | -941 ps (missed, inside `sf_rob`), 1,981,164 cells, 9,616 s on a shared machine; move-elimination count path +611 ps | +59 ps, 867,904 cells, parts of the current units from two runs (+66 ps, 2,119 s in one run at f837670) | the steps of `make synth` (`make eng-parts`, `make eng-time`, `make eng-report`) at 790b13a, before the stall flag of thread select; edge from `make synth-edge` at f837670 with the parts of `sf_iq`, `sf_dispatch` and `sf_thread_sel` linked in by `make eng-part` and `make eng-time` |
+| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +226, +372, +330, +720, +428, +168 ps | +289, +403, +461, +891, +454, +610 ps | the parts of the main engine run at 127b2a2 and of `make synth-edge` on the RTL of 76a2646 |
+| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +237 ps (459,997 cells), `sf_dispatch` +260 ps | +473, +409 ps | `make synth-iq` at 49d9a28; `sf_dispatch` from its part of the main engine run at 127b2a2; edge from `make synth-edge` on the RTL of 76a2646 |
+| Worst setup slack of `sf_rob` alone | 0 ps or more | -681.6 ps (missed, after three attempts; -659.0 ps at 3856cda, -755.3 ps for a third attempt not kept, -1,553 ps before), 633,617 cells, 2,274 s | +258.4 ps, 259,166 cells (its part of the edge engine run) | `make synth-rob` at c0486c9; edge from `make synth-edge` on the RTL of 76a2646 |
+| Worst setup slack and size of `sf_thread_sel` alone | 0 ps or more, well under 173,249 cells | +89 ps, 153,382 cells (+46.6 ps in-to-reg in its part of the main engine run) | +261 ps | `make synth-thread_sel` at dcaaa31 and the main engine run at 127b2a2; edge from `make synth-edge` on the RTL of 76a2646 |
+| Whole engine, linked unit netlists | 0 ps or more, in three hours | -913.5 ps (missed, inside `sf_rob`, from the kill through the walker into the tail room), 2,021,994 cells; every path leaving a unit meets, the closest +66.8 ps from `sf_cfg`; move-elimination count path +610.9 ps; sum of the part times 12,970 s | +261.3 ps, 885,609 cells, one run of 2,479 s | the steps of `make synth` with the parts of 127b2a2 and the `sf_rob` part of c0486c9, the RTL of every unit at 260f840 but for one term of the held undo in `sf_rob`; `make synth-edge` on the RTL of 76a2646 |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
 | Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` and `sf_freelist` stopped twice each (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
 | Line and branch coverage of the RTL, both builds merged | 90% each | 98.4% of lines, 97.8% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 61 of 63 cover points hit, the other 2 listed | both builds merged | `make ci`, `make coverage` |
@@ -208,6 +211,44 @@ rate that the ALU ports allow are given below (`make class-mix-window`).
 | memory set | main | `mt_rate_mem` | 46.9 | 14.6 | 2.2 | 0.0 | 16.3 | 18.2 | 1.8 | 0.0 | 63.7 | 6.28 |
 | memory set | edge | `mt_rate_mem_edge` | 46.7 | 16.2 | 1.2 | 0.0 | 19.0 | 16.9 | 0.0 | 0.0 | 64.1 | 4.68 |
 
+Every rename slot of each rate window is charged to exactly one cause by
+the slot monitor (Safi-SMT Engine Microarchitecture, section 2.18), and the
+causes sum to the slot count in every run. The table below gives the rate
+and the share of the slots by cause in percent (`make test-top-main` and
+`make test-top-edge` at 260f840, tests run with `+slots`). Other holds
+checkpoints, queue inserts and serialization. No slot went to queue room
+as such, registers, credits, the ROB, recovery or thread state in any of
+these tests, and own limit is almost entirely the thread's issue-queue
+headroom.
+
+| Test | Build | Rate | Filled | No op staged | Packing | Guard band | Own limit | Lanes | Fit timing | Other |
+|------|------|------|------|------|------|------|------|------|------|------|
+| `int_rate` | main | 4.310 | 71.8 | 12.8 | 0.0 | 0.5 | 0.0 | 12.3 | 2.3 | 0.1 |
+| `mt_rate` | main | 4.804 | 80.1 | 0.0 | 12.3 | 0.0 | 0.5 | 6.2 | 0.9 | 0.2 |
+| `mt_rate_mix` | main | 4.781 | 79.7 | 0.0 | 13.8 | 0.0 | 0.9 | 3.8 | 1.6 | 0.1 |
+| `mt_rate_mem` | main | 4.321 | 72.0 | 0.0 | 8.0 | 1.3 | 4.3 | 10.5 | 3.8 | 0.1 |
+| `int_rate` | edge | 3.273 | 81.8 | 3.5 | 0.0 | 1.6 | 5.7 | 0.0 | 7.4 | 0.1 |
+| `mt_rate_edge` | edge | 3.206 | 80.2 | 0.0 | 3.7 | 0.0 | 3.7 | 0.0 | 12.4 | 0.1 |
+| `mt_rate_mix_edge` | edge | 3.115 | 77.9 | 0.0 | 5.6 | 0.0 | 4.8 | 0.0 | 11.6 | 0.1 |
+| `mt_rate_mix_edge_b` | edge | 2.985 | 74.6 | 0.0 | 3.9 | 0.0 | 7.3 | 0.0 | 14.1 | 0.0 |
+| `mt_rate_mem_edge` | edge | 2.847 | 71.2 | 0.0 | 3.0 | 4.8 | 11.1 | 0.0 | 9.8 | 0.0 |
+
+The table below gives, for the same runs, the packets per cycle of each
+issue port over the window and the mean cycles a queue entry is held from
+its write to its first issue and from that issue to its free.
+
+| Test | Build | Packets per cycle, port 0 up | Queue hold, waiting / after issue (cycles) |
+|------|-------|------|------|
+| `int_rate` | main | 0.663 0.663 0.719 0.719 0.378 0.378 0.760 0.760 0.000 0.000 | INT_A 4.99 / 1.24, INT_B 4.86 / 1.17, MEM 2.82 / 4.00, STD 7.59 / 1.00 |
+| `mt_rate` | main | 0.892 0.943 0.958 0.959 0.218 0.218 0.424 0.424 0.000 0.000 | INT_A 4.68 / 1.03, INT_B 5.05 / 1.05, MEM 2.84 / 4.03, STD 5.15 / 1.30 |
+| `mt_rate_mix` | main | 0.828 0.862 0.917 0.917 0.408 0.408 0.297 0.297 0.000 0.000 | INT_A 4.76 / 1.09, INT_B 5.30 / 1.14, MEM 2.63 / 4.93, STD 5.55 / 1.17 |
+| `mt_rate_mem` | main | 0.658 0.652 0.719 0.718 0.354 0.352 0.790 0.790 0.000 0.000 | INT_A 4.08 / 1.14, INT_B 4.12 / 1.17, MEM 3.16 / 3.89, STD 4.38 / 1.06 |
+| `int_rate` | edge | 0.761 0.679 0.677 0.287 0.287 0.577 0.000 | INT_A 6.99 / 1.11, INT_B 6.09 / 1.16, MEM 6.35 / 4.00 |
+| `mt_rate_edge` | edge | 0.942 0.861 0.860 0.167 0.167 0.207 0.000 | INT_A 5.82 / 1.04, INT_B 4.29 / 1.07, MEM 4.49 / 4.47 |
+| `mt_rate_mix_edge` | edge | 0.838 0.762 0.760 0.272 0.272 0.195 0.000 | INT_A 7.52 / 1.12, INT_B 5.67 / 1.06, MEM 4.94 / 4.95 |
+| `mt_rate_mix_edge_b` | edge | 0.791 0.731 0.729 0.259 0.259 0.172 0.000 | INT_A 4.96 / 1.09, INT_B 5.48 / 1.25, MEM 6.39 / 5.00 |
+| `mt_rate_mem_edge` | edge | 0.666 0.578 0.579 0.271 0.271 0.481 0.000 | INT_A 5.78 / 1.12, INT_B 5.94 / 1.21, MEM 5.71 / 4.12 |
+
 The first two sets' class mixes were taken before the thread select change,
 from the logs of the rate tests. The memory set's were taken at 78b6094.
 Over whole traces the memory set meets its rule (`make class-mix-check`),
@@ -216,6 +257,37 @@ share is higher, and the one store-address port of the main build allows
 5.49. The timing figures of the units and the stopped runs,
 with their revisions and run times, are in the Safi-SMT Engine
 Implementation Data Sheet.
+
+## Release 1.0
+
+Release 1.0 is the revision that carries this README. It holds both builds
+of the engine with every feature of the table above, the testbench with its
+reference model and the three kernel sets, the proofs of `make formal`, and
+the synthesis and layout flows. Its figures are those of the tables above,
+and its checks ran as given under Use.
+
+The release contains:
+
+- the main build (four threads, six wide, ten ports) and the edge build
+  (two threads, four wide, seven ports) from one RTL, with the register
+  header `include/sf_regs.h`;
+- reconfiguration while the other threads run: SMT mode, park, offline and
+  online in drain or flush policy, interrupts, limits and reserves applied
+  at a safe point, and port fences;
+- selective replay with speculative load wakeup, checkpoints with the
+  walker as fallback, move elimination (main build) and the retire report;
+- the Interface Specification, Microarchitecture, Configuration Registers,
+  Test Plan, Design Review, the two protocol models and the Implementation
+  Data Sheet.
+
+The release does not meet every figure of the requirements. The rename
+rate misses 5.4 and 3.6 on every kernel set, `sf_rob` and so the whole main
+engine miss 400 MHz inside `sf_rob`, the unnamed threads keep under 80%
+after some changes on the rate kernels and under random traffic on the edge
+build, and the layout covers two units. The proofs of retire order and of
+one reissue per cancel are bounded. Every miss, failing test and weakness
+is listed in the Safi-SMT Known Issues, among them a starvation order of
+thread select that breaks a `STARVE_BOUND` below 6 with four busy threads.
 
 ## Known Issues
 
