@@ -87,47 +87,50 @@ Engine Implementation Data Sheet with their revisions.
      - Make target and note
    * - Micro-ops renamed per cycle, four threads, main build
      - at least 5.4
-     - 4.81 (rate kernels), 4.78 (second set), 4.32 (memory set)
+     - 4.80 (rate kernels), 4.78 (second set), 4.32 (memory set)
      - ``make test-top-main``, tests ``mt_rate``, ``mt_rate_mix`` and
-       ``mt_rate_mem`` (at 78b6094), a 21,000-cycle window; the ALU ports
+       ``mt_rate_mem`` (at 260f840), a 21,000-cycle window; the ALU ports
        allow 5.17, 5.43 and 6.28, and the store port 5.49 on the memory set
    * - Micro-ops renamed per cycle, two threads, edge build
      - at least 3.6
-     - 3.21 (rate kernels), 3.11 and 2.99 (second set), 2.85 (memory set)
+     - 3.21 (rate kernels), 3.12 and 2.99 (second set), 2.85 (memory set)
      - ``make test-top-edge``, tests ``mt_rate_edge``, ``mt_rate_mix_edge``,
-       ``mt_rate_mix_edge_b`` and ``mt_rate_mem_edge`` (at 78b6094); the ALU
+       ``mt_rate_mix_edge_b`` and ``mt_rate_mem_edge`` (at 260f840); the ALU
        ports allow 3.61, 3.98, 3.96 and 4.68
    * - Throughput kept by threads a change does not name, rate kernels
      - at least 80%
-     - 77.5% (last unpark of a thread at weight 1, one thread left in the
-       sum)
-     - ``make test-top-main`` at 78b6094, test ``reconf_share_park_weight``,
+     - 75.1% (last unpark of a thread at weight 1, one thread left in the
+       sum), 79.0% (weight raised again in two steps)
+     - ``make test-top-main`` at 260f840, tests ``reconf_share_park_weight``
+       and ``reconf_share_park_steps``,
        lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan,
        section 3); every other ``reconf_share_*`` and every
        ``reconf_steady_*`` test passes on both builds
    * - Throughput kept by threads a change does not name, random traffic
      - at least 80%
-     - edge 73.0% (mode), 74.4% (unpark), 78.1% and 75.5% (online in drain
-       and flush policy), 78.5% (interrupt)
-     - ``make test-top-edge`` at 78b6094, tests ``reconf_rand_*``, lowest
-       summed 4,096-cycle window, with ``reconf_rand_off_drain`` at
-       76a2646; every ``reconf_rand_*`` test passes on the main build, and
-       apply and fence on the edge build
+     - edge 72.5% (mode), 77.1% (unpark), 78.1% and 74.8% (online in drain
+       and flush policy)
+     - ``make test-top-edge`` at 260f840, tests ``reconf_rand_*``, lowest
+       summed 4,096-cycle window; every ``reconf_rand_*`` test passes on the
+       main build, and apply, interrupt and fence on the edge build
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
-     - -681.6 ps (-659.0 ps at 3856cda, -1,553.2 ps at 2b6bc76)
+     - -681.6 ps after three attempts (-659.0 ps at 3856cda, -755.3 ps
+       for a third attempt that was not kept, -1,553.2 ps at 2b6bc76)
      - ``make synth-rob`` at c0486c9, from the segment head through the RT1
        fill and the sum of the retire and walker frees into a free
        register, and from ``ctl_state`` into the same register (-374.4 ps)
-       (Data Sheet, section 5)
+       (Data Sheet, section 5). The current RTL adds one term to the held
+       undo of ``sf_rob_entries`` and was not synthesized again
    * - Whole engine at 400 MHz, slow corner, main build
      - 0 ps or more
-     - -941.2 ps (-2,507.2 ps on the RTL of ffcd817)
-     - the steps of ``make synth`` in one run at 790b13a (-1,049.1 ps at
-       f837670); worst path inside ``sf_rob``, from the kill into the
-       store count, and -705.1 ps from ``sf_rat`` into the same count.
-       The edge build meets (+59.1 ps with parts of the current units,
-       +66.4 ps in ``make synth-edge`` at f837670)
+     - -913.5 ps (-941.2 ps at 790b13a, -2,507.2 ps on the RTL of ffcd817)
+     - the steps of ``make synth`` with the parts of 127b2a2 and the
+       ``sf_rob`` part of c0486c9; worst path inside ``sf_rob``, from the
+       kill through the walker's thread choice into the tail room. Every
+       path that leaves a unit meets, the closest +66.8 ps from ``sf_cfg``
+       into a credit count of ``sf_rob``. The edge build meets, +261.3 ps
+       in one run of ``make synth-edge`` on the RTL of 76a2646 (2,479 s)
    * - Layout of ``sf_cfg``
      - every net routed, no DRC, no negative slack
      - no figure, stopped in detailed routing twice
