@@ -953,6 +953,42 @@ changed since. It meets 400 MHz with +59.1 ps in every group (867,904
 cells, 56,509 flops), its ``sf_iq`` part grows from 209,388 to 234,074
 cells, and no path between units is under +525.8 ps.
 
+7.2 Restructured Reorder Buffer
+-------------------------------
+
+The main engine was synthesized again with every part of 127b2a2, whose
+units other than ``sf_rob`` are unchanged since, and the ``sf_rob`` part of
+c0486c9 (``make eng-part PART=sf_rob``, then ``make eng-time`` and
+``make eng-report``). The edge engine was synthesized in one run of
+``make synth-edge`` on the RTL of 76a2646. The table below gives both
+results, at the slow corner with ``syn/sf_engine.sdc``.
+
+=================================  ==================  ==================
+Figure                             Main                Edge
+=================================  ==================  ==================
+Cells                              2,021,994           885,609
+Flops                              112,819             57,993
+Worst setup slack                  -913.5 ps           +261.3 ps
+Reg-to-reg                         -913.5 ps           +496.4 ps
+In-to-reg                          +46.6 ps            +261.3 ps
+Reg-to-out                         +652.2 ps           +849.8 ps
+Move-elimination count path        +610.9 ps           none
+Closest path leaving a unit        +66.8 ps            +571.6 ps
+                                   (``sf_cfg``)        (``sf_thread_sel``)
+Sum of the part synthesis times    12,970 s            2,842 s
+Engine timing                      892 s               1,226 s
+=================================  ==================  ==================
+
+The worst main path stays inside ``sf_rob``. It runs from the kill register
+of recovery (``u_recov/kill_valid``) through the walker's thread choice and
+a column read into the tail room (``rob_ds.tail_room``), 66 cells deep. Its
+part alone gives -847.1 ps reg-to-reg, -403.8 ps in-to-reg, -53.6 ps
+reg-to-out and -65.6 ps in-to-out with the unit SDC, against -681.6 ps
+worst in ``make synth-rob`` on the same RTL, because the part is mapped in
+the context of the engine. The ``sf_rob`` part held 626,894 cells and took
+1,139 s. Every path that leaves a unit meets on both builds. The edge
+``sf_rob`` meets alone by +258.4 ps (259,166 cells).
+
 8 Runs Without a Result
 =======================
 
