@@ -130,31 +130,17 @@ The targets in the table below run outside both `make ci` and
 | `make gl-reset`, `make gl-reset-unit`, `make gl-top UNIT=<module>` | Simulations with unit netlists |
 | `make class-mix-window` | The class mix of the ops renamed in each rate window |
 
-The run times below were measured on a shared 8-core machine. The `make ci`
-run was limited to two processors with `taskset -c 0,1` and shared them
-with other jobs, so it got 0.56 of a processor on average. Its simulator
-objects came partly from a compiler cache filled by other builds, so the
-cold build of the main simulator is given as well.
+The run times below were measured on an 8-core machine. The two-processor
+run of `.ci/run` was held to processors 0 and 1 with `taskset -c 0,1`, in a
+clean clone with an empty HOME and a cold compiler cache, while
+`make regress` ran on the other six processors. Its packages were already
+installed, so a new machine adds their download and installation (about
+260 MB).
 
-| Run | Revision | Load average of the machine | Wall time | CPU time |
-|-----|----------|-----------------------------|-----------|----------|
-| `make ci` on a clean clone, two processors, passed (main 51 tests, 3 KNOWN; edge 49 tests, 2 KNOWN) | 941f7f5 | 17 to 37 | 66 min 7 s | 37.4 min (2,128 s user, 115 s system) |
-| Main simulator without coverage, cold compiler cache, `make -j3 top-sim-main` | 127b2a2 (same RTL) | 14 to 42 | 31 min 53 s | 18.9 min |
-| `mt_base` and `mt_branch_cap` on the main simulator, one after the other on an otherwise idle run | 127b2a2 (same RTL) | 18 | 64 s (7 s and 57 s) | 63 s |
-| `bash .ci/run` (old `make ci`, which also ran every top-level test with coverage and the mutants) on a clean clone, 8 processors | 55ad9c3 | no other jobs | 62 min 30 s | not measured |
-
-In the two-processor run `mt_base` took 35 s and `mt_branch_cap` 204 s,
-so its tests ran three and a half to five times slower than alone.
-On a two-core machine without other jobs, `bash .ci/run` is estimated at
-about 40 minutes: 5 minutes of package installation (not measured, about
-260 MB of packages), 15 minutes for the two simulators from a cold cache
-(18.9 CPU-minutes for the main build and about 11 for the edge build,
-scaled by its object count), and 19 minutes for the 37.4 CPU-minutes of the
-measured run. The main suite, the longest single job, took 2,502 s in the
-loaded run and would take about 10 minutes on an idle processor. Three new proofs of
-about 5 minutes each would add 8 minutes, which leaves the estimate near
-48 minutes against the 90-minute aim. `make regress` has not been timed at
-this revision.
+| Run | Revision | Processors | Wall time | CPU time | Result |
+|-----|----------|------------|-----------|----------|--------|
+| `bash .ci/run` | f17f8c4 | 2 | 31 min 14 s | 61.6 min (3,393 s user, 303 s system) | passed: every proof, every unit test, main 51 tests (50 passed, 1 known), edge 49 tests (48 passed, 1 known) |
+| `make regress` | f17f8c4 | 6 (`taskset -c 2-7`), compiler cache shared with earlier builds | 35 min 17 s | 157.5 min (8,796 s user, 656 s system) | passed: main 123 tests (116 passed, 7 known), edge 113 tests (104 passed, 9 known); coverage 98.4% of lines and 97.7% of branches, every unit 91.4% or more of lines and 94.1% or more of branches, 61 of 63 cover points with the other 2 listed; mutants 42 rows, 40 killed, 2 waived as proved equivalent |
 
 The layout flow takes the engine unit by unit, and every unit but
 `sf_replay` and `sf_cfg` from the reduced layout build (`SYN_BUILD=small`:
@@ -195,8 +181,8 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Whole engine, linked unit netlists | 0 ps or more, in three hours | -913.5 ps (missed, inside `sf_rob`, from the kill through the walker into the tail room), 2,021,994 cells; every path leaving a unit meets, the closest +66.8 ps from `sf_cfg`; move-elimination count path +610.9 ps; sum of the part times 12,970 s | +261.3 ps, 885,609 cells, one run of 2,479 s | the steps of `make synth` with the parts of 127b2a2 and the `sf_rob` part of c0486c9, the RTL of every unit at 260f840 but for one term of the held undo in `sf_rob`; `make synth-edge` on the RTL of 76a2646 |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
 | Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` and `sf_freelist` stopped twice each (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
-| Line and branch coverage of the RTL, both builds merged | 90% each | 98.4% of lines, 97.8% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 61 of 63 cover points hit, the other 2 listed | both builds merged | `make ci`, `make coverage` |
-| Mutants killed | every row, at most two waived | 42 rows: 40 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make mutants-ci`; m47 survives `test-rob` in `MUTANT_IDS=m47 make mutants` at 49d9a28 |
+| Line and branch coverage of the RTL, both builds merged | 90% each | 98.4% of lines, 97.7% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 61 of 63 cover points hit, the other 2 listed | both builds merged | `make regress` at f17f8c4 |
+| Mutants killed | every row, at most two waived | 42 rows: 40 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make regress` (`make mutants-ci`) at f17f8c4 |
 
 The class mix of the ops renamed in each rate window, in percent, and the
 rate that the ALU ports allow are given below (`make class-mix-window`).
