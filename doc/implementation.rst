@@ -1653,13 +1653,13 @@ Line and branch coverage is measured by Verilator on the RTL in rtl/units,
 rtl/top and rtl/pkg, over the unit and top-level suites of both builds,
 merged with ``verilator_coverage``. The testbench, checkers and interfaces
 are left out (``dv/cov/sf_cov.vlt``), and only passing tests are counted.
-``make ci`` builds its simulators with coverage, so the one test run gives
-the report. Every exclusion is listed with its reason in
+``make regress`` builds its simulators with coverage, so the one test run
+gives the report. Every exclusion is listed with its reason in
 ``dv/cov/exclusions.list``, and every shortfall that does not fail the
 report is listed with its cause in ``dv/cov/known_shortfalls.list``.
 
-The table below gives the figures of the coverage report of ``make ci`` at
-revision e037768, over both builds.
+The table below gives the figures of the coverage report of
+``make regress`` at revision f17f8c4, over both builds.
 
 =================  ================  ==================  ========
 Unit               Lines             Branches            Excluded
@@ -1673,9 +1673,9 @@ Unit               Lines             Branches            Excluded
 ``sf_iq``          328/339, 96.8%    99/102, 97.1%       29+24
 ``sf_rat``         239/239, 100%     57/58, 98.3%        0+0
 ``sf_replay``      47/47, 100%       32/34, 94.1%        0+0
-``sf_rob``         650/650, 100%     200/200, 100%       0+0
+``sf_rob``         735/735, 100%     225/226, 99.6%      0+0
 ``sf_thread_sel``  542/546, 99.3%    156/164, 95.1%      0+0
-Overall            2,565/2,607,      872/892, 97.8%      31+30
+Overall            2,650/2,692,      897/918, 97.7%      31+30
                    98.4%
 =================  ================  ==================  ========
 
