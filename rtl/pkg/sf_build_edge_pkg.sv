@@ -33,6 +33,7 @@ package sf_build_pkg;
   localparam int  Q_STD       = -1;
   localparam int  Q_FP        = 3;
   localparam bit  HAS_STD     = 1'b0;
+  localparam int  STD_LANES   = 0;
 
   localparam int  Q_ENTRIES [NUM_QUEUES] = '{16, 24, 24, 16};
   localparam int  Q_SRCS    [NUM_QUEUES] = '{2,  2,  2,  3 };

@@ -33,6 +33,7 @@ package sf_build_pkg;
   localparam int  Q_STD       = 3;
   localparam int  Q_FP        = 4;
   localparam bit  HAS_STD     = 1'b1;
+  localparam int  STD_LANES   = WIDTH;
 
   localparam int  Q_ENTRIES [NUM_QUEUES] = '{32, 32, 32, 16, 32};
   localparam int  Q_SRCS    [NUM_QUEUES] = '{2,  2,  1,  1,  3 };
