@@ -62,6 +62,8 @@ Offset  Name             Access  Reset           Content
 0x040   WEIGHT_LIVE      RO      see 3.9         Thread weights in force
 0x044   STARVE_LIVE      RO      16              Starvation bound in force
 0x048   THREAD_REQ       RO      0               Thread requests and acknowledges
+0x04C   FREE_IREG        RO      see 3.11        Free integer registers
+0x050   FREE_FREG        RO      see 3.11        Free FP registers
 ======  ===============  ======  ==============  ===============================================
 
 The per-thread blocks below are 0x80 bytes apart, with ``t`` the thread and
@@ -229,6 +231,18 @@ t          PARK          ``park_req`` of thread t
 16+t       OFFLINE       ``offline_req`` of thread t
 24+t       OFFLINE_ACK   ``offline_ack`` of thread t
 =========  ============  =============================================
+
+3.11 FREE_IREG and FREE_FREG
+----------------------------
+
+Bits 9:0 of ``FREE_IREG`` and ``FREE_FREG`` hold the number of registers in
+the integer and FP free lists, as ``sf_freelist`` registers it for the
+allowances, and the other bits read zero. Register 0 of each file is never
+free and never counted. After reset every alias table maps to register 0,
+so the registers read 287 and 223 in the main build and 191 and 159 in the
+edge build. A read while ops are in flight is a sample. The Safi-SMT Engine
+Interface Specification, section 5.15, gives when a read is exact and what
+it must equal once every thread is drained.
 
 4 Partitions
 ============

@@ -15,6 +15,8 @@
 #define SF_NUM_PORTS          7u
 #define SF_NUM_QUEUES         4u
 #define SF_ROB_SEGS           24u
+#define SF_INT_PREGS          192u
+#define SF_FP_PREGS           160u
 #define SF_INT_SPEC_POOL      129u
 #define SF_FP_SPEC_POOL       95u
 #define SF_LD_CREDITS         32u
@@ -31,6 +33,8 @@
 #define SF_NUM_PORTS          10u
 #define SF_NUM_QUEUES         5u
 #define SF_ROB_SEGS           40u
+#define SF_INT_PREGS          288u
+#define SF_FP_PREGS           224u
 #define SF_INT_SPEC_POOL      163u
 #define SF_FP_SPEC_POOL       95u
 #define SF_LD_CREDITS         48u
@@ -68,6 +72,8 @@
 #define SF_WEIGHT_LIVE        0x040u
 #define SF_STARVE_LIVE        0x044u
 #define SF_THREAD_REQ         0x048u
+#define SF_FREE_IREG          0x04Cu
+#define SF_FREE_FREG          0x050u
 
 /* -----------------------------------------------------------------------------
  * Per-thread registers, t is the thread and r the resource
@@ -206,6 +212,8 @@
 #define SF_WEIGHT_LIVE_ACCESS       SF_ACCESS_RO
 #define SF_STARVE_LIVE_ACCESS       SF_ACCESS_RO
 #define SF_THREAD_REQ_ACCESS        SF_ACCESS_RO
+#define SF_FREE_IREG_ACCESS         SF_ACCESS_RO
+#define SF_FREE_FREG_ACCESS         SF_ACCESS_RO
 #define SF_LIMIT_ACCESS             SF_ACCESS_RW
 #define SF_RESERVE_ACCESS           SF_ACCESS_RW
 #define SF_LIMIT_LIVE_ACCESS        SF_ACCESS_RO
@@ -234,6 +242,8 @@
 #define SF_WEIGHT_BITS              ((1u << (4u * SF_NUM_THREADS)) - 1u)
 #define SF_STARVE_BOUND_BITS        SF_STARVE_BOUND_MASK
 #define SF_THREAD_REQ_BITS          (SF_THREAD_BITS * 0x01010101u)
+#define SF_FREE_IREG_BITS           SF_LIMIT_MASK
+#define SF_FREE_FREG_BITS           SF_LIMIT_MASK
 #define SF_WEIGHT_LIVE_BITS         SF_WEIGHT_BITS
 #define SF_STARVE_LIVE_BITS         SF_STARVE_BOUND_BITS
 #define SF_COUNTER_BITS             0xFFFFFFFFu
@@ -257,6 +267,8 @@
 #define SF_FENCE_RESET              0u
 #define SF_FENCE_STATE_RESET        0u
 #define SF_THREAD_REQ_RESET         0u
+#define SF_FREE_IREG_RESET          (SF_INT_PREGS - 1u)
+#define SF_FREE_FREG_RESET          (SF_FP_PREGS - 1u)
 #define SF_WEIGHT_LIVE_RESET        SF_WEIGHT_RESET
 #define SF_STARVE_LIVE_RESET        SF_STARVE_BOUND_RESET
 

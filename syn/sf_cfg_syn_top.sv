@@ -25,6 +25,8 @@ module sf_cfg_syn_top
   input  stall_e        [NUM_THREADS-1:0]              stat_stall,
   input  logic          [NUM_THREADS-1:0]              stat_ckpt_fallback,
   input  cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] stat_occ,
+  input  cnt_t                                         stat_int_free,
+  input  cnt_t                                         stat_fp_free,
   input  logic          [NUM_PORTS-1:0]                stat_port_busy,
 
   // ---------------------------------------------------------------------------
@@ -79,6 +81,8 @@ module sf_cfg_syn_top
   assign stat.stall         = stat_stall;
   assign stat.ckpt_fallback = stat_ckpt_fallback;
   assign stat.occ           = stat_occ;
+  assign stat.int_free      = stat_int_free;
+  assign stat.fp_free       = stat_fp_free;
   assign stat.port_busy     = stat_port_busy;
 
   assign thr_flush_req    = thr.flush_req;

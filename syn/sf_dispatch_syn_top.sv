@@ -127,6 +127,8 @@ module sf_dispatch_syn_top
   input  logic          [7:0]                             ctl_replay_thresh,
   output logic          [NUM_THREADS-1:0][SLOT_W:0]       stat_renamed,
   output cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0]    stat_occ,
+  output cnt_t                                            stat_int_free,
+  output cnt_t                                            stat_fp_free,
 
   // ---------------------------------------------------------------------------
   // Load and store slot grants
@@ -253,7 +255,9 @@ module sf_dispatch_syn_top
   assign ctl.replay_thresh = ctl_replay_thresh;
 
   assign stat_renamed = stat.renamed;
-  assign stat_occ     = stat.occ;
+  assign stat_occ      = stat.occ;
+  assign stat_int_free = stat.int_free;
+  assign stat_fp_free  = stat.fp_free;
 
   // ---------------------------------------------------------------------------
   // Unit

@@ -117,6 +117,8 @@ void BUILD(fill)(sfr_map_t *map)
   PUT(WEIGHT_LIVE,   0);
   PUT(STARVE_LIVE,   0);
   PUT(THREAD_REQ,    1);
+  PUT(FREE_IREG,     1);
+  PUT(FREE_FREG,     1);
 
   // Per-thread blocks
   for (unsigned t = 0; t < SF_NUM_THREADS; t++) {

@@ -429,6 +429,14 @@ class sf_tb_regs;
         c.expect_value = '0;
         if (requests_present()) c.mask = ~sfr_bits(addr);
       end
+      "FREE_IREG", "FREE_FREG": begin
+        // Registers not named by a committed table or an op in flight, so
+        // never more than the file less register 0
+        c.bounded      = 1'b1;
+        c.upper        = sfr_reset(addr);
+        c.mask         = ~sfr_bits(addr);
+        c.expect_value = '0;
+      end
       "OCC": begin
         // Occupancy is bounded by the pool, and a thread with nothing in
         // flight, or that never ran, holds nothing

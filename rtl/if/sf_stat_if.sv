@@ -16,14 +16,19 @@ interface sf_stat_if;
   // occupancy per thread and resource
   cnt_t   [NUM_THREADS-1:0][NUM_RES-1:0] occ;
 
+  // registers in each free list
+  cnt_t                                  int_free;
+  cnt_t                                  fp_free;
+
   // something issued to the port is still in flight or kept
   logic   [NUM_PORTS-1:0]                port_busy;
 
   modport ts     (output stall, ckpt_fallback, input retired);
-  modport disp   (output renamed, occ);
+  modport disp   (output renamed, occ, int_free, fp_free);
   modport rob    (output retired);
   modport replay (output replayed);
   modport iq     (output port_busy);
-  modport cfg    (input  renamed, retired, replayed, stall, ckpt_fallback, occ, port_busy);
+  modport cfg    (input  renamed, retired, replayed, stall, ckpt_fallback, occ, int_free, fp_free,
+                  port_busy);
 
 endinterface

@@ -58,6 +58,8 @@ module sf_cfg
   localparam logic [5:0]  W_WEIGHT_LIVE   = 6'h10;
   localparam logic [5:0]  W_STARVE_LIVE   = 6'h11;
   localparam logic [5:0]  W_THREAD_REQ    = 6'h12;
+  localparam logic [5:0]  W_FREE_IREG     = 6'h13;
+  localparam logic [5:0]  W_FREE_FREG     = 6'h14;
   // verilog_format: on
 
   // verilog_format: off
@@ -128,7 +130,7 @@ module sf_cfg
     target.index  = addr[6:2];
     unique case (target.region)
       REGION_GLOBAL: begin
-        target.mapped = !addr[8] && target.word <= W_THREAD_REQ;
+        target.mapped = !addr[8] && target.word <= W_FREE_FREG;
         target.writable = target.word inside {W_MODE, W_CTRL, W_DRAIN_BOUND, W_ERROR,
                                               W_IRQ_STATUS, W_IRQ_ENABLE, W_APPLY, W_FENCE,
                                               W_REPLAY_THRESH, W_WEIGHT, W_STARVE_BOUND};
@@ -376,6 +378,8 @@ module sf_cfg
             view[16+:NUM_THREADS] = offline_req_q;
             view[24+:NUM_THREADS] = offline_ack_q;
           end
+          W_FREE_IREG:     view[CNT_W-1:0] = stat.int_free;
+          W_FREE_FREG:     view[CNT_W-1:0] = stat.fp_free;
           default:         view = '0;
         endcase
       end

@@ -536,5 +536,7 @@ module sf_dispatch
 
   assign stat.renamed = renamed_q;
   assign stat.occ     = occ_q;
+  assign stat.int_free = regcnt.int_free;
+  assign stat.fp_free  = regcnt.fp_free;
 
 endmodule

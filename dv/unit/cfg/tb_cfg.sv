@@ -29,6 +29,8 @@ module tb_cfg;
   localparam int A_WEIGHT_LIVE = 'h040;
   localparam int A_STARVE_LIVE = 'h044;
   localparam int A_THREAD_REQ = 'h048;
+  localparam int A_FREE_IREG = 'h04C;
+  localparam int A_FREE_FREG = 'h050;
   localparam int A_SHADOW = 'h200;
   localparam int A_LIVE = 'h400;
   localparam int A_OCC = 'h600;
@@ -114,6 +116,8 @@ module tb_cfg;
       .stall        (stat.stall),
       .ckpt_fallback(stat.ckpt_fallback),
       .occ          (stat.occ),
+      .int_free     (stat.int_free),
+      .fp_free      (stat.fp_free),
       .port_busy    (stat.port_busy),
       .prdata       (prdata),
       .pready       (pready),
@@ -487,7 +491,7 @@ module tb_cfg;
     unmapped = '{
         'h001,
         'h00A,
-        'h04C,
+        'h054,
         'h0FC,
         'h100,
         'h1FC,
@@ -521,6 +525,8 @@ module tb_cfg;
         A_WEIGHT_LIVE,
         A_STARVE_LIVE,
         A_THREAD_REQ,
+        A_FREE_IREG,
+        A_FREE_FREG,
         limit_addr(0, RES_IREG, 1'b0, 1'b1),
         limit_addr(NUM_THREADS - 1, RES_ROB, 1'b1, 1'b1),
         A_OCC,
@@ -882,6 +888,13 @@ module tb_cfg;
       for (int r = 0; r < NUM_RES; r++) expect_reg(A_OCC + t * 'h80 + r * 4, 32'(stat.occ[t][r]));
     end
     stat.occ = '0;
+
+    stat.int_free = cnt_t'($urandom);
+    stat.fp_free  = cnt_t'($urandom);
+    expect_reg(A_FREE_IREG, 32'(stat.int_free));
+    expect_reg(A_FREE_FREG, 32'(stat.fp_free));
+    stat.int_free = '0;
+    stat.fp_free  = '0;
   endtask
 
   // A thread comes online only once every thread is within its limits
@@ -969,7 +982,7 @@ module tb_cfg;
         A_FENCE_STATE,
         A_THREAD_REQ,
         A_VERSION,
-        'h04C,
+        'h054,
         'hFFC
     };
     share_limits();
@@ -1082,6 +1095,8 @@ module tb_cfg;
     port_busy_random = 1'b0;
     stat.port_busy   = '0;
     stat.occ         = '0;
+    stat.int_free    = '0;
+    stat.fp_free     = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       stuck[t] = 1'b0;
       total[t] = '{default: 0};

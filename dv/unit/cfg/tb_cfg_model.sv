@@ -26,6 +26,8 @@ module tb_cfg_model
     input stall_e [NUM_THREADS-1:0]              stall,
     input logic   [NUM_THREADS-1:0]              ckpt_fallback,
     input cnt_t   [NUM_THREADS-1:0][NUM_RES-1:0] occ,
+    input cnt_t                                  int_free,
+    input cnt_t                                  fp_free,
     input logic   [  NUM_PORTS-1:0]              port_busy,
 
     // outputs of the unit, compared on the falling edge
@@ -73,6 +75,8 @@ module tb_cfg_model
   localparam int A_WEIGHT_LIVE = 'h040;
   localparam int A_STARVE_LIVE = 'h044;
   localparam int A_THREAD_REQ = 'h048;
+  localparam int A_FREE_IREG = 'h04C;
+  localparam int A_FREE_FREG = 'h050;
   localparam int A_SHADOW = 'h200;
   localparam int A_LIVE = 'h400;
   localparam int A_OCC = 'h600;
@@ -368,6 +372,8 @@ module tb_cfg_model
             rd.value[24+k] = m_offline_ack[k];
           end
         end
+        A_FREE_IREG: rd.value = 32'(int_free);
+        A_FREE_FREG: rd.value = 32'(fp_free);
         default: rd.mapped = 1'b0;
       endcase
     end else if (addr >= A_SHADOW && addr < A_LIVE + 'h200 && t < NUM_THREADS && r < NUM_RES) begin
