@@ -225,6 +225,46 @@ release lanes subtracts one, either when such an op retires or when the
 walker releases it. A release lowers the occupancy in the next cycle and
 raises ``int_free`` one cycle after that, because the push is registered.
 
+The allowances offer registers from the speculative pool, which is the file
+less register 0, less 31 integer or 32 FP registers for every thread that is
+not OFFLINE, and less the occupancy of every thread. The real free count
+differs from it by the entries of the committed tables that do not hold a
+register of their own. These are the entries left at register 0 since
+reset or since the thread came online, the destinations of zero idioms, and
+in the main build the entries that share a register through an eliminated
+move. Rename stops when the speculative pool is taken, so those registers
+stay in the free list. The integer free list therefore runs empty only when
+all of the conditions below hold, and the FP list likewise with 32
+registers per thread.
+
+===  ==========================================================================
+No.  Condition
+===  ==========================================================================
+1    Every thread that is not OFFLINE, a PARKED one included, has committed
+     ``x1`` to ``x31`` to 31 distinct registers.
+2    The occupancy of the ACTIVE threads sums to the speculative pool, which
+     is 163 registers in the main build with four threads online and 129 in
+     the edge build with two. A PARKED thread has no occupancy.
+3    The ACTIVE threads hold more than their limits in force, kept after an
+     apply that lowered them, by at least the pool less the sum of their
+     limits. The limits of the active threads sum to at most 163 (129 in
+     the edge build), so with a PARKED thread the excess is at least its
+     limit, and with fewer threads online at least 31 more per thread
+     offline.
+4    The last registers are offered in full. This happens when the free units
+     cover the summed headroom of the active threads and that headroom is
+     exactly the free units, or when the takers' unmet reserves are exactly
+     the free units once the shared part stops at the guard band.
+===  ==========================================================================
+
+When the pool is empty, thread select gives a taker no op that writes an
+integer register, and the taker counts stall reason 3. The committed tables
+of the other threads, a PARKED one included, are not touched. Each retire of
+a taker releases the register that its op replaced, and each retire of the
+holding thread returns a register as well, so rename of every thread goes
+on as the pool refills. A thread that unparks while the pool is empty waits
+until the free units cover its unmet reserve.
+
 2.5 Checkpoints
 ---------------
 
