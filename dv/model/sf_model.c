@@ -1707,3 +1707,40 @@ void sfm_ctl_reset(void)
 {
   memset(ctl, 0, sizeof ctl);
 }
+
+// -----------------------------------------------------------------------------
+// Committed registers
+// -----------------------------------------------------------------------------
+// Registers other than 0 that the committed maps hold, counted once each,
+// over the threads that keep theirs. A thread that went offline has given
+// its maps back, although they stay in place here until it restarts.
+int sfm_committed_regs(int tid, int fp)
+{
+  uint8_t seen[SFM_MAX_PREGS];
+  int     count = 0;
+
+  memset(seen, 0, sizeof seen);
+  for (int o = 0; o < m.threads; o++) {
+    if ((tid >= 0 && o != tid) || ctl[o].releasing == CTL_RELEASES) continue;
+    for (int a = fp ? 32 : 0; a < (fp ? 64 : 32); a++) {
+      int p = m.thread[o].cmap[a];
+      if (p > 0 && !seen[p]) {
+        seen[p] = 1;
+        count++;
+      }
+    }
+  }
+  return count;
+}
+
+// Physical register and value that the committed map of a thread names
+int sfm_committed_preg(int tid, int areg)
+{
+  return m.thread[tid].cmap[areg & 63];
+}
+
+uint64_t sfm_committed_value(int tid, int areg)
+{
+  int a = areg & 63;
+  return m.prf[a >= 32][m.thread[tid].cmap[a]];
+}

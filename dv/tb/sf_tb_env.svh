@@ -70,6 +70,7 @@ class sf_tb_env;
   sf_tb_kill_cancel kill_cancel;
   sf_tb_regs       regs;
   sf_tb_slots      slots;
+  sf_tb_acct       acct;
 
   int              reset_left;
   bit              reset_first;
@@ -119,6 +120,8 @@ class sf_tb_env;
     regs      = new(vif, cfg, apb);
     stall     = new(vif, cfg, apb);
     slots     = new(vif, cfg);
+    acct      = new(vif, cfg, apb);
+    acct.units = units;
     monitor.verbose = cfg.verbose;
   endfunction
 
@@ -242,6 +245,7 @@ class sf_tb_env;
     regs.reset();
     stall.reset();
     slots.reset();
+    acct.reset();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -476,6 +480,8 @@ class sf_tb_env;
       if (done_at < 0) sample_occupancy();
       reconfig.step();
       regs.step();
+      acct.step();
+      if (done_at >= 0) acct.end_step();
       apb.step();
       sfm_end_cycle();
       first_after_reset = 1'b0;
@@ -489,16 +495,26 @@ class sf_tb_env;
         done_at   = tb_cycle;
         end_cycle = tb_cycle;
       end
-      // A rate test may stop at the end of its window, with ops still in
-      // flight, so the event counters are not compared then
+      // A rate test stops at the end of its window. Its front ends are then
+      // held until nothing is in flight, for the register count, but the
+      // event counters are not compared, because the window ends at a
+      // different point of each program.
       if (cfg.window_stop && window_end >= 0 && done_at < 0 && stall.done()) begin
-        done_at   = tb_cycle;
-        end_cycle = tb_cycle;
+        if (end_cycle < 0) end_cycle = tb_cycle;
+        acct.start_drain();
+        if (acct.drained()) done_at = tb_cycle;
+        if (acct.drain_expired()) begin
+          tb_error("ops still in flight long after the front ends were held");
+          finish("drain");
+        end
       end
       if (done_at >= 0 && tb_cycle == done_at + 20 && !cfg.window_stop) read_counters();
-      if (done_at >= 0 && tb_cycle >= done_at + 50 && apb.idle()) finish("");
+      if (done_at >= 0 && tb_cycle >= done_at + 50 && apb.idle() && acct.end_done()) finish("");
       if (done_at >= 0 && tb_cycle >= done_at + 1000) begin
-        tb_error("register accesses still pending at the end");
+        if (!acct.end_done())
+          tb_error("the threads never drained, so the register count could not be taken");
+        else
+          tb_error("register accesses still pending at the end");
         finish("");
       end
       if (done_at < 0) watchdog();
@@ -786,6 +802,7 @@ class sf_tb_env;
     kill_cancel.report();
     regs.report();
     stall.report();
+    acct.report();
     errors = sfm_errors() + tb_errors;
     sfm_report();
     $display("[tb] %0d cycles, %0d issues, %0d shadow drops, %0d kill drops, %0d hits, %0d misses, %0d bank conflicts, %0d divider accepts, %0d rejects, %0d exceptions delivered, %0d kills, %0d traps",

@@ -69,6 +69,9 @@ package sf_tb_pkg;
   import "DPI-C" function int  sfm_moves_across_mispredict(int tid);
   import "DPI-C" function void sfm_report();
   import "DPI-C" function void sfm_describe_oldest(int tid);
+  import "DPI-C" function int  sfm_committed_regs(int tid, int fp);
+  import "DPI-C" function int  sfm_committed_preg(int tid, int areg);
+  import "DPI-C" function longint sfm_committed_value(int tid, int areg);
 
   // ---------------------------------------------------------------------------
   // Register map from the register header
@@ -135,6 +138,7 @@ package sf_tb_pkg;
   `include "sf_tb_reconfig.svh"
   `include "sf_tb_kill_cancel.svh"
   `include "sf_tb_regs.svh"
+  `include "sf_tb_acct.svh"
   `include "sf_tb_env.svh"
 
 endpackage
