@@ -697,6 +697,98 @@ Credit return            kill before a slot-filling    credit usable again      
                          packet                                                      once idle
 =======================  ============================  ============================  ==================
 
+5.15 Register Counts
+--------------------
+
+Every physical register other than register 0 of its file is in exactly one
+of three states. It is free in its free list, mapped, or awaiting release. A
+mapped register is the destination of an op in flight or is named by an
+alias table entry of a thread that is not OFFLINE. A register whose last
+mapping is released awaits release for one cycle and is then free.
+
+The engine keeps two counts per register file. The occupancy of thread
+``t`` is read through APB at ``0x600 + 0x80*t + 4*r``, with ``r`` 1 for the
+integer file and 2 for the FP file (Safi-SMT Engine Configuration
+Registers, section 2). The free count is the number of registers in the
+free list, which ``sf_freelist`` reports to the allowances on
+``sf_regcnt_if``. It has no register of its own. The table below gives what
+each count holds.
+
+==========  ===================================================================
+Count       Content
+==========  ===================================================================
+Occupancy   every op of the thread in RN1 or RN2 that writes the file, and every
+            op past RN2 that allocated a register of the file and has neither
+            retired nor been released by the walker
+Free count  the registers of the file less register 0, less the mapped
+            registers and those awaiting release
+==========  ===================================================================
+
+An op that allocates nothing is counted only in RN1 and RN2. These are a
+zero idiom, an eliminated move and an op whose destination is ``x0``. A
+killed op that had allocated stays counted until the walker releases it.
+A retired op leaves the occupancy, and its register stays mapped by the
+committed table, so the committed registers of a thread never count in its
+occupancy. A parked thread therefore reads zero while it keeps up to 63
+registers.
+
+A thread is drained when every op it accepted has retired or been killed,
+and the walker has released the registers of its killed ops. The walker's
+releases are not visible at the ports. A PARKED or OFFLINE thread is always
+drained. A thread that has never been killed since it came online, or whose
+killed ops the walker has passed, is drained from the cycle of the retire
+report of its last accepted op. A count is exact only for a drained thread,
+and with the lag of the table below.
+
+=====================================  =====================================
+Drained from cycle ``d``               Exact in a read whose setup phase is
+=====================================  =====================================
+Occupancy of the thread                ``d+2`` or later
+Free count, every thread drained       ``d+2`` or later
+PARKED or OFFLINE, ``d`` the first     ``d+1`` or later
+cycle in the state
+=====================================  =====================================
+
+Before that, a read may still include the last registers released. While a
+thread has ops in flight its occupancy is bounded by its limit in force,
+and a read is only a sample. An end-of-test check must therefore wait until
+each thread is drained by this definition. A quiet interval without
+retires is not enough, because an op that waits on a refill held by the
+load-store queue keeps every younger op of its thread counted.
+
+Once every thread is drained, the free count of each file follows from the
+committed tables alone. Here ``N(t)`` is the number of distinct registers
+other than register 0 that the committed table of thread ``t`` names in
+that file, over ``x1`` to ``x31`` for the integer file and ``f0`` to
+``f31`` for the FP file.
+
+    free count = registers of the file - 1 - sum of ``N(t)`` over the
+    threads that are ACTIVE or PARKED
+
+An OFFLINE thread adds nothing, because its committed registers were
+returned before ``offline_ack[t]`` rose. A thread maps every register to
+register 0 after reset and when it comes online, so ``N(t)`` starts at
+zero. A retire report with ``dst`` set makes ``pdst`` the committed mapping
+of ``dst``, so ``N(t)`` can be followed from the retire reports of the
+thread since it last came online. The table below gives the terms of each
+build.
+
+============  ============  ============  ===========================================
+Build         Integer       FP            ``N(t)``
+============  ============  ============  ===========================================
+Main          287 - sum     223 - sum     at most 31 and 32. Zero idioms map to
+                                          register 0, and eliminated moves share
+                                          the register of their source.
+Edge          191 - sum     159 - sum     the entries that do not name register 0,
+                                          at most 31 and 32. Zero idioms map to
+                                          register 0. There is no move elimination.
+============  ============  ============  ===========================================
+
+With every thread that is not OFFLINE holding 31 and 32 distinct registers,
+the free counts are those of the speculative pools of the Safi-SMT Engine
+Configuration Registers, section 4, plus 31 and 32 for each thread that is
+OFFLINE.
+
 6 Simultaneous Events
 =====================
 

@@ -261,8 +261,10 @@ Index  Resource       Main pool   Edge pool   Floor
 10     FP queue       32          none        1
 =====  =============  ==========  ==========  =====
 
-The register pools are the speculative pools with every thread online. An
-apply is refused, and nothing changes, when any rule below fails. The active
+The register pools are the speculative pools with every thread online,
+that is the registers of the file less register 0 and less the 31 integer
+or 32 FP registers that the committed table of each thread can hold at its
+largest. An apply is refused, and nothing changes, when any rule below fails. The active
 threads are those below the current ``MODE``, whatever their state.
 
 * A shadow reserve is above the shadow limit of the same thread and resource
@@ -277,7 +279,10 @@ threads are those below the current ``MODE``, whatever their state.
 The limit rule means that in modes 2 and 4 an apply passes only with limits
 that share the pools, and it sets the order of a mode raise (section 6). The
 occupancy registers show the per-thread counts that the allocating units
-report, without delay. A thread with no op in flight holds none of any
+report, registered once in ``sf_dispatch``. The integer and FP occupancy
+leave out the committed registers of the thread, and the Safi-SMT Engine
+Interface Specification, section 5.15, gives what they count and when a
+read is exact. A thread with no op in flight holds none of any
 resource, except that it can keep the ROB segment in which its last retired
 op lay, because a segment returns to the pool only when retire leaves it.
 
