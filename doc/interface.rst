@@ -717,16 +717,16 @@ each count holds.
 ==========  ===================================================================
 Count       Content
 ==========  ===================================================================
-Occupancy   every op of the thread in RN1 or RN2 that writes the file, and every
-            op past RN2 that allocated a register of the file and has neither
-            retired nor been released by the walker
+Occupancy   every op of the thread in RN1 or RN2 that writes the file and is
+            not a zero idiom, and every op past RN2 that allocated a register
+            of the file and has neither retired nor been released by the walker
 Free count  the registers of the file less register 0, less the mapped
             registers and those awaiting release
 ==========  ===================================================================
 
-An op that allocates nothing is counted only in RN1 and RN2. These are a
-zero idiom, an eliminated move and an op whose destination is ``x0``. A
-killed op that had allocated stays counted until the walker releases it.
+A zero idiom and an op whose destination is ``x0`` are never counted. An
+eliminated move is counted in RN1 and RN2 only, because it is found in
+RN2. A killed op that had allocated stays counted until the walker releases it.
 A retired op leaves the occupancy, and its register stays mapped by the
 committed table, so the committed registers of a thread never count in its
 occupancy. A parked thread therefore reads zero while it keeps up to 63
