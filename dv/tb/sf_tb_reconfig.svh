@@ -1476,51 +1476,135 @@ class sf_tb_reconfig;
   // ---------------------------------------------------------------------------
   // Integer pool run empty while a thread is parked
   // ---------------------------------------------------------------------------
-  // The limits in force always fit the pools, and a parked thread holds no
-  // speculative register. Thread 0 first fills a wide integer limit, and an
-  // apply then gives most of that limit to threads 1 and 2 while thread 0
-  // still holds its registers beyond its lowered limit. Its refills are held
-  // back meanwhile, as by a slow memory, so it keeps them. The two threads
-  // then rename until the free list is empty. Thread 0 gets a wide share of
-  // the integer registers and queues only, and keeps an even share of the
-  // ROB and the credits, so that the other two find room for their ops. The
-  // hold stays well inside the replay checker's bound of 2,048 cycles for
-  // the reissue of a cancelled op.
-  localparam int POOL_SWEEP = 1200;
-  localparam int FILL_WAIT  = 6000;
+  // Every thread runs reg_hold, whose prologue gives each of its 31 integer
+  // registers a register of its own, so the free list holds exactly the
+  // speculative pool less the occupancies. Thread 3 parks with its
+  // registers. Thread 0 fills a wide integer limit behind held refills, and
+  // an apply then lowers it to the floor while thread 0 still holds the
+  // registers, and gives threads 1 and 2 the rest as limit and reserve.
+  // Their own refills are held as well, so they take registers that nothing
+  // frees until the free list is empty. Every hold ends within 1,600 cycles
+  // of the first, inside the replay checker's bound of 2,048 cycles for the
+  // reissue of a cancelled op.
+  //
+  // The free count is the engine's register counter at the testbench's port
+  // bundle, sampled every cycle, because the register map does not hold it.
+  localparam int POOL_PARKED     = 3;
+  localparam int POOL_PROLOGUE   = 64;
+  localparam int POOL_FILL       = 80;
+  localparam int POOL_FILL_BOUND = 800;
+  localparam int POOL_HOLD_BOUND = 1600;
+  localparam int POOL_EMPTY_MIN  = 64;
+  localparam int POOL_RESUME     = 200;
+  localparam int COUNTER_BASE    = 12'h800;
+  localparam int STALL_BASE      = 16;
+  localparam int STALL_REASONS   = 12;
+  localparam int STALL_INT_REGS  = 3;
 
-  function void write_share(int r, int wide, int narrow);
-    for (int t = 0; t < NUM_THREADS; t++) write_limit(t, r, (t == wide) ? pool(r) - 3 * narrow : narrow);
+  longint          pool_hold_from;
+  longint          pool_first_empty;
+  longint          pool_empty_cycles;
+  longint          pool_empty_parked;
+  int              pool_free_min;
+  longint          pool_resume_from;
+  longint          pool_retired_at [NUM_THREADS];
+  bit              pool_resumed    [NUM_THREADS];
+  int              parked_preg     [64];
+  longint          parked_value    [64];
+  int              parked_mismatch;
+  sf_tb_apb_xfer   stall_before [NUM_THREADS][STALL_REASONS+1];
+  sf_tb_apb_xfer   stall_after  [NUM_THREADS][STALL_REASONS+1];
+  int              stall_delta  [NUM_THREADS][STALL_REASONS+1];
+
+  function void read_stalls(ref sf_tb_apb_xfer reads [NUM_THREADS][STALL_REASONS+1]);
+    for (int t = 1; t <= 2; t++)
+      for (int s = 1; s <= STALL_REASONS; s++)
+        reads[t][s] = apb.read(COUNTER_BASE + THREAD_STRIDE * t + 4 * (STALL_BASE + s));
+  endfunction
+
+  function bit stalls_read(sf_tb_apb_xfer reads [NUM_THREADS][STALL_REASONS+1]);
+    for (int t = 1; t <= 2; t++)
+      for (int s = 1; s <= STALL_REASONS; s++)
+        if (!reads[t][s].done) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void pool_watch();
+    int free = int'(vif.int_free);
+    if (free < pool_free_min) pool_free_min = free;
+    if (free != 0) return;
+    if (pool_first_empty < 0) begin
+      pool_first_empty = tb_cycle;
+      $display("[tb] cycle %0d: integer free list empty, THREAD_STATE park_ack %b", tb_cycle,
+               vif.park_ack);
+    end
+    pool_empty_cycles++;
+    if (vif.park_ack[POOL_PARKED]) pool_empty_parked++;
+  endfunction
+
+  function void set_pool_share(int r, int donor, int takers_reserve);
+    int left   = pool(r) - 2 * FLOOR[r];
+    int takers = 2;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (t == 0 || t == POOL_PARKED) begin
+        write_limit(t, r, (t == 0) ? donor : FLOOR[r]);
+        write_reserve(t, r, FLOOR[r]);
+      end else begin
+        write_limit(t, r, left / takers);
+        write_reserve(t, r, takers_reserve < 0 ? left / takers : takers_reserve);
+        left   -= left / takers;
+        takers -= 1;
+      end
+    end
   endfunction
 
   function void run_pool_empty();
-    int parked = NUM_THREADS - 1;
+    if (phase >= 2 && phase <= 4) pool_watch();
+    if (phase >= 1 && phase <= 6 && vif.in_ready[POOL_PARKED] && vif.park_ack[POOL_PARKED])
+      tb_error("in_ready of the parked thread is high");
 
     case (phase)
       0: begin
-        if (tb_cycle < wait_until) return;
+        pool_first_empty  = -1;
+        pool_empty_cycles = 0;
+        pool_empty_parked = 0;
+        pool_free_min     = INT_PREGS;
+        pool_resume_from  = -1;
+        parked_mismatch   = 0;
         if (NUM_THREADS < 4 || cfg.mode < 4) begin
           tb_error("the pool scenario needs four threads");
           finished = 1'b1;
           return;
         end
-        request_park(parked);
+        for (int t = 1; t < NUM_THREADS; t++)
+          if (state.retired[t] < POOL_PROLOGUE) return;
+        request_park(POOL_PARKED);
         phase = 1;
       end
-      1: begin
-        if (!vif.park_ack[parked]) return;
-        end_change(current);
 
-        // Thread 0 takes nearly all integer registers and queue entries
-        for (int r = 0; r < NUM_RES; r++)
-          if (r == RES_IREG || r >= RES_QUEUE) write_share(r, 0, FLOOR[r]);
+      1: begin
+        if (!vif.park_ack[POOL_PARKED]) return;
+        end_change(current);
+        for (int a = 0; a < 64; a++) begin
+          parked_preg[a]  = sfm_committed_preg(POOL_PARKED, a);
+          parked_value[a] = sfm_committed_value(POOL_PARKED, a);
+        end
+        $display("[tb] cycle %0d: thread %0d parked with %0d integer registers committed, free count %0d",
+                 tb_cycle, POOL_PARKED, sfm_committed_regs(POOL_PARKED, 0), vif.int_free);
+
+        // Thread 0 takes a wide integer limit and ROB share behind held refills
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          write_limit(t, RES_IREG, (t == 0) ? pool(RES_IREG) - 3 * FLOOR[RES_IREG] : FLOOR[RES_IREG]);
+          write_limit(t, RES_ROB, (t == 0) ? pool(RES_ROB) - 3 * FLOOR[RES_ROB] : FLOOR[RES_ROB]);
+        end
         apply_and_check();
-        if (fill_target == 0) fill_target = pool(RES_IREG) * 2 / 5;
-        wait_until = tb_cycle + FILL_WAIT;
-        phase      = 2;
+        state.refill_hold[0] = 1'b1;
+        pool_hold_from = tb_cycle;
+        if (fill_target == 0) fill_target = POOL_FILL;
+        phase = 2;
       end
+
       2: begin
-        // Thread 0 fills its integer limit
         if (poll == null) begin
           if (!apb.idle()) return;
           poll = apb.read(OCC_BASE + 4 * RES_IREG);
@@ -1530,73 +1614,94 @@ class sf_tb_reconfig;
         if (int'(poll.rdata) > fill_peak) fill_peak = int'(poll.rdata);
         poll = null;
         if (fill_peak < fill_target) begin
-          if (tb_cycle < wait_until) return;
+          if (tb_cycle - pool_hold_from < POOL_FILL_BOUND) return;
           tb_error($sformatf("thread 0 held at most %0d integer registers, %0d needed", fill_peak,
                              fill_target));
-          finished = 1'b1;
+          for (int t = 0; t < NUM_THREADS; t++) state.refill_hold[t] = 1'b0;
+          phase = 5;
+          read_stalls(stall_before);
+          read_stalls(stall_after);
           return;
         end
 
-        // Most of the room moves to the threads between 0 and the parked one
-        for (int r = 0; r < NUM_RES; r++) begin
-          int narrow = FLOOR[r] > 0 ? FLOOR[r] : 2;
-          int takers = NUM_THREADS - 2;
-          int left   = pool(r) - 2 * narrow;
-          for (int t = 0; t < NUM_THREADS; t++) begin
-            if (t == 0 || t == parked) begin
-              write_limit(t, r, narrow);
-            end else begin
-              write_limit(t, r, left / takers);
-              left   -= left / takers;
-              takers -= 1;
-            end
-          end
-        end
+        // Threads 1 and 2 get the rest as limit and reserve, thread 0 keeps
+        // what it holds above its lowered limit
+        set_pool_share(RES_IREG, FLOOR[RES_IREG], -1);
+        set_pool_share(RES_ROB, FLOOR[RES_ROB], 12);
         apply_and_check();
         pool_short = 1'b1;
-        state.refill_hold[0] = 1'b1;
-        for (int i = 0; i < NUM_THREADS; i++) sweep_order[i] = (i + 1) % NUM_THREADS;
-        occ_prev     = 0;
-        occ_samples  = 0;
-        wait_until   = tb_cycle + POOL_SWEEP;
-        phase        = 3;
+        state.refill_hold[1] = 1'b1;
+        state.refill_hold[2] = 1'b1;
+        read_stalls(stall_before);
+        $display("[tb] cycle %0d: thread 0 holds %0d integer registers, threads 1 and 2 take the rest",
+                 tb_cycle, fill_peak);
+        phase = 3;
       end
-      3: begin
-        if (vif.in_ready[parked]) tb_error("in_ready of the parked thread is high");
 
-        // One sweep reads thread 0 last, because it only shrinks
-        if (poll == null) begin
-          if (last != null && !last.done) return;
-          poll = apb.read(OCC_BASE + THREAD_STRIDE * sweep_order[occ_prev] + 4 * RES_IREG);
-        end else if (poll.done) begin
-          int t = sweep_order[occ_prev];
-          occ_samples += int'(poll.rdata);
-          if (t == parked && poll.rdata != 0)
-            tb_error($sformatf("parked thread holds %0d speculative integer registers", poll.rdata));
-          if (t != 0 && t != parked && int'(poll.rdata) > live_limit[t][RES_IREG])
-            tb_error($sformatf("thread %0d holds %0d integer registers, its limit is %0d", t,
-                               poll.rdata, live_limit[t][RES_IREG]));
-          occ_prev++;
-          poll = null;
-          if (occ_prev == NUM_THREADS) begin
-            if (occ_samples > occ_max_sum) occ_max_sum = occ_samples;
-            occ_samples = 0;
-            occ_prev    = 0;
-          end
-        end
-        if (tb_cycle < wait_until || poll != null) return;
-        state.refill_hold[0] = 1'b0;
-        request_unpark(parked);
-        current = begin_change(CH_UNPARK, NUM_THREADS'(1) << parked);
-        phase   = 4;
+      3: begin
+        if (tb_cycle - pool_hold_from < POOL_HOLD_BOUND &&
+            (pool_first_empty < 0 || tb_cycle - pool_first_empty < POOL_EMPTY_MIN)) return;
+        read_stalls(stall_after);
+        phase = 4;
       end
+
       4: begin
-        if (vif.park_ack[parked]) return;
+        if (!stalls_read(stall_after)) return;
+        for (int t = 0; t < NUM_THREADS; t++) state.refill_hold[t] = 1'b0;
+        phase = 5;
+      end
+
+      5: begin
+        if (!stalls_read(stall_before) || !stalls_read(stall_after)) return;
+        for (int t = 1; t <= 2; t++)
+          for (int s = 1; s <= STALL_REASONS; s++)
+            stall_delta[t][s] = int'(stall_after[t][s].rdata - stall_before[t][s].rdata);
+
+        // The parked thread's committed map and values are as it left them
+        for (int a = 0; a < 64; a++)
+          if (sfm_committed_preg(POOL_PARKED, a) != parked_preg[a] ||
+              sfm_committed_value(POOL_PARKED, a) != parked_value[a]) begin
+            parked_mismatch++;
+            tb_error($sformatf("parked thread %0d %s%0d: register %0d value 0x%016h, parked with register %0d value 0x%016h",
+                               POOL_PARKED, a >= 32 ? "f" : "x", a % 32,
+                               sfm_committed_preg(POOL_PARKED, a),
+                               sfm_committed_value(POOL_PARKED, a), parked_preg[a],
+                               parked_value[a]));
+          end
+        request_unpark(POOL_PARKED);
+        current = begin_change(CH_UNPARK, NUM_THREADS'(1) << POOL_PARKED);
+        pool_resume_from = tb_cycle;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          pool_retired_at[t] = state.retired[t];
+          pool_resumed[t]    = 1'b0;
+        end
+        phase = 6;
+      end
+
+      6: begin
+        if (vif.park_ack[POOL_PARKED]) return;
         end_change(current);
         pool_short = 1'b0;
-        finished   = 1'b1;
-        phase      = 9;
+        phase      = 7;
       end
+
+      7: begin
+        bit all = 1'b1;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (state.retired[t] - pool_retired_at[t] >= POOL_RESUME || sfm_done(t))
+            pool_resumed[t] = 1'b1;
+          all &= pool_resumed[t];
+        end
+        if (!all && tb_cycle - pool_resume_from < 3 * CHANGE_BOUND) return;
+        for (int t = 0; t < NUM_THREADS; t++)
+          if (!pool_resumed[t])
+            tb_error($sformatf("thread %0d retired %0d ops in the %0d cycles after the refills and the unpark, %0d needed",
+                               t, state.retired[t] - pool_retired_at[t], tb_cycle - pool_resume_from,
+                               POOL_RESUME));
+        finished = 1'b1;
+        phase    = 9;
+      end
+
       default: ;
     endcase
   endfunction
@@ -2230,11 +2335,22 @@ class sf_tb_reconfig;
       $display("MEASURE %s %s active_int_occupancy_max %0d of %0d", cfg.test_name, build,
                occ_max_sum, pool(RES_IREG));
     if (scenario == "pool_empty") begin
-      $display("MEASURE %s %s donor_int_occupancy_max %0d int_occupancy_sweep_max %0d of %0d",
-               cfg.test_name, build, fill_peak, occ_max_sum, pool(RES_IREG));
-      if (finished && occ_max_sum < pool(RES_IREG))
-        tb_error($sformatf("the integer occupancy summed to at most %0d of %0d, so the free list never ran empty",
-                           occ_max_sum, pool(RES_IREG)));
+      string line = "";
+      $display("MEASURE %s %s donor_int_occupancy_max %0d int_free_min %0d empty_cycles %0d parked %0d first_empty %0d",
+               cfg.test_name, build, fill_peak, pool_free_min, pool_empty_cycles,
+               pool_empty_parked, pool_first_empty);
+      for (int t = 1; t <= 2; t++) begin
+        line = "";
+        for (int s = 1; s <= STALL_REASONS; s++) line = {line, $sformatf(" %0d", stall_delta[t][s])};
+        $display("MEASURE %s %s thread%0d_stall_cycles_while_held%s", cfg.test_name, build, t, line);
+      end
+      if (pool_empty_parked == 0)
+        tb_error($sformatf("the integer free count never reached zero while thread %0d was parked (lowest %0d)",
+                           POOL_PARKED, pool_free_min));
+      for (int t = 1; t <= 2; t++)
+        if (pool_empty_parked > 0 && stall_delta[t][STALL_INT_REGS] == 0)
+          tb_error($sformatf("thread %0d counted no integer register stall while the free list was empty",
+                             t));
     end
     if (scenario == "kill_cancel")
       $display("MEASURE %s %s stop_delay park %0d offline %0d aimed_stops %0d late %0d",
