@@ -224,3 +224,48 @@ Test                             Change   Main        Edge
 ``reconf_rand_park``             park     103.9% (6)  137.7% (1)
 ``reconf_rand_park``             unpark   89.6% (6)   74.4% (1)
 ===============================  =======  ==========  ==========
+
+4 Register Accounting
+=====================
+
+4.1 Count at the End of Every Test
+----------------------------------
+
+Every top-level test ends with a count of both register files once traffic
+has drained. A test that stops at the end of its rate window (``+window_stop``)
+holds every front end first and waits until no thread has an op in flight,
+and fails when ops are still in flight 20,000 cycles later. The occupancies
+of every thread are then read through APB until each reads zero, within the
+progress bound of 3,000 cycles, because the walker's release of killed ops
+cannot be seen at the ports. Two cycles later the free count of each file
+must satisfy the drained identity of the Safi-SMT Engine Interface
+Specification, section 5.15, with ``N(t)`` taken from the committed maps of
+the reference model over the threads that keep their registers. The
+register map holds no free count, so the testbench takes it from the
+engine's register counter at its port bundle. Each test reports the count
+in a ``register_count`` line.
+
+4.2 Tests
+---------
+
+The table below lists the tests aimed at register accounting.
+
+=====================  =====  ==================================================================
+Test                   Build  Stimulus and checks
+=====================  =====  ==================================================================
+``regs_acct``          all    exception, park and offline flush kills landed in the cancel
+                              cycle of a missed load of the same thread, and exception kills
+                              released from held refills; the integer and FP occupancy of
+                              every PARKED or OFFLINE thread, and of every ACTIVE thread with
+                              nothing in flight and no kill since it came online, is read
+                              throughout and must be zero
+``reconf_pool_empty``  main   every thread runs ``reg_hold``, which gives each integer
+                              register a register of its own and then runs ALU ops behind
+                              loads; thread 3 parks, thread 0 fills a wide integer limit
+                              behind held refills, and an apply lowers it and gives threads
+                              1 and 2 the rest as limit and reserve while their refills are
+                              held; the free count must reach zero while thread 3 is
+                              parked, threads 1 and 2 must count integer-register stalls,
+                              the parked thread's committed registers and values must be
+                              unchanged at its unpark, and every thread must retire again
+=====================  =====  ==================================================================
