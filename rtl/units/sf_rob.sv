@@ -143,8 +143,8 @@ module sf_rob
   logic    [       WIDTH-1:0]                  rt_occ_valid;
   tid_t    [       WIDTH-1:0]                  rt_occ_tid;
   logic    [       WIDTH-1:0]                  rt_occ_fp;
-  logic    [ NUM_THREADS-1:0][     SLOT_W:0]   rt_ld_free;
-  logic    [ NUM_THREADS-1:0][     SLOT_W:0]   rt_st_free;
+  logic    [ NUM_THREADS-1:0][      WIDTH-1:0] rt_ld_free;
+  logic    [ NUM_THREADS-1:0][      WIDTH-1:0] rt_st_free;
 
   preg_t   [ NUM_THREADS-1:0][MAP_ENTRIES-1:0] cm_map;
 
@@ -169,9 +169,7 @@ module sf_rob
   logic    [       WIDTH-1:0][      MAP_W-1:0] cm_clr_idx;
   logic    [ NUM_THREADS-1:0]                  walk_pend;
   seg_t    [ NUM_THREADS-1:0]                  walk_seg;
-  logic    [ NUM_THREADS-1:0]                  walk_pend_d;
-  seg_t    [ NUM_THREADS-1:0]                  walk_seg_d;
-  offs_t   [ NUM_THREADS-1:0]                  walk_off_d;
+  offs_t   [ NUM_THREADS-1:0]                  walk_off;
   logic                                        lane_reserve;
   logic    [ NUM_THREADS-1:0]                  walk_hold;
   logic    [ NUM_THREADS-1:0]                  walk_busy;
@@ -533,9 +531,7 @@ module sf_rob
       .cm_clr_idx  (cm_clr_idx),
       .walk_pend   (walk_pend),
       .walk_seg    (walk_seg),
-      .walk_pend_d (walk_pend_d),
-      .walk_seg_d  (walk_seg_d),
-      .walk_off_d  (walk_off_d),
+      .walk_off    (walk_off),
       .lane_reserve(lane_reserve),
       .walk_hold   (walk_hold),
       .walk_busy   (walk_busy)
@@ -594,13 +590,17 @@ module sf_rob
   offs_t [NUM_THREADS-1:0] tail_room_d;
   logic  [NUM_THREADS-1:0] idle_d;
 
+  // Entries that the walker has not passed are not offered. The walker's
+  // place is taken from its registers, which trail it by at most the walk of
+  // this cycle, so that the thread choice and the column reads stay off the
+  // room. A kill restarts the walk only at the end of its cycle, so the room
+  // of a killed thread is zero until the restarted walk is registered.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      // Entries that the walker has not passed are not offered.
-      if (!has_seg_d[t]) begin
+      if (!has_seg_d[t] || kill_valid[t]) begin
         tail_room_d[t] = '0;
-      end else if (walk_pend_d[t] && walk_seg_d[t] == tail_seg_d[t]) begin
-        tail_room_d[t] = walk_off_d[t] - tail_off_d[t];
+      end else if (walk_pend[t] && walk_seg[t] == tail_seg_d[t]) begin
+        tail_room_d[t] = walk_off[t] - tail_off_d[t];
       end else begin
         tail_room_d[t] = offs_t'(SEG_ENTRIES) - tail_off_d[t];
       end

@@ -69,9 +69,7 @@ module sf_rob_walk
     // walk state
     output logic [NUM_THREADS-1:0]          walk_pend,
     output seg_t [NUM_THREADS-1:0]          walk_seg,
-    output logic [NUM_THREADS-1:0]          walk_pend_d,
-    output seg_t [NUM_THREADS-1:0]          walk_seg_d,
-    output logic [NUM_THREADS-1:0][OFF_W:0] walk_off_d,
+    output logic [NUM_THREADS-1:0][OFF_W:0] walk_off,
     output logic                            lane_reserve,
     output logic [NUM_THREADS-1:0]          walk_hold,
     output logic [NUM_THREADS-1:0]          walk_busy
@@ -143,6 +141,9 @@ module sf_rob_walk
 
   // A thread is not walked in its kill cycle nor in the cycle after it,
   // because the ops dispatched in the kill cycle reach the banks only then.
+  // The choice sees the kill one cycle late, from its own register, to keep
+  // the kill off the choice and the column reads behind it. A thread chosen
+  // in its kill cycle is therefore stopped after the reads instead.
   logic [NUM_THREADS-1:0] kill_after_q;
 
   always_ff @(posedge clk) begin
@@ -151,8 +152,8 @@ module sf_rob_walk
   end
 
   always_comb begin
-    want_undo    = back_q & ~restore_pend & ~kill_valid & ~kill_after_q;
-    want_forward = walk_q & ~back_q & ~kill_valid & ~kill_after_q;
+    want_undo    = back_q & ~restore_pend & ~kill_after_q;
+    want_forward = walk_q & ~back_q & ~kill_after_q;
     want_offline = release_q & ~offline_done_q & idle;
     if (want_offline != '0 && turn_q == '0) begin
       want = want_offline;
@@ -196,6 +197,15 @@ module sf_rob_walk
       end
       seen = seen || want[t];
     end
+  end
+
+  // Walk steps of the chosen thread, none in its kill cycle
+  logic  killed_pick;
+  mode_e step;
+
+  always_comb begin
+    killed_pick = (mode != MODE_OFFLINE) && ((pick_forward | pick_back) & kill_valid) != '0;
+    step        = killed_pick ? MODE_NONE : mode;
   end
 
   // ---------------------------------------------------------------------------
@@ -417,9 +427,9 @@ module sf_rob_walk
     cm_clr_idx   = '0;
 
     for (int j = 0; j < WIDTH; j++) begin
-      go   = !stop && (mode != MODE_NONE) && in_range[j] && (!need[j] || lanes < budget);
+      go   = !stop && (step != MODE_NONE) && in_range[j] && (!need[j] || lanes < budget);
       lane = SLOT_W'(lane_base + (SLOT_W + 1)'(lanes));
-      if (!stop && (mode != MODE_NONE) && in_range[j] && need[j] && lanes >= budget) begin
+      if (!stop && (step != MODE_NONE) && in_range[j] && need[j] && lanes >= budget) begin
         short_lanes = 1'b1;
       end
       if (!go) stop = 1'b1;
@@ -491,7 +501,7 @@ module sf_rob_walk
     grows          = 1'b0;
 
     // Progress of the chosen thread
-    unique case (mode)
+    unique case (step)
       MODE_FORWARD: begin
         if (taken == remain) begin
           walk_d[chosen] = 1'b0;
@@ -600,9 +610,7 @@ module sf_rob_walk
 
   assign walk_pend    = walk_q;
   assign walk_seg     = walk_seg_q;
-  assign walk_pend_d  = walk_d;
-  assign walk_seg_d   = walk_seg_n;
-  assign walk_off_d   = walk_off_n;
+  assign walk_off     = walk_off_q;
 
   // Retire leaves two lanes free only in the offline turn, and only when the
   // walker ran short of lanes since the previous offer or an offline release
