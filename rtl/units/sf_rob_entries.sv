@@ -38,11 +38,11 @@ module sf_rob_entries
     input rob_id_t [      WIDTH-1:0] wk_clr_rob,
 
     // load and store credits given back by retire and the walker
-    input logic [NUM_THREADS-1:0][SLOT_W:0] rt_ld_free,
-    input logic [NUM_THREADS-1:0][SLOT_W:0] rt_st_free,
-    input logic [      WIDTH-1:0]           wk_ld_free,
-    input logic [      WIDTH-1:0]           wk_st_free,
-    input tid_t                             wk_free_tid,
+    input logic [NUM_THREADS-1:0][WIDTH-1:0] rt_ld_free,
+    input logic [NUM_THREADS-1:0][WIDTH-1:0] rt_st_free,
+    input logic [      WIDTH-1:0]            wk_ld_free,
+    input logic [      WIDTH-1:0]            wk_st_free,
+    input tid_t                              wk_free_tid,
 
     // completions
     input logic     [   NUM_PORTS-1:0] wb_valid,
@@ -365,32 +365,29 @@ module sf_rob_entries
   cnt_t [NUM_THREADS-1:0] ld_occ_d;
   cnt_t [NUM_THREADS-1:0] st_occ_d;
 
-  // Retire and walker frees are taken from registers, a cycle after their
-  // clear, so each count stays high for that cycle. That errs on the safe
-  // side and keeps the RT1 pick and the walker off the count adders.
+  // The per-slot free flags of retire and the walker are registered as they
+  // leave their units and summed only in the next cycle, so each count stays
+  // high for that cycle. That errs on the safe side and keeps the RT1 fill,
+  // the walker and the sum of the frees in separate cycles.
   typedef logic [SLOT_W+1:0] step_t;
 
-  step_t [NUM_THREADS-1:0] ld_free_q;
-  step_t [NUM_THREADS-1:0] st_free_q;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] rt_ld_free_q;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] rt_st_free_q;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] wk_ld_free_q;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] wk_st_free_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ld_free_q <= '0;
-      st_free_q <= '0;
+      rt_ld_free_q <= '0;
+      rt_st_free_q <= '0;
+      wk_ld_free_q <= '0;
+      wk_st_free_q <= '0;
     end else begin
+      rt_ld_free_q <= rt_ld_free;
+      rt_st_free_q <= rt_st_free;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        step_t ld_sum;
-        step_t st_sum;
-        ld_sum = step_t'(rt_ld_free[t]);
-        st_sum = step_t'(rt_st_free[t]);
-        for (int i = 0; i < WIDTH; i++) begin
-          if (wk_free_tid == tid_t'(t)) begin
-            ld_sum = ld_sum + step_t'(wk_ld_free[i]);
-            st_sum = st_sum + step_t'(wk_st_free[i]);
-          end
-        end
-        ld_free_q[t] <= ld_sum;
-        st_free_q[t] <= st_sum;
+        wk_ld_free_q[t] <= (wk_free_tid == tid_t'(t)) ? wk_ld_free : '0;
+        wk_st_free_q[t] <= (wk_free_tid == tid_t'(t)) ? wk_st_free : '0;
       end
     end
   end
@@ -408,8 +405,8 @@ module sf_rob_entries
       step_t st_down;
       ld_up   = '0;
       st_up   = '0;
-      ld_down = ld_free_q[t];
-      st_down = st_free_q[t];
+      ld_down = step_t'($countones({rt_ld_free_q[t], wk_ld_free_q[t]}));
+      st_down = step_t'($countones({rt_st_free_q[t], wk_st_free_q[t]}));
       // An atomic takes a load credit only, and keeps its store bit for the
       // retire report.
       for (int i = 0; i < WIDTH; i++) begin

@@ -43,8 +43,8 @@ module sf_rob_retire
     output rob_id_t [      WIDTH-1:0]           rt_clr_rob,
     output seq_t    [NUM_THREADS-1:0]           next_seq,
     output seq_t    [NUM_THREADS-1:0]           next_seq_d,
-    output logic    [NUM_THREADS-1:0][SLOT_W:0] ld_free,
-    output logic    [NUM_THREADS-1:0][SLOT_W:0] st_free,
+    output logic    [NUM_THREADS-1:0][WIDTH-1:0] ld_free,
+    output logic    [NUM_THREADS-1:0][WIDTH-1:0] st_free,
     output logic    [NUM_THREADS-1:0]           head_valid,
     output logic    [NUM_THREADS-1:0]           head_exc,
     output cause_t  [NUM_THREADS-1:0]           head_cause,
@@ -299,19 +299,18 @@ module sf_rob_retire
     end
   end
 
-  // Credits of the picked ops, an atomic as a load
+  // Credits of the picked ops, an atomic as a load. They leave as one flag
+  // per window slot, which the count registers before it sums them.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic load;
-      logic store;
-      logic taken;
-      ld_free[t] = '0;
-      st_free[t] = '0;
       for (int j = 0; j < WIDTH; j++) begin
+        logic load;
+        logic store;
+        logic taken;
         {load, store} = kinds[t][j][2:1];
         taken         = count_t'(j) < rt_take[t];
-        ld_free[t]    = ld_free[t] + count_t'(taken && load);
-        st_free[t]    = st_free[t] + count_t'(taken && store && !load);
+        ld_free[t][j] = taken && load;
+        st_free[t][j] = taken && store && !load;
       end
     end
   end

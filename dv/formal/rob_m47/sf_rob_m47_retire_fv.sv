@@ -92,8 +92,8 @@ module sf_rob_m47_retire_fv
   rob_id_t [      WIDTH-1:0] rt_clr_rob   [COPIES];
   seq_t    [NUM_THREADS-1:0] next_seq     [COPIES];
   seq_t    [NUM_THREADS-1:0] next_seq_d   [COPIES];
-  count_t  [NUM_THREADS-1:0] ld_free      [COPIES];
-  count_t  [NUM_THREADS-1:0] st_free      [COPIES];
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] ld_free [COPIES];
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] st_free [COPIES];
   logic    [NUM_THREADS-1:0] head_valid   [COPIES];
   logic    [NUM_THREADS-1:0] head_exc     [COPIES];
   cause_t  [NUM_THREADS-1:0] head_cause   [COPIES];
