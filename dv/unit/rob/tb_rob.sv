@@ -18,6 +18,7 @@ module tb_rob;
   localparam int RELEASE_LAG = 2;
   localparam int DS_TO_RT1 = 2;
   localparam int RETIRE_BOUND = 16;
+  localparam int KILL_TO_WALK = 2;
   localparam int NPREG = (INT_PREGS > FP_PREGS) ? INT_PREGS : FP_PREGS;
 
   // ---------------------------------------------------------------------------
@@ -172,6 +173,10 @@ module tb_rob;
   int          n_commit_checks;
   int          n_reuse;
   int          n_branch_kills;
+  int          n_room_holds;
+  int          n_walk_timed;
+  int          first_walk = 1 << 30;
+  int          last_kill       [T_N];
 
   function automatic void fail(string msg);
     errors++;
@@ -1403,9 +1408,33 @@ module tb_rob;
       live[op.tid].push_back(op);
     end
 
-    // kills of this cycle
+    // kills of this cycle, and the room of the threads killed in the last
     for (int t = 0; t < T_N; t++) begin
-      if (kill.valid[t]) apply_kill(t, kill.seq[t]);
+      if (kill.valid[t]) begin
+        apply_kill(t, kill.seq[t]);
+        last_kill[t] = cyc;
+      end
+      if (cyc >= 1 && h_kill_v[hi(cyc-1)][t]) begin
+        n_room_holds++;
+        if (rob_ds.tail_room[t] != '0)
+          fail($sformatf("t%0d offered a tail room of %0d in the cycle after its kill", t,
+                         rob_ds.tail_room[t]));
+      end
+    end
+
+    // Walker clears of this cycle against the last kill of their thread
+    if (dut.wk_clr_valid != '0) begin
+      int t;
+      int gap;
+      t = int'(dut.wk_free_tid);
+      if (last_kill[t] >= 0) begin
+        gap = cyc - last_kill[t];
+        n_walk_timed++;
+        if (gap < first_walk) first_walk = gap;
+        if (gap < KILL_TO_WALK)
+          fail($sformatf("walker cleared entries of t%0d %0d cycles after its kill, bound %0d", t,
+                         gap, KILL_TO_WALK));
+      end
     end
 
     // completions of ops written this cycle
@@ -1562,9 +1591,11 @@ module tb_rob;
         irq_drop[t] = int'(rng.below(4));
       end
       if (flush_rest[t] > 0) flush_rest[t]--;
+      // The checker reads a request two cycles after its acknowledge as the
+      // same request, so a new one waits a cycle longer.
       if (thr.flush_ack[t]) begin
         thr.flush_req[t] = 1'b0;
-        flush_rest[t]    = 2;
+        flush_rest[t]    = 3;
       end else if (!thr.flush_req[t] && flush_rest[t] == 0 && traffic_on && !quiet[t] && rng.chance(
               p_flush
           )) begin
@@ -2287,6 +2318,7 @@ module tb_rob;
     #1;
     rst_n = 1'b1;
     cyc   = 0;
+    for (int t = 0; t < T_N; t++) last_kill[t] = -1;
     drive_cycle();
     started = 1'b1;
     #1;
@@ -2312,16 +2344,18 @@ module tb_rob;
       if (n_full_due == 0) fail("no cycle had enough ready ops to fill the retire lanes");
       if (n_table_checks == 0 || n_commit_checks == 0) fail("no recovery was checked");
       if (n_branch_kills == 0) fail("no branch kill was checked");
+      if (n_room_holds == 0) fail("no tail room was checked after a kill");
+      if (n_walk_timed == 0) fail("no walker clear was timed against a kill");
     end
     if (test_name == "r4" && n_kill_in_walk == 0) fail("R4: the second kill missed the walk");
     if (test_name == "r10" && n_kill_in_undo == 0)
       fail("R10: the second kill missed the backward walk");
 
     $display(
-        "%s seed %0d: %0d cycles, %0d retired, %0d kills (%0d during walks, %0d during backward walks), %0d traps, %0d undo writes, %0d walker releases, %0d wide retires during walks, %0d stale, %0d table checks, %0d committed table checks, %0d cycles owed full lanes, %0d short in the walker's turn, longest retire wait %0d",
+        "%s seed %0d: %0d cycles, %0d retired, %0d kills (%0d during walks, %0d during backward walks), %0d traps, %0d undo writes, %0d walker releases, %0d wide retires during walks, %0d stale, %0d table checks, %0d committed table checks, %0d cycles owed full lanes, %0d short in the walker's turn, longest retire wait %0d, %0d rooms checked after a kill, earliest walker clear %0d cycles after a kill (%0d timed)",
         test_name, seed, cyc, n_retired, n_kills, n_kill_in_walk, n_kill_in_undo, n_traps,
         n_undo_writes, n_walk_rel, n_wide_in_walk, n_stale, n_table_checks, n_commit_checks,
-        n_full_due, n_turn_short, worst_wait);
+        n_full_due, n_turn_short, worst_wait, n_room_holds, first_walk, n_walk_timed);
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
     $display("PASS %s", test_name);
     $finish;
