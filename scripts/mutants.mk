@@ -11,7 +11,8 @@ MUTANT_COUNT ?= 30
 mutants:
 	scripts/mutants.sh run $(MUTANT_TABLE)
 
-# Adds rows to the table, never rewrites the rows already drawn
+# Adds rows to the table, never rewrites the rows already drawn.
+# MUTANT_SINCE=<rev> draws from the lines changed since that revision only.
 mutants-draw:
 	scripts/mutants.sh draw $(MUTANT_TABLE) $(MUTANT_COUNT)
 

@@ -26,6 +26,10 @@ ids=${MUTANT_IDS:-}
 # parallel rows
 suffix=${MUTANT_SUFFIX:-}
 jobs=${MUTANT_JOBS:-1}
+# Draw only from the lines changed since this revision, or from the whole
+# files changed since it with MUTANT_SINCE_SCOPE=files
+since=${MUTANT_SINCE:-}
+since_scope=${MUTANT_SINCE_SCOPE:-lines}
 
 die() {
   echo "mutants: $*" >&2
@@ -61,6 +65,31 @@ for path in sys.argv[1:]:
 PY
 }
 
+# Prints file and line number of every line that is new or changed in the
+# working tree since a revision, or of every line of a changed file
+changed_lines() {
+  local rev=$1 scope=$2
+  shift 2
+  git rev-parse --verify -q "$rev^{commit}" > /dev/null || die "unknown revision $rev"
+  case "$scope" in
+    lines)
+      git diff -U0 --no-color "$rev" -- "$@" | awk '
+        /^\+\+\+ / {path = substr($2, 3); next}
+        /^@@ / {
+          split($3, span, ",")
+          first = substr(span[1], 2) + 0
+          n = (length(span) > 1) ? span[2] + 0 : 1
+          for (i = 0; i < n; i++) print path "\t" first + i
+        }' ;;
+    files)
+      local path
+      git diff --name-only "$rev" -- "$@" | while read -r path; do
+        awk -v path="$path" '{print path "\t" NR}' "$path"
+      done ;;
+    *) die "MUTANT_SINCE_SCOPE is lines or files, not $scope" ;;
+  esac
+}
+
 # -----------------------------------------------------------------------------
 # Draw
 # -----------------------------------------------------------------------------
@@ -77,6 +106,12 @@ draw() {
     files+=("$file")
   done
   list_candidates "${files[@]}" > "$scratch/all"
+  if [ -n "$since" ]; then
+    changed_lines "$since" "$since_scope" "${files[@]}" > "$scratch/changed"
+    awk -F'\t' 'FILENAME == ARGV[1] {keep[$1 "\t" $2] = 1; next} (($2 "\t" $3) in keep)' \
+      "$scratch/changed" "$scratch/all" > "$scratch/since"
+    mv "$scratch/since" "$scratch/all"
+  fi
 
   # Lines already in the table are not drawn again
   local next=1
@@ -93,6 +128,12 @@ draw() {
   local half=$((count / 2))
   grep -P '^control\t' "$scratch/free" | shuf --random-source="$seed" -n "$half" > "$scratch/pick" || true
   grep -P '^data\t' "$scratch/free" | shuf --random-source="$seed" -n "$((count - half))" >> "$scratch/pick" || true
+  # A few changed lines may not split evenly, so the rest comes from either class
+  if [ -n "$since" ] && [ "$(wc -l < "$scratch/pick")" -lt "$count" ]; then
+    awk -F'\t' 'FILENAME == ARGV[1] {picked[$2 "\t" $3] = 1; next} !(($2 "\t" $3) in picked)' \
+      "$scratch/pick" "$scratch/free" | shuf --random-source="$seed" \
+      -n "$((count - $(wc -l < "$scratch/pick")))" >> "$scratch/pick" || true
+  fi
   [ "$(wc -l < "$scratch/pick")" -eq "$count" ] || die "fewer than $count candidate lines"
 
   local targets
