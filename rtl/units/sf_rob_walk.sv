@@ -320,17 +320,24 @@ module sf_rob_walk
 
   localparam int SPOT_W = $bits(spot_word_t);
 
-  seg_t       [SEG_ENTRIES-1:0]                         col_seg;
-  logic       [SEG_ENTRIES-1:0][ROB_SEGS-1:0][SPOT_W-1:0] col_data;
-  spot_word_t [SEG_ENTRIES-1:0]                         col_word;
-  spot_word_t [      WIDTH-1:0]                         spot_word;
+  // Every thread's columns are read from its own registers, beside the
+  // thread choice, which then selects among the words read. A thread with a
+  // backward walk pending is walked backward whenever it is chosen, so its
+  // side is known from its registers.
+  seg_t       [NUM_THREADS-1:0][SEG_ENTRIES-1:0]                 col_seg;
+  logic       [NUM_THREADS-1:0][      WIDTH-1:0][     OFF_W-1:0] col_pick;
+  logic       [SEG_ENTRIES-1:0][   ROB_SEGS-1:0][    SPOT_W-1:0] col_data;
+  spot_word_t [NUM_THREADS-1:0][SEG_ENTRIES-1:0]                 col_word;
+  spot_word_t [NUM_THREADS-1:0][      WIDTH-1:0]                 thread_word;
+  spot_word_t [      WIDTH-1:0]                                  spot_word;
 
   always_comb begin
-    for (int c = 0; c < SEG_ENTRIES; c++) begin
-      col_seg[c] = '0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (pick_forward[t]) col_seg[c] = col_seg[c] | fwd_col[t][c];
-        if (pick_back[t]) col_seg[c] = col_seg[c] | back_col[t][c];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int c = 0; c < SEG_ENTRIES; c++) begin
+        col_seg[t][c] = back_q[t] ? back_col[t][c] : fwd_col[t][c];
+      end
+      for (int j = 0; j < WIDTH; j++) begin
+        col_pick[t][j] = back_q[t] ? back_spot[t][j][OFF_W-1:0] : fwd_spot[t][j][OFF_W-1:0];
       end
     end
   end
@@ -355,20 +362,30 @@ module sf_rob_walk
     end
   end
 
-  for (genvar c = 0; c < SEG_ENTRIES; c++) begin : g_col
-    sf_rob_read #(
-        .DATA_W(SPOT_W),
-        .DEPTH (ROB_SEGS)
-    ) u_read (
-        .data (col_data[c]),
-        .index(col_seg[c]),
-        .value(col_word[c])
-    );
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    for (genvar c = 0; c < SEG_ENTRIES; c++) begin : g_col
+      sf_rob_read #(
+          .DATA_W(SPOT_W),
+          .DEPTH (ROB_SEGS)
+      ) u_read (
+          .data (col_data[c]),
+          .index(col_seg[t][c]),
+          .value(col_word[t][c])
+      );
+    end
   end
 
   always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int j = 0; j < WIDTH; j++) begin
+        thread_word[t][j] = col_word[t][col_pick[t][j]];
+      end
+    end
     for (int j = 0; j < WIDTH; j++) begin
-      spot_word[j] = col_word[spot[j][OFF_W-1:0]];
+      spot_word[j] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (pick_forward[t] || pick_back[t]) spot_word[j] = spot_word[j] | thread_word[t][j];
+      end
     end
   end
 
