@@ -695,7 +695,17 @@ Register release         retire or walk of the op      register free again      
                                                                                      once idle
 Credit return            kill before a slot-filling    credit usable again           free, all back
                          packet                                                      once idle
+Walk after a kill        ``kill_valid[t]``             first walker clear of an      at least two
+                                                       entry of the thread           cycles
+Tail room after a kill   ``kill_valid[t]``             ``tail_room[t]`` of           zero in the next
+                                                       ``sf_rob_ds_if`` formed       cycle, formed
+                                                       after the kill                after the kill
+                                                                                     within two cycles
 =======================  ============================  ============================  ==================
+
+The two rows on the walker and the tail room describe ``sf_rob`` inside the
+engine. A zero room errs on the safe side, and thread select picks nothing
+for a killed thread in the three cycles after its kill.
 
 6 Simultaneous Events
 =====================

@@ -96,6 +96,14 @@ Field            Content                                         Lagging takes
 ``pool``         free units, ROB in segments                     every thread's
 ===============  ==============================================  ===============
 
+The counts that ``sf_rob`` gives lag only on the side that frees units, so
+none of them offers a unit twice. Segments come back to the pool one cycle
+after their free, and load and store credits leave the counts one cycle
+after their retire or walk. The tail room trails the walker by one cycle and
+reads zero in the cycle after a kill. Every take of a segment, an entry or a
+credit is counted in its DS cycle. No allowance therefore has to make up for
+a lagging take of ``sf_rob``.
+
 The allowance is the smaller of the headroom and the reach, and thread
 select forms it itself. The guard band of ``sf_partition`` covers the
 largest take of one group, because the take of the other thread of the
@@ -581,15 +589,29 @@ update waits for the lane before it. Dispatch adds its loads and stores in
 the DS cycle. The RT1 column reads carry the load and store bits of each
 window slot, so the credits of retired ops are counted per thread over the
 slots that it takes. Those credits and the credits of walked entries are
-summed into registers and subtracted one cycle after the pick or the walker
-clear. A count is therefore one high for each freed credit in that cycle,
-which errs on the safe side, and neither the RT1 pick nor the walker reaches
-the count adders.
+registered as one flag per slot and thread, then summed and subtracted one
+cycle after the pick or the walker clear. A count is therefore one high for
+each freed credit in that cycle, which errs on the safe side, and neither
+the RT1 fill nor the walker's decode shares a cycle with the sum.
 
-Each walker window, its reach and its column selects are formed for every
-thread from registers, beside the choice of the thread, which then selects
-among them. The kill and the thread choice are therefore not in front of the
-list reads that place the window.
+Each walker window, its reach, its column selects and its column reads are
+formed for every thread from registers, beside the choice of the thread,
+which then selects among the words read. A thread with a backward walk
+pending is always walked backward when chosen, so its registers also give
+the side that its columns are read for. The kill and the thread choice are
+therefore not in front of the list reads that place the window or of the
+column reads, at the cost of four walker reads of every offset column
+instead of one.
+
+The thread choice takes the kill from a register of the walker, one cycle
+late, so no kill reaches the choice or the column reads behind it. A thread
+chosen in its own kill cycle does no walk step in that cycle, because the
+kill stops the step after the reads, and its walk restarts at the flush
+point as before. The tail room given to dispatch takes the walker's place
+from the walker's registers, which trail it by the step of the current
+cycle, so the room errs low by at most that step. A killed thread offers no
+room in the cycle after its kill, because the restarted walk reaches the
+walker's registers only at the end of that cycle.
 
 The changes that let ``sf_rob`` reach 400 MHz move some of its events by a
 cycle. The table below gives the cost of each in cycles. None of them moves
@@ -607,6 +629,14 @@ Walker windows of every thread  none
 Kill marking by compare         none (unchanged)
 Packed release lanes            none, and picks that need no release lane are
                                 no longer held back in the walker's turn
+Walker reads of every thread    none
+Kill registered ahead of the    none for the walk, which still starts two
+walker's choice                 cycles after its kill, and the tail room of a
+                                killed thread reads zero in the cycle after
+                                the kill
+Tail room from the walker's     the room grows one cycle after the walker
+registers                       passes an entry
+Free flags registered           none beyond the registered credit frees
 ==============================  ===============================================
 
 The rename rates of the main build before and after the changes are given
