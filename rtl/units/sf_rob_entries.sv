@@ -163,17 +163,13 @@ module sf_rob_entries
     logic      two_halves;
     brtag_t    br_tag;
     logic      serial;
+    tid_t      tid;
+    logic      killed;
+    logic      undo;
   } held_t;
 
   logic  [ GROUPS-1:0][WIDTH-1:0] group_valid_q;
   held_t [ GROUPS-1:0][WIDTH-1:0] group_word_q;
-  logic  [  WIDTH-1:0]            held_valid_q;
-  tid_t  [  WIDTH-1:0]            held_tid_q;
-  seq_t  [  WIDTH-1:0]            held_seq_q;
-  logic  [  WIDTH-1:0]            held_killed_q;
-  logic  [  WIDTH-1:0]            held_undo_q;
-  logic  [  WIDTH-1:0]            held_killed;
-  logic  [  WIDTH-1:0]            held_undo;
   logic  [GROUPS-1:0][WIDTH-1:0]  group_load;
 
   always_comb begin
@@ -187,10 +183,8 @@ module sf_rob_entries
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       group_valid_q <= '0;
-      held_valid_q  <= '0;
     end else begin
       group_valid_q <= group_load;
-      held_valid_q  <= ds_valid;
     end
   end
 
@@ -209,15 +203,14 @@ module sf_rob_entries
               done: ds_done[i],
               two_halves: ds_two_halves[i],
               br_tag: ds_br_tag[i],
-              serial: ds_serial[i]
+              serial: ds_serial[i],
+              tid: ds_tid[i],
+              killed: ds_killed[i],
+              undo: ds_undo[i]
           };
         end
       end
     end
-    held_tid_q    <= ds_tid;
-    held_seq_q    <= ds_seq;
-    held_killed_q <= ds_killed;
-    held_undo_q   <= ds_undo;
   end
 
   rob_id_t   [GROUPS-1:0][WIDTH-1:0] group_rob;
@@ -254,14 +247,24 @@ module sf_rob_entries
   // killed and keep their credit, which the walker gives back as for any
   // entry killed live. An op killed already in its DS cycle keeps the undo
   // decided there, because a restore in that cycle has already put back its
-  // alias-table write and no later walk covers it again.
+  // alias-table write and no later walk covers it again. The late kill is
+  // compared in every group copy, so no flop drives the lanes of every bank.
+  logic [GROUPS-1:0][WIDTH-1:0] group_credit;
+  logic [GROUPS-1:0][WIDTH-1:0] group_killed;
+  logic [GROUPS-1:0][WIDTH-1:0] group_undo;
+
   always_comb begin
-    for (int i = 0; i < WIDTH; i++) begin
-      logic late;
-      late = held_valid_q[i] && !held_killed_q[i] && kill_valid[held_tid_q[i]] &&
-          seq_at_or_after(held_seq_q[i], kill_seq[held_tid_q[i]]);
-      held_killed[i] = held_killed_q[i] || late;
-      held_undo[i]   = (held_undo_q[i] || late) && !restored[held_tid_q[i]];
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        tid_t t;
+        logic late;
+        t    = group_word_q[g][i].tid;
+        late = !group_word_q[g][i].killed && kill_valid[t] &&
+            seq_at_or_after(group_word_q[g][i].seq, kill_seq[t]);
+        group_credit[g][i] = !group_word_q[g][i].killed;
+        group_killed[g][i] = group_word_q[g][i].killed || late;
+        group_undo[g][i]   = (group_word_q[g][i].undo || late) && !restored[t];
+      end
     end
   end
 
@@ -307,9 +310,9 @@ module sf_rob_entries
         .ds_two_halves    (group_two_halves[s/GROUP_BANKS]),
         .ds_br_tag        (group_br_tag[s/GROUP_BANKS]),
         .ds_serial        (group_serial[s/GROUP_BANKS]),
-        .ds_credit        (~held_killed_q),
-        .ds_killed        (held_killed),
-        .ds_undo          (held_undo),
+        .ds_credit        (group_credit[s/GROUP_BANKS]),
+        .ds_killed        (group_killed[s/GROUP_BANKS]),
+        .ds_undo          (group_undo[s/GROUP_BANKS]),
         .kill_valid       (kill_valid),
         .kill_seq         (kill_seq),
         .restored         (restored),
