@@ -125,7 +125,6 @@ module sf_rob
   logic    [       WIDTH-1:0]                  rt_clr_valid;
   rob_id_t [       WIDTH-1:0]                  rt_clr_rob;
   seq_t    [ NUM_THREADS-1:0]                  next_seq;
-  seq_t    [ NUM_THREADS-1:0]                  next_seq_d;
   logic    [ NUM_THREADS-1:0]                  head_valid;
   logic    [ NUM_THREADS-1:0]                  head_exc;
   cause_t  [ NUM_THREADS-1:0]                  head_cause;
@@ -357,7 +356,6 @@ module sf_rob
       .rt_clr_valid  (rt_clr_valid),
       .rt_clr_rob    (rt_clr_rob),
       .next_seq      (next_seq),
-      .next_seq_d    (next_seq_d),
       .head_valid    (head_valid),
       .head_exc      (head_exc),
       .head_cause    (head_cause),
@@ -604,8 +602,10 @@ module sf_rob
       end else begin
         tail_room_d[t] = offs_t'(SEG_ENTRIES) - tail_off_d[t];
       end
-      idle_d[t] = (tail_seq_d[t] == next_seq_d[t]) && !walk_busy[t] && (rt_take[t] == '0) &&
-                  !rt2_busy[t] && !event_valid[t];
+      // A thread whose next tail meets its next op to retire has nothing to
+      // retire in this cycle either, so the RT1 fill is left off the flag.
+      idle_d[t] = (ctl.init[t] ? (tail_seq[t] == next_seq[t]) : (tail_seq_d[t] == next_seq[t])) &&
+                  !walk_busy[t] && !rt2_busy[t] && !event_valid[t];
     end
   end
 

@@ -42,7 +42,6 @@ module sf_rob_retire
     output logic    [      WIDTH-1:0]           rt_clr_valid,
     output rob_id_t [      WIDTH-1:0]           rt_clr_rob,
     output seq_t    [NUM_THREADS-1:0]           next_seq,
-    output seq_t    [NUM_THREADS-1:0]           next_seq_d,
     output logic    [NUM_THREADS-1:0][WIDTH-1:0] ld_free,
     output logic    [NUM_THREADS-1:0][WIDTH-1:0] st_free,
     output logic    [NUM_THREADS-1:0]           head_valid,
@@ -292,6 +291,8 @@ module sf_rob_retire
       end
     end
   end
+
+  seq_t [NUM_THREADS-1:0] next_seq_d;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin

@@ -91,7 +91,6 @@ module sf_rob_m47_retire_fv
   logic    [      WIDTH-1:0] rt_clr_valid [COPIES];
   rob_id_t [      WIDTH-1:0] rt_clr_rob   [COPIES];
   seq_t    [NUM_THREADS-1:0] next_seq     [COPIES];
-  seq_t    [NUM_THREADS-1:0] next_seq_d   [COPIES];
   logic    [NUM_THREADS-1:0][WIDTH-1:0] ld_free [COPIES];
   logic    [NUM_THREADS-1:0][WIDTH-1:0] st_free [COPIES];
   logic    [NUM_THREADS-1:0] head_valid   [COPIES];
@@ -144,7 +143,6 @@ module sf_rob_m47_retire_fv
         .rt_clr_valid  (rt_clr_valid[c]),
         .rt_clr_rob    (rt_clr_rob[c]),
         .next_seq      (next_seq[c]),
-        .next_seq_d    (next_seq_d[c]),
         .ld_free       (ld_free[c]),
         .st_free       (st_free[c]),
         .head_valid    (head_valid[c]),
@@ -278,7 +276,6 @@ module sf_rob_m47_retire_fv
                 (rt_clr_valid[0] == rt_clr_valid[1]) &&
                 (rt_clr_rob[0] == rt_clr_rob[1]) &&
                 (next_seq[0] == next_seq[1]) &&
-                (next_seq_d[0] == next_seq_d[1]) &&
                 (ld_free[0] == ld_free[1]) &&
                 (st_free[0] == st_free[1]) &&
                 (head_valid[0] == head_valid[1]) &&
