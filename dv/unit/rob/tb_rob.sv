@@ -258,6 +258,7 @@ module tb_rob;
   seq_t          h_kill_s    [       HIST] [        T_N];
   logic          h_irq       [       HIST] [        T_N];
   logic          h_walk      [       HIST];
+  logic          h_busy      [       HIST];
   logic          h_flush     [       HIST] [        T_N];
   logic          h_report    [       HIST] [        T_N];
   thread_state_e h_state     [       HIST] [        T_N];
@@ -893,9 +894,14 @@ module tb_rob;
     if (owed == W) n_full_due++;
     if (chosen.size() < owed) begin
       // In the walker's turn the picks stop at W-2 ops that need a lane, and
-      // only an op that needs one may then be left behind.
+      // only an op that needs one may then be left behind. The turn is kept
+      // only when a walk or an offline release was pending since the turn
+      // before, because the walker cannot have run short otherwise.
       bit excused;
-      excused = (c % LANE_TURN) == LANE_TURN - 1 && lanes_used == W - 2;
+      bit walker_busy;
+      walker_busy = 1'b0;
+      for (int k = 0; k <= LANE_TURN; k++) if (c >= k && h_busy[hi(c-k)]) walker_busy = 1'b1;
+      excused = (c % LANE_TURN) == LANE_TURN - 1 && lanes_used == W - 2 && walker_busy;
       for (int t = 0; t < T_N; t++) begin
         if (taken[t] < ready[t] && !needs_lane(pending[t][taken[t]])) excused = 1'b0;
       end
@@ -1368,6 +1374,7 @@ module tb_rob;
     end
     for (int p = 0; p < NB; p++) h_res_v[hi(cyc)][p] = recov.res_valid[p];
     h_walk[hi(cyc)] = dut.u_walk.walk_q != '0;
+    h_busy[hi(cyc)] = (dut.u_walk.walk_q | dut.u_walk.back_q) != '0 || thr.release_req != '0;
 
     if (cyc >= 2) model_retire(cyc - 2);
     else if (rt_valid != '0) fail("retire right after reset");
