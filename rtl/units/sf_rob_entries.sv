@@ -38,11 +38,11 @@ module sf_rob_entries
     input rob_id_t [      WIDTH-1:0] wk_clr_rob,
 
     // load and store credits given back by retire and the walker
-    input logic [NUM_THREADS-1:0][SLOT_W:0] rt_ld_free,
-    input logic [NUM_THREADS-1:0][SLOT_W:0] rt_st_free,
-    input logic [      WIDTH-1:0]           wk_ld_free,
-    input logic [      WIDTH-1:0]           wk_st_free,
-    input tid_t                             wk_free_tid,
+    input logic [NUM_THREADS-1:0][WIDTH-1:0] rt_ld_free,
+    input logic [NUM_THREADS-1:0][WIDTH-1:0] rt_st_free,
+    input logic [      WIDTH-1:0]            wk_ld_free,
+    input logic [      WIDTH-1:0]            wk_st_free,
+    input tid_t                              wk_free_tid,
 
     // completions
     input logic     [   NUM_PORTS-1:0] wb_valid,
@@ -163,17 +163,13 @@ module sf_rob_entries
     logic      two_halves;
     brtag_t    br_tag;
     logic      serial;
+    tid_t      tid;
+    logic      killed;
+    logic      undo;
   } held_t;
 
   logic  [ GROUPS-1:0][WIDTH-1:0] group_valid_q;
   held_t [ GROUPS-1:0][WIDTH-1:0] group_word_q;
-  logic  [  WIDTH-1:0]            held_valid_q;
-  tid_t  [  WIDTH-1:0]            held_tid_q;
-  seq_t  [  WIDTH-1:0]            held_seq_q;
-  logic  [  WIDTH-1:0]            held_killed_q;
-  logic  [  WIDTH-1:0]            held_undo_q;
-  logic  [  WIDTH-1:0]            held_killed;
-  logic  [  WIDTH-1:0]            held_undo;
   logic  [GROUPS-1:0][WIDTH-1:0]  group_load;
 
   always_comb begin
@@ -187,10 +183,8 @@ module sf_rob_entries
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       group_valid_q <= '0;
-      held_valid_q  <= '0;
     end else begin
       group_valid_q <= group_load;
-      held_valid_q  <= ds_valid;
     end
   end
 
@@ -209,15 +203,14 @@ module sf_rob_entries
               done: ds_done[i],
               two_halves: ds_two_halves[i],
               br_tag: ds_br_tag[i],
-              serial: ds_serial[i]
+              serial: ds_serial[i],
+              tid: ds_tid[i],
+              killed: ds_killed[i],
+              undo: ds_undo[i]
           };
         end
       end
     end
-    held_tid_q    <= ds_tid;
-    held_seq_q    <= ds_seq;
-    held_killed_q <= ds_killed;
-    held_undo_q   <= ds_undo;
   end
 
   rob_id_t   [GROUPS-1:0][WIDTH-1:0] group_rob;
@@ -254,14 +247,24 @@ module sf_rob_entries
   // killed and keep their credit, which the walker gives back as for any
   // entry killed live. An op killed already in its DS cycle keeps the undo
   // decided there, because a restore in that cycle has already put back its
-  // alias-table write and no later walk covers it again.
+  // alias-table write and no later walk covers it again. The late kill is
+  // compared in every group copy, so no flop drives the lanes of every bank.
+  logic [GROUPS-1:0][WIDTH-1:0] group_credit;
+  logic [GROUPS-1:0][WIDTH-1:0] group_killed;
+  logic [GROUPS-1:0][WIDTH-1:0] group_undo;
+
   always_comb begin
-    for (int i = 0; i < WIDTH; i++) begin
-      logic late;
-      late = held_valid_q[i] && !held_killed_q[i] && kill_valid[held_tid_q[i]] &&
-          seq_at_or_after(held_seq_q[i], kill_seq[held_tid_q[i]]);
-      held_killed[i] = held_killed_q[i] || late;
-      held_undo[i]   = (held_undo_q[i] || late) && !restored[held_tid_q[i]];
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        tid_t t;
+        logic late;
+        t    = group_word_q[g][i].tid;
+        late = !group_word_q[g][i].killed && kill_valid[t] &&
+            seq_at_or_after(group_word_q[g][i].seq, kill_seq[t]);
+        group_credit[g][i] = !group_word_q[g][i].killed;
+        group_killed[g][i] = group_word_q[g][i].killed || late;
+        group_undo[g][i]   = (group_word_q[g][i].undo || late) && !restored[t];
+      end
     end
   end
 
@@ -307,9 +310,9 @@ module sf_rob_entries
         .ds_two_halves    (group_two_halves[s/GROUP_BANKS]),
         .ds_br_tag        (group_br_tag[s/GROUP_BANKS]),
         .ds_serial        (group_serial[s/GROUP_BANKS]),
-        .ds_credit        (~held_killed_q),
-        .ds_killed        (held_killed),
-        .ds_undo          (held_undo),
+        .ds_credit        (group_credit[s/GROUP_BANKS]),
+        .ds_killed        (group_killed[s/GROUP_BANKS]),
+        .ds_undo          (group_undo[s/GROUP_BANKS]),
         .kill_valid       (kill_valid),
         .kill_seq         (kill_seq),
         .restored         (restored),
@@ -365,32 +368,29 @@ module sf_rob_entries
   cnt_t [NUM_THREADS-1:0] ld_occ_d;
   cnt_t [NUM_THREADS-1:0] st_occ_d;
 
-  // Retire and walker frees are taken from registers, a cycle after their
-  // clear, so each count stays high for that cycle. That errs on the safe
-  // side and keeps the RT1 pick and the walker off the count adders.
+  // The per-slot free flags of retire and the walker are registered as they
+  // leave their units and summed only in the next cycle, so each count stays
+  // high for that cycle. That errs on the safe side and keeps the RT1 fill,
+  // the walker and the sum of the frees in separate cycles.
   typedef logic [SLOT_W+1:0] step_t;
 
-  step_t [NUM_THREADS-1:0] ld_free_q;
-  step_t [NUM_THREADS-1:0] st_free_q;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] rt_ld_free_q;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] rt_st_free_q;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] wk_ld_free_q;
+  logic [NUM_THREADS-1:0][WIDTH-1:0] wk_st_free_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ld_free_q <= '0;
-      st_free_q <= '0;
+      rt_ld_free_q <= '0;
+      rt_st_free_q <= '0;
+      wk_ld_free_q <= '0;
+      wk_st_free_q <= '0;
     end else begin
+      rt_ld_free_q <= rt_ld_free;
+      rt_st_free_q <= rt_st_free;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        step_t ld_sum;
-        step_t st_sum;
-        ld_sum = step_t'(rt_ld_free[t]);
-        st_sum = step_t'(rt_st_free[t]);
-        for (int i = 0; i < WIDTH; i++) begin
-          if (wk_free_tid == tid_t'(t)) begin
-            ld_sum = ld_sum + step_t'(wk_ld_free[i]);
-            st_sum = st_sum + step_t'(wk_st_free[i]);
-          end
-        end
-        ld_free_q[t] <= ld_sum;
-        st_free_q[t] <= st_sum;
+        wk_ld_free_q[t] <= (wk_free_tid == tid_t'(t)) ? wk_ld_free : '0;
+        wk_st_free_q[t] <= (wk_free_tid == tid_t'(t)) ? wk_st_free : '0;
       end
     end
   end
@@ -408,8 +408,8 @@ module sf_rob_entries
       step_t st_down;
       ld_up   = '0;
       st_up   = '0;
-      ld_down = ld_free_q[t];
-      st_down = st_free_q[t];
+      ld_down = step_t'($countones({rt_ld_free_q[t], wk_ld_free_q[t]}));
+      st_down = step_t'($countones({rt_st_free_q[t], wk_st_free_q[t]}));
       // An atomic takes a load credit only, and keeps its store bit for the
       // retire report.
       for (int i = 0; i < WIDTH; i++) begin
