@@ -392,6 +392,29 @@ In a cycle where ``kill_valid[t]`` is high, no lane of thread ``t`` is
 accepted. From the next cycle the front end presents only the new path,
 starting with the op numbered ``kill_seq[t]``.
 
+Thread select gives the rename slots of each cycle to the threads in the
+order of the Safi-SMT Engine Configuration Registers, section 3.9. A thread
+is ready in a cycle when it is active, neither held nor killed, and its
+oldest staged op is not held by serialization and fits the room that the
+thread's limits and the shared pools leave. A ready thread goes without a
+rename slot for at most ``STARVE_BOUND`` counted cycles in a row, where
+``STARVE_BOUND`` is the bound in force (``STARVE_LIVE``). A cycle in which
+the thread is not ready starts the count again. The three cycles after the
+thread's own kill or hold, and after a change of thread state, limit,
+reserve or fence, are not counted and do not start the count again.
+
+The table below gives the legal bounds of each build. A write of 1 up to
+one below the smallest legal bound stores the smallest legal bound, and a
+read then returns it. A write of 0 or above 32 is stored as written, and
+the next apply is refused with ``RANGE``.
+
+==========  =====================  ====================
+Build       Smallest legal bound   Largest legal bound
+==========  =====================  ====================
+Main        4                      32
+Edge        2                      32
+==========  =====================  ====================
+
 5.2 Issue Packets and Latency
 -----------------------------
 

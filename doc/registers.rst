@@ -215,6 +215,16 @@ the weight of ``i``. Ties go round robin, and a thread that has waited past
 the starvation bound goes ahead of every other. ``REPLAY_THRESH`` bits 7:0 hold the replay count per window
 above which the replay throttle acts on a thread. It takes effect at once.
 
+A ready thread goes without a rename slot for at most ``STARVE_LIVE``
+counted cycles in a row. The Safi-SMT Engine Interface Specification,
+section 5.1, defines a ready thread and the cycles counted. The smallest
+legal bound is the thread count of the build (4 on the main build, 2 on
+the edge build), because every thread may fill a whole group in turn. A
+write of a value from 1 up to one below the thread count stores the thread
+count in ``STARVE_BOUND``, and a read returns the stored value. A write of 0
+or of a value above 32 is stored as written, and the next apply is refused
+with ``RANGE``.
+
 3.10 THREAD_REQ
 ---------------
 
