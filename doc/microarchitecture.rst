@@ -1318,13 +1318,37 @@ and flushed with ops in the ROB and in staging.
 4.4 Thread Order and Starvation
 -------------------------------
 
-The thread order for a group is formed in the cycle before from registered
-counts. A starving thread goes ahead of every other, the longest wait first.
-Then threads go by in-flight count times weight, then round robin. A thread
-counts a cycle of waiting when it is active, has ops staged, is not held, its
-oldest op is not held by serialization, and it gets no slot. It is starving
-when its wait reaches the bound in force less the thread count, so that it
-gets a slot within the bound even behind every other starving thread.
+A starving thread goes ahead of every other, the longest wait first. Then
+threads go by in-flight count times weight, then round robin. A thread
+counts a cycle of waiting when it is active, has ops staged, is not held,
+its oldest op is not held by serialization, and it gets no slot. Any other
+cycle clears the count. A thread is starving when its wait has reached the
+bound in force less the thread count.
+
+The order of a group must use the waits of its own pick cycle, which
+include the services of the cycle before. Those services are known only
+at the end of that cycle, too late to compare counts after them. For every
+pair of threads the order is therefore formed in the cycle before for each
+of the four ways that cycle can clear their two counts, and registered as
+four bits. The clears of the cycle are registered beside them, and at the
+start of the pick cycle each pair selects its bit by the two clears. The
+in-flight counts and the round robin turn are one cycle old.
+
+With the waits of the pick cycle, a thread whose wait reaches the bound
+less the thread count is passed over at most once by each thread that was
+starving with a wait as long as its own at that point. The eligible thread
+first in the order takes rank 0 and always takes at least its first op, or
+is stopped by a kill or hold, and either clears its count. A thread that
+starts starving later always has a shorter wait. The wait is therefore at
+most the bound less one. A thread yields rank 0 after taking part of its
+fit only in the cycle after a service, with a wait of zero. The order
+formed one cycle earlier let a thread served in the cycle before lead
+again, so that under a bound of 4 with four busy threads a thread waited
+six groups.
+
+The smallest legal bound is the thread count, because every thread may
+fill a group in turn. ``sf_cfg`` stores the thread count for a write of 1
+up to one below it, and refuses a bound of 0 or above 32 at the apply.
 
 The thread select checker asserts the bound in every test that binds it. It
 counts a thread as ready when, in addition, its oldest op fits the room of
@@ -1333,10 +1357,8 @@ the engine (load and store credits not yet granted) is no wait of thread
 select. A cycle in which the thread is ready but may not pick because its
 fit was not kept (section 4.2) neither counts nor clears the wait, because
 no order serves a thread in it. The closed cycles after the thread's own
-hold can be followed at once by those of an apply, and in
-``regs_live`` thread 0 alone waited six cycles in this way under a bound of
-5. A bound below the thread count is checked as the thread count, because
-every thread may fill a group in turn.
+hold can be followed at once by those of an apply, and in ``regs_live``
+thread 0 alone waited six cycles in this way under a bound of 5.
 
 4.5 Timing
 ----------

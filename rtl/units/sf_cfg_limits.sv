@@ -53,6 +53,11 @@ module sf_cfg_limits
   localparam int FAIL_RANGE         = 4;
   // verilog_format: on
 
+  // A bound below the thread count cannot hold while every thread fills a
+  // group in turn, so a write from 1 up to it is raised to it. Zero is kept
+  // and refused at the apply.
+  localparam logic [5:0] STARVE_FLOOR = 6'(NUM_THREADS);
+
   typedef logic [SUM_W-1:0] sum_t;
 
   // ---------------------------------------------------------------------------
@@ -116,7 +121,9 @@ module sf_cfg_limits
         end
       end
       if (wr_weight_valid) shadow_weight_q <= wr_weight;
-      if (wr_starve_valid) shadow_starve_q <= wr_starve;
+      if (wr_starve_valid) begin
+        shadow_starve_q <= (wr_starve != '0 && wr_starve < STARVE_FLOOR) ? STARVE_FLOOR : wr_starve;
+      end
       if (apply) begin
         limit_q   <= shadow_limit_q;
         reserve_q <= shadow_reserve_q;

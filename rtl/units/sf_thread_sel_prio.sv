@@ -21,9 +21,19 @@ module sf_thread_sel_prio
 
   typedef logic [PROD_W-1:0] prod_t;
 
-  logic [NUM_THREADS-1:0][            5:0] wait_q;
-  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_q;
-  tid_t                                    rr_q;
+  localparam int CASES = 4;
+
+  logic  [NUM_THREADS-1:0][            5:0]            wait_q;
+  logic  [NUM_THREADS-1:0][            5:0]            wait_up;
+  logic  [NUM_THREADS-1:0]                             clear;
+  logic  [NUM_THREADS-1:0]                             clear_q;
+  tid_t                                                rr_q;
+  logic  [            5:0]                             starve_at;
+  logic  [NUM_THREADS-1:0]                             starve_up;
+  logic                                                starve_clear;
+  prod_t [NUM_THREADS-1:0][NUM_THREADS-1:0]            scaled;
+  logic  [NUM_THREADS-1:0][NUM_THREADS-1:0][CASES-1:0] order_d;
+  logic  [NUM_THREADS-1:0][NUM_THREADS-1:0][CASES-1:0] order_q;
 
   // ---------------------------------------------------------------------------
   // Starvation counts
@@ -35,8 +45,7 @@ module sf_thread_sel_prio
       wait_q <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (init[t] || !ready[t] || served[t]) wait_q[t] <= '0;
-        else if (wait_q[t] != 6'(WAIT_MAX)) wait_q[t] <= wait_q[t] + 1'b1;
+        wait_q[t] <= clear[t] ? '0 : wait_up[t];
       end
     end
   end
@@ -44,16 +53,13 @@ module sf_thread_sel_prio
   // ---------------------------------------------------------------------------
   // Order for the next group
   // ---------------------------------------------------------------------------
-  // The order is taken from this cycle's counts, one cycle old when used.
-  // Starving threads are flagged that many cycles early (one per thread that
-  // may be ahead of it, plus the cycle of staleness), so that every thread
-  // gets its slot within the bound.
-  logic  [            5:0]                  starve_at;
-  logic  [NUM_THREADS-1:0]                  starving;
-  prod_t [NUM_THREADS-1:0][NUM_THREADS-1:0] scaled;
-  logic  [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead_d;
-
-  assign starve_at = (starve_bound > 6'(NUM_THREADS)) ? starve_bound - 6'(NUM_THREADS) : '0;
+  // The order of each pair is formed for the four ways the pick of this
+  // cycle can clear their two counts, and the next cycle selects one by the
+  // registered clears, so the order uses the counts of the pick it serves.
+  // A thread is starving one cycle before its wait could pass the bound
+  // behind every other starving thread.
+  assign starve_at    = (starve_bound > 6'(NUM_THREADS)) ? starve_bound - 6'(NUM_THREADS) : '0;
+  assign starve_clear = starve_at == '0;
 
   function automatic int rr_rank(int t, tid_t first);
     return (t >= int'(first)) ? t - int'(first) : t - int'(first) + NUM_THREADS;
@@ -61,7 +67,9 @@ module sf_thread_sel_prio
 
   always_comb begin
     for (int i = 0; i < NUM_THREADS; i++) begin
-      starving[i] = wait_q[i] >= starve_at;
+      clear[i]     = init[i] || !ready[i] || served[i];
+      wait_up[i]   = (wait_q[i] == 6'(WAIT_MAX)) ? wait_q[i] : wait_q[i] + 1'b1;
+      starve_up[i] = wait_up[i] >= starve_at;
       for (int j = 0; j < NUM_THREADS; j++) begin
         seq_t       count;
         logic [3:0] w;
@@ -77,30 +85,50 @@ module sf_thread_sel_prio
   always_comb begin
     for (int i = 0; i < NUM_THREADS; i++) begin
       for (int j = 0; j < NUM_THREADS; j++) begin
-        logic rr_first;
-        rr_first = rr_rank(i, rr_q) < rr_rank(j, rr_q);
-        if (i == j) ahead_d[i][j] = 1'b0;
-        else if (starving[i] != starving[j]) ahead_d[i][j] = starving[i];
-        else if (starving[i] && wait_q[i] != wait_q[j]) ahead_d[i][j] = wait_q[i] > wait_q[j];
-        else if (!starving[i] && scaled[i][j] != scaled[j][i])
-          ahead_d[i][j] = scaled[i][j] < scaled[j][i];
-        else ahead_d[i][j] = rr_first;
+        for (int c = 0; c < CASES; c++) begin
+          logic       clear_i;
+          logic       clear_j;
+          logic [5:0] wait_i;
+          logic [5:0] wait_j;
+          logic       starve_i;
+          logic       starve_j;
+          logic       rr_first;
+          clear_i  = c[1];
+          clear_j  = c[0];
+          wait_i   = clear_i ? '0 : wait_up[i];
+          wait_j   = clear_j ? '0 : wait_up[j];
+          starve_i = clear_i ? starve_clear : starve_up[i];
+          starve_j = clear_j ? starve_clear : starve_up[j];
+          rr_first = rr_rank(i, rr_q) < rr_rank(j, rr_q);
+          if (i == j) order_d[i][j][c] = 1'b0;
+          else if (starve_i != starve_j) order_d[i][j][c] = starve_i;
+          else if (starve_i && wait_i != wait_j) order_d[i][j][c] = wait_i > wait_j;
+          else if (!starve_i && scaled[i][j] != scaled[j][i])
+            order_d[i][j][c] = scaled[i][j] < scaled[j][i];
+          else order_d[i][j][c] = rr_first;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rr_q <= '0;
+      rr_q    <= '0;
+      clear_q <= '1;
       for (int i = 0; i < NUM_THREADS; i++) begin
-        for (int j = 0; j < NUM_THREADS; j++) ahead_q[i][j] <= (i < j);
+        for (int j = 0; j < NUM_THREADS; j++) order_q[i][j] <= {CASES{i < j}};
       end
     end else begin
       rr_q    <= (int'(rr_q) == NUM_THREADS - 1) ? '0 : rr_q + 1'b1;
-      ahead_q <= ahead_d;
+      clear_q <= clear;
+      order_q <= order_d;
     end
   end
 
-  assign ahead = ahead_q;
+  always_comb begin
+    for (int i = 0; i < NUM_THREADS; i++) begin
+      for (int j = 0; j < NUM_THREADS; j++) ahead[i][j] = order_q[i][j][{clear_q[i], clear_q[j]}];
+    end
+  end
 
 endmodule

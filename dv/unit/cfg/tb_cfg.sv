@@ -768,6 +768,19 @@ module tb_cfg;
     wr(A_APPLY, 32'd1);
     expect_reg(A_STARVE_LIVE, 32'd32);
 
+    // a bound below the thread count is raised at the write
+    wr(A_STARVE_BOUND, 32'd1);
+    expect_reg(A_STARVE_BOUND, 32'(NUM_THREADS));
+    wr(A_STARVE_BOUND, 32'(NUM_THREADS - 1));
+    expect_reg(A_STARVE_BOUND, 32'(NUM_THREADS));
+    wr(A_APPLY, 32'd1);
+    expect_reg(A_STARVE_LIVE, 32'(NUM_THREADS));
+    wr(A_STARVE_BOUND, 32'(NUM_THREADS + 1));
+    expect_reg(A_STARVE_BOUND, 32'(NUM_THREADS + 1));
+    wr(A_STARVE_BOUND, 32'd32);
+    wr(A_APPLY, 32'd1);
+    expect_reg(A_STARVE_LIVE, 32'd32);
+
     // a reserve that fits one thread refuses the mode that adds another
     wr(limit_addr(0, r_reg, 1'b0), 32'(pool(r_reg)));
     wr(limit_addr(0, r_reg, 1'b1), 32'(pool(r_reg) - 3));

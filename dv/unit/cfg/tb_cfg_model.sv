@@ -600,7 +600,10 @@ module tb_cfg_model
         A_WEIGHT: begin
           for (int k = 0; k < NUM_THREADS; k++) m_weight_shadow[k] = int'(m_cap_data[4*k+:4]);
         end
-        A_STARVE_BOUND:  m_starve_shadow = int'(m_cap_data[5:0]);
+        A_STARVE_BOUND: begin
+          m_starve_shadow = int'(m_cap_data[5:0]);
+          if (m_starve_shadow != 0 && m_starve_shadow < NUM_THREADS) m_starve_shadow = NUM_THREADS;
+        end
         default: begin
           if (m_cap_addr >= A_SHADOW && m_cap_addr < A_LIVE) begin
             if ((m_cap_addr & 'h40) != 0) m_reserve_shadow[t][r] = int'(m_cap_data[9:0]);

@@ -2117,6 +2117,25 @@ module tb_thread_sel;
         run_cycles    = 4000;
       end
 
+      // every thread busy under the smallest legal bound
+      "starve_low": begin
+        for (int q = 0; q < NUM_QUEUES; q++) issue_pm[q] = 1000;
+        for (int t = 0; t < NT; t++) begin
+          for (int k = 0; k < MIX_N; k++) mix[t][k] = 0;
+          mix[t][OC_ALU] = 1;
+          fe_full[t] = 1'b1;
+          lat_lo[t]  = 1;
+          lat_hi[t]  = 3;
+        end
+        c_bound       = 6'(NT);
+        check_starve  = 1'b1;
+        kill_pm       = 0;
+        kill_young_pm = 0;
+        mispredict_pm = 0;
+        hold_pm       = 0;
+        run_cycles    = 4000;
+      end
+
       // a light thread stays behind heavy ones that always fill the group
       "starve_bound": begin
         for (int q = 0; q < NUM_QUEUES; q++) issue_pm[q] = 1000;
