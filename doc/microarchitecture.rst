@@ -1380,6 +1380,7 @@ Fits one cycle ahead                +60.7 ps      +509.7 ps     231,930   +60.7 
 Two-group pools, banked staging     +84.9 ps      +657.6 ps     150,704   +84.9 ps
 Pair pool sums, banked staging      +89.8 ps      +605.4 ps     189,282   +89.8 ps
 Rank 0 limits as thermometers       +97.5 ps      +478.7 ps     153,226   +97.5 ps
+Order from the pick cycle's waits   +64.5 ps      +430.7 ps     154,459   +64.5 ps
 ==================================  ============  ============  ========  ==========
 
 The worst path with the pool shift after the rank starts at an allowance
@@ -1470,3 +1471,15 @@ path (40 cells with 15 buffers) runs from the registered group takes
 through 30 cells of the top module, which holds the shared-room check, the
 ranks and the picks, into the fit registers of thread 3. Its slack is
 126.7 ps less than at ddb876b.
+
+The thread order of section 4.4, with four registered order bits for every
+pair of threads and the select by the registered clears, was measured at
+revision 3d597fe. It gives 154,459 cells and 11,684 flops, and every group
+meets 400 MHz (in-to-reg +64.5 ps, reg-to-reg +430.7 ps, reg-to-out
++487.4 ps, in-to-out +659.5 ps). Synthesis took 2,174 s with two cores at a
+load average of about 25. The worst path (36 cells with 7 buffers) runs
+from an ``in_uop`` input through the decode and the window behind the fit
+into the fit registers of thread 1, as at revision 2d94069, so the order
+select is not on it. The worst reg-to-reg path (41 cells with 10 buffers)
+runs from the registered group takes into the next sequence number of a
+staging buffer.
