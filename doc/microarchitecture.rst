@@ -952,6 +952,11 @@ report a reason for an op that entered its staging buffer in the pick
 cycle. That op was not in the window, so the thread counts as having
 nothing staged, and these cases are counted apart.
 
+Packing also covers a thread of a later rank (section 4.1) whose next op
+was cut because the whole fits of the threads ahead of it would have used
+the room that their actual picks left, because the monitor compares the op
+with the takes of the group as assembled.
+
 The empty slots of a cycle all go to one cause. They go to packing when
 any thread's cause is packing, otherwise to the cause of the thread that
 filled the last slot when it kept an op back, otherwise to the first cause
@@ -1072,21 +1077,26 @@ pass their checks as if the thread were alone in the group, and it is formed
 one cycle ahead of the pick (section 4.2). A thread is eligible when the
 first op of its fit also passes the shared room of the pick cycle. The
 eligible thread first in the thread order of section 4.4 takes rank 0 and
-fills slots from slot 0 with its fit. The next eligible thread takes rank 1
-and follows it, so a group holds at most two threads.
+fills slots from slot 0 with its fit. The other eligible threads take the
+later ranks in the same order, up to ``RANKS`` ranks a group (four on the
+main build, two on the edge build), and each follows the threads ranked
+ahead of it.
 
-The rank 1 thread takes its fit as far as the slots, lanes, checkpoints,
-queue inserts, pools and ROB segments that the rank 0 fit leaves. The use of
-every prefix of every fit is registered with the fit. What each thread's
-whole fit would leave of every limit is formed from registers at the start
-of the cycle as a thermometer, whose bit ``j`` is set while ``j`` more fit.
-The rank 0 thread selects one set of these thermometers, and each prefix of
-the rank 1 fit reads one bit of each by its own registered use. The limits
-are those of the sum over the pair, so no sum is formed for every pair of
-threads. A serializing op goes alone, so a thread whose first op serializes
-takes no rank 1 and has no thread behind it. The pick
-cycle therefore holds the shared-room check, the rank select and the slot
-assignment, and no count of the window is formed in it.
+A thread of a later rank takes its fit as far as the slots, lanes,
+checkpoints, queue inserts, pools, reach and ROB segments that the whole
+fits of the threads ranked ahead of it leave. The use of every prefix of
+every fit is registered with the fit. For every set of up to ``RANKS - 1``
+threads, the sum of their whole-fit uses and what it leaves of every limit
+are formed from registers at the start of the cycle, the reach of each
+thread behind the set included, as a thermometer whose bit ``j`` is set
+while ``j`` more fit. Each ranked thread selects the set of the threads
+ahead of it, and each prefix of its fit reads one bit of each thermometer
+by its own registered use. A serializing op goes alone, so a thread whose
+first op serializes takes no later rank, and a group whose rank 0 thread
+starts with one holds no other thread. The pick cycle therefore holds the
+shared-room check, the ranks, the set select and the slot assignment, and
+no count of the window is formed in it. The cut is conservative, because a
+thread ranked ahead may itself be cut short of its whole fit.
 
 A second thread could instead be let into a group only by pools with room
 for two whole groups, with no sum over the pair. Revision 2d94069 did so and
@@ -1118,8 +1128,8 @@ window against the same room.
 An ALU op goes to the preferred integer queue while the ops ahead of it that
 can go there stay below that queue's room, and to the other queue after.
 The preferred queue is the less occupied one unless the thread has no room
-in it. The queue of every op is fixed in its fit, so a rank 1 thread whose
-ALU ops meet a queue that the rank 0 thread filled stops there.
+in it. The queue of every op is fixed in its fit, so a thread of a later rank
+whose ALU ops meet a queue that a thread ahead of it filled stops there.
 
 A group holds at most one branch of each thread without a checkpoint, so
 that the fallback counter of the thread sees each one. A thread renames
@@ -1138,9 +1148,11 @@ the next window is formed in the same way from the staged ops and the ops
 arriving in the cycle, so the fits start from flops.
 
 The picks of each thread are registered with its window, its first sequence
-number and the ranks. The group is assembled from these registers in RN1,
-where the rank 0 thread fills slots from slot 0 and the rank 1 thread
-follows it, and the queue and port of each slot are formed there. The port
+number and the set of threads ranked ahead of it. The group is assembled
+from these registers in RN1. The run of each thread starts at the sum of
+the picks of the threads ahead of it, so the rank 0 thread fills slots from
+slot 0 and every later run follows the runs ahead of it. The queue and
+port of each slot are formed there. The port
 alternation state advances with the valid slots of the group in RN1, and
 the fences are those of the pick cycle.
 
@@ -1152,7 +1164,7 @@ forms two fits for the next pick, each with its own run of the window
 checks (``sf_thread_sel_run``). The first is for the window the thread holds
 if it takes nothing in this cycle. The second is for the window behind its
 whole fit, against room less the use of that fit. The end of the pick
-selects the one that applies. A thread that takes part of its fit as rank 1
+selects the one that applies. A thread that takes part of its fit at a later rank
 keeps the rest of it, moved to the head of the window with its counts taken
 from the end of the pick, because every count ahead of those ops only
 shrinks. In the next cycle such a thread takes rank 0 only when no eligible
@@ -1176,8 +1188,9 @@ and as group sums at the pick, so every shift starts from registers.
 
 A new ROB segment needs one from the segment pool and from the thread's
 reach, both in segments, and the room of each thread's tail segment is
-carried with the takes in entries. A rank 1 thread needs a second free
-segment when the rank 0 thread also opens one.
+carried with the takes in entries. A thread of a later rank that opens a
+segment needs one more free segment, in the pool and in its reach, than the
+threads ahead of it open.
 
 Kill, hold and thread state arrive late. They gate a thread's pick only
 after the ranks are set, and they gate the fits one cycle earlier. A fit is
@@ -1201,7 +1214,7 @@ Change of state, limit, reserve or fence    no thread picks in the three
 Other thread's take in the group before     a fit that passed the shared room
 the pick                                    is cut at the pick, and the thread
                                             holds the rest of it
-Rank 1 thread's queue steering              fixed in its fit, where a second
+Later-rank thread's queue steering          fixed in its fit, where a second
                                             pass could move ALU ops to the
                                             other integer queue
 Part of a fit taken                         the next fit holds only the rest,
@@ -1483,3 +1496,9 @@ into the fit registers of thread 1, as at revision 2d94069, so the order
 select is not on it. The worst reg-to-reg path (41 cells with 10 buffers)
 runs from the registered group takes into the next sequence number of a
 staging buffer.
+
+The ranks of section 4.1, up to four a group, have not been measured. Their
+first synthesis run was stopped after about 1,700 s in the SAT-based
+resource sharing pass of yosys, which took 212 s for the whole unit at
+revision 3d597fe. The likely cause is the variable shift of each pool
+thermometer for every thread and set of threads ahead of it.

@@ -13,7 +13,7 @@ bind sf_thread_sel sf_thread_sel_chk u_sf_thread_sel_chk (
     .g_queue     (g_queue),
     .g_port      (g_port),
     .rank0       (rank0),
-    .rank1       (rank1),
+    .ranked      (ranked),
     .active      (active),
     .hold        (recov.hold),
     .kill_valid  (kill.valid),

@@ -23,7 +23,7 @@ module sf_thread_sel_chk
     // Pick cycle: ranks and thread state
     // ---------------------------------------------------------------------------
     input logic [NUM_THREADS-1:0]                          rank0,
-    input logic [NUM_THREADS-1:0]                          rank1,
+    input logic [NUM_THREADS-1:0]                          ranked,
     input logic [NUM_THREADS-1:0]                          active,
     input logic [NUM_THREADS-1:0]                          hold,
     input logic [NUM_THREADS-1:0]                          kill_valid,
@@ -133,14 +133,19 @@ module sf_thread_sel_chk
   // Ranks and order
   // ===========================================================================
   a_rank_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      rank0
-  ) && $onehot0(
-      rank1
-  ) && ((rank0 & rank1) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rank0) && ((rank0 & ~ranked) == '0));
 
-  a_at_most_two_threads :
-  assert property (@(posedge clk) disable iff (!rst_n) switches <= num_t'(1));
+  a_at_most_ranks :
+  assert property (@(posedge clk) disable iff (!rst_n) switches < num_t'(RANKS));
+
+  // every thread fills one run of slots
+  for (genvar i = 2; i < WIDTH; i++) begin : g_run
+    for (genvar k = 0; k + 1 < i; k++) begin : g_earlier
+      a_one_run :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(g_valid[i] && g_tid[i] != g_tid[i-1] && g_tid[k] == g_tid[i]));
+    end
+  end
 
   for (genvar i = 1; i < WIDTH; i++) begin : g_order
     a_prefix :

@@ -91,7 +91,7 @@ module sf_thread_sel
   localparam int OWN_SPAN = 3 * WIDTH;
   localparam int SHARE_SPAN = 4 * WIDTH;
   localparam int GAP_SPAN = 2 * WIDTH;
-  localparam int SEG_SPAN = RANKS + 2;
+  localparam int SEG_SPAN = 2 * RANKS;
 
   typedef logic [OWN_SPAN-1:0] own_span_t;
   typedef logic [SHARE_SPAN-1:0] share_span_t;
@@ -179,7 +179,8 @@ module sf_thread_sel
   gap_t   [    NUM_RES-1:0]              pool_room;
   therm_t [NUM_THREADS-1:0][NUM_RES-1:0] reach_room;
   logic   [            1:0]              segs_room;
-  logic   [NUM_THREADS-1:0][        1:0] reach_segs;
+  logic   [      RANKS-1:0]              segs_free;
+  logic   [NUM_THREADS-1:0][  RANKS-1:0] reach_segs;
   room_t  [NUM_THREADS-1:0]              tail;
 
   always_comb begin
@@ -193,14 +194,15 @@ module sf_thread_sel
         end
       end
     end
-    segs_room  = '0;
+    segs_free  = '0;
     reach_segs = '0;
     for (int n = 0; n <= RANKS; n++) begin
       if (segs_q == num_t'(n)) begin
-        segs_room = segs_base_q[n+:2];
-        for (int t = 0; t < NUM_THREADS; t++) reach_segs[t] = reach_base_q[t][RES_ROB][n+:2];
+        segs_free = segs_base_q[n+:RANKS];
+        for (int t = 0; t < NUM_THREADS; t++) reach_segs[t] = reach_base_q[t][RES_ROB][n+:RANKS];
       end
     end
+    segs_room = segs_free[1:0];
     for (int t = 0; t < NUM_THREADS; t++) tail[t] = tail_after(tail_base_q[t], lag_q[t][RES_ROB]);
   end
 
@@ -363,14 +365,17 @@ module sf_thread_sel
   // ===========================================================================
   // Ranks
   // ===========================================================================
+  // precede[t][j] is set when the run of thread j goes ahead of the run of
+  // thread t in the group.
   logic [NUM_THREADS-1:0]                  eligible;
   logic [NUM_THREADS-1:0][NUM_THREADS-1:0] ahead;
   logic [NUM_THREADS-1:0]                  rank0;
-  logic [NUM_THREADS-1:0]                  rank1;
+  logic [NUM_THREADS-1:0]                  ranked;
+  logic [NUM_THREADS-1:0][NUM_THREADS-1:0] precede;
 
   // A thread holding the rest of a fit taken in part yields rank 0 to a
-  // thread with a whole fit for one cycle, and can still take rank 1, so
-  // that rank 0 starts from a whole window when one is there.
+  // thread with a whole fit for one cycle, and can still take a later rank,
+  // so that rank 0 starts from a whole window when one is there.
   logic [NUM_THREADS-1:0]                  lead;
 
   always_comb begin
@@ -383,28 +388,34 @@ module sf_thread_sel
       end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      rank1[t] = eligible[t] && !rank0[t];
+      int places;
+      places = 0;
       for (int j = 0; j < NUM_THREADS; j++) begin
-        if (eligible[j] && !rank0[j] && ahead[j][t]) rank1[t] = 1'b0;
+        precede[t][j] = j != t && eligible[j] && !rank0[t] && (rank0[j] || ahead[j][t]);
+        places += int'(precede[t][j]);
       end
+      ranked[t] = eligible[t] && places < RANKS;
     end
   end
 
   // ===========================================================================
-  // Second thread of the group
+  // Later ranks
   // ===========================================================================
-  // The rank 1 thread takes its fit as far as the slots, lanes, checkpoints,
-  // queue inserts, pools and ROB segments that the rank 0 thread's fit
-  // leaves. What each thread's fit would leave is formed from registers as a
-  // thermometer over the rank 1 use, and rank 0 selects one before every
-  // prefix reads its bit. A serializing op goes alone.
-
-  // rank 0 select, AND-OR over the one-hot rank
+  // A thread behind rank 0 takes its fit as far as the slots, lanes,
+  // checkpoints, queue inserts, pools, reach and ROB segments that the whole
+  // fits of the threads ahead of it leave. For every set of threads that can
+  // go ahead of a thread, what their fits leave is formed from registers as
+  // thermometers over the use of the thread behind them, and each thread
+  // selects the set of its own run before every prefix reads its bit. A
+  // serializing op goes alone.
   localparam int USE_SPAN = 1 << NUM_W;
   localparam int LANE_SPAN = ROOM_MAX + 1;
+  localparam int SETS = 1 << NUM_THREADS;
+  localparam int SUM_W = NUM_W + 2;
 
   typedef logic [USE_SPAN-1:0] use_span_t;
   typedef logic [LANE_SPAN-1:0] lane_span_t;
+  typedef logic [SUM_W-1:0] set_sum_t;
 
   // bit j set while j more fit within the cap
   function automatic use_span_t left_of(int used, int cap);
@@ -413,50 +424,89 @@ module sf_thread_sel
     return fits;
   endfunction
 
-  use_span_t  [NUM_THREADS-1:0][NUM_RES-1:0] left_d;
-  lane_span_t [NUM_THREADS-1:0]              lanes_left_d;
-  logic       [NUM_THREADS-1:0][WIDTH-1:0]   slots_left_d;
-  logic       [NUM_THREADS-1:0]              seg_short_d;
-  use_span_t  [    NUM_RES-1:0]              left;
-  lane_span_t                                lanes_left;
-  logic       [      WIDTH-1:0]              slots_left;
-  logic                                      seg_short;
-  logic                                      first_serial;
+  num_t       [NUM_THREADS-1:0][NUM_RES-1:0]              whole_used;
+  room_t      [NUM_THREADS-1:0]                           whole_lanes;
+  logic       [NUM_THREADS-1:0]                           whole_seg;
+  use_span_t  [NUM_THREADS-1:0][   SETS-1:0][NUM_RES-1:0] left_d;
+  lane_span_t [   SETS-1:0]                               lanes_left_d;
+  logic       [   SETS-1:0][  WIDTH-1:0]                  slots_left_d;
+  logic       [NUM_THREADS-1:0][   SETS-1:0]              seg_short_d;
+  use_span_t  [NUM_THREADS-1:0][NUM_RES-1:0]              left;
+  lane_span_t [NUM_THREADS-1:0]                           lanes_left;
+  logic       [NUM_THREADS-1:0][  WIDTH-1:0]              slots_left;
+  logic       [NUM_THREADS-1:0]                           seg_short;
+  logic                                                   first_serial;
 
   always_comb begin
     for (int u = 0; u < NUM_THREADS; u++) begin
-      num_t [NUM_RES-1:0] first_used;
-      int                 first_lanes;
-      first_used  = fit_pre_used[u][fit_count[u]];
-      first_lanes = int'(fit_pre_lanes[u][fit_count[u]]);
-      left_d[u]   = '0;
-      for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
-        logic [GAP_SPAN:0] above;
-        above = {pool_room[r], 1'b1};
-        left_d[u][r] = use_span_t'(above >> first_used[r]);
-      end
-      left_d[u][RES_CKPT] = left_d[u][RES_CKPT] & left_of(int'(first_used[RES_CKPT]), CKPT_GROUP);
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        left_d[u][RES_Q0+q] = left_d[u][RES_Q0+q] & left_of(int'(first_used[RES_Q0+q]), INS_MAX);
-      end
-      for (int j = 0; j < LANE_SPAN; j++) lanes_left_d[u][j] = first_lanes + j <= WIDTH;
-      for (int k = 0; k < WIDTH; k++) slots_left_d[u][k] = int'(fit_count[u]) + k < WIDTH;
-      seg_short_d[u] = room_t'(fit_count[u]) > tail[u] && !segs_room[1];
+      whole_used[u]  = fit_pre_used[u][fit_count[u]];
+      whole_lanes[u] = fit_pre_lanes[u][fit_count[u]];
+      whole_seg[u]   = room_t'(fit_count[u]) > tail[u];
     end
   end
 
+  // sets of up to RANKS - 1 threads, by their mask
+  always_comb begin
+    left_d       = '0;
+    lanes_left_d = '0;
+    slots_left_d = '0;
+    seg_short_d  = '0;
+    for (int m = 1; m < SETS; m++) begin
+      set_sum_t [NUM_RES-1:0] used;
+      int                     lanes;
+      int                     count;
+      int                     segs;
+      used  = '0;
+      lanes = 0;
+      count = 0;
+      segs  = 0;
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (m[u]) begin
+          for (int r = 0; r < NUM_RES; r++) used[r] = used[r] + set_sum_t'(whole_used[u][r]);
+          lanes += int'(whole_lanes[u]);
+          count += int'(fit_count[u]);
+          segs += int'(whole_seg[u]);
+        end
+      end
+      for (int j = 0; j < LANE_SPAN; j++) lanes_left_d[m][j] = lanes + j <= WIDTH;
+      for (int k = 0; k < WIDTH; k++) slots_left_d[m][k] = count + k < WIDTH;
+
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (m[t]) continue;
+        for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
+          logic [GAP_SPAN:0] above;
+          above = {pool_room[r] & GAP_SPAN'(reach_room[t][r]), 1'b1};
+          left_d[t][m][r] = use_span_t'(above >> used[r]);
+        end
+        left_d[t][m][RES_CKPT] = left_d[t][m][RES_CKPT] & left_of(int'(used[RES_CKPT]), CKPT_GROUP);
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          left_d[t][m][RES_Q0+q] = left_d[t][m][RES_Q0+q] & left_of(int'(used[RES_Q0+q]), INS_MAX);
+        end
+        seg_short_d[t][m] = 1'b1;
+        for (int n = 0; n < RANKS; n++) begin
+          if (segs == n) seg_short_d[t][m] = !(segs_free[n] && reach_segs[t][n]);
+        end
+      end
+    end
+  end
+
+  // set select, AND-OR over the one-hot set of each thread
   always_comb begin
     left         = '0;
     lanes_left   = '0;
     slots_left   = '0;
-    seg_short    = 1'b0;
+    seg_short    = '0;
     first_serial = 1'b0;
-    for (int u = 0; u < NUM_THREADS; u++) begin
-      left         = left | (left_d[u] & {$bits(left){rank0[u]}});
-      lanes_left   = lanes_left | (lanes_left_d[u] & {LANE_SPAN{rank0[u]}});
-      slots_left   = slots_left | (slots_left_d[u] & {WIDTH{rank0[u]}});
-      seg_short    = seg_short | (seg_short_d[u] && rank0[u]);
-      first_serial = first_serial | (win_dec[u][0].serial && rank0[u]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int m = 1; m < SETS; m++) begin
+        logic pick;
+        pick          = precede[t] == NUM_THREADS'(m);
+        left[t]       = left[t] | (left_d[t][m] & {$bits(left[t]) {pick}});
+        lanes_left[t] = lanes_left[t] | (lanes_left_d[m] & {LANE_SPAN{pick}});
+        slots_left[t] = slots_left[t] | (slots_left_d[m] & {WIDTH{pick}});
+        seg_short[t]  = seg_short[t] | (seg_short_d[t][m] && pick);
+      end
+      first_serial = first_serial | (win_dec[t][0].serial && rank0[t]);
     end
   end
 
@@ -468,12 +518,12 @@ module sf_thread_sel
       take1[t] = fit[t] & shared_ok[t];
       for (int k = 0; k < WIDTH; k++) begin
         logic ok;
-        ok = !first_serial && !win_dec[t][0].serial && slots_left[k] &&
-             lanes_left[fit_pre_lanes[t][k+1]];
+        ok = !first_serial && !win_dec[t][0].serial && slots_left[t][k] &&
+             lanes_left[t][fit_pre_lanes[t][k+1]];
         for (int r = RES_ROB + 1; r < NUM_RES; r++) begin
-          if (!left[r][fit_pre_used[t][k+1][r]]) ok = 1'b0;
+          if (!left[t][r][fit_pre_used[t][k+1][r]]) ok = 1'b0;
         end
-        if (k >= int'(tail[t]) && seg_short) ok = 1'b0;
+        if (k >= int'(tail[t]) && seg_short[t]) ok = 1'b0;
         take2[t][k] = ok && take1[t][k];
       end
     end
@@ -486,17 +536,15 @@ module sf_thread_sel
   logic [NUM_THREADS-1:0][WIDTH-1:0] ckpt_f;
   logic [NUM_THREADS-1:0]            fb_set;
   logic [NUM_THREADS-1:0]            seg_open;
-  num_t                              shift_d;
 
   always_comb begin
-    shift_d = '0;
     sum_d   = '0;
     segs_d  = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [WIDTH:0] stop;
       take_f[t] = '0;
       if (go[t] && rank0[t]) take_f[t] = take1[t];
-      else if (go[t] && rank1[t]) take_f[t] = take2[t];
+      else if (go[t] && ranked[t]) take_f[t] = take2[t];
 
       // takes of the pick, selected by its end
       stop[0] = !take_f[t][0];
@@ -510,7 +558,6 @@ module sf_thread_sel
 
       for (int r = 0; r < NUM_RES; r++) sum_d[r] = sum_d[r] + lag_d[t][r];
       segs_d = segs_d + num_t'(seg_open[t]);
-      if (go[t] && rank0[t]) shift_d = lag_d[t][RES_ROB];
 
       to_b_f[t] = fit_to_b[t];
       ckpt_f[t] = fit_ckpt[t] & take_f[t];
@@ -529,23 +576,17 @@ module sf_thread_sel
   logic    [NUM_THREADS-1:0][WIDTH-1:0] pick_q;
   logic    [NUM_THREADS-1:0][WIDTH-1:0] pick_to_b_q;
   logic    [NUM_THREADS-1:0][WIDTH-1:0] pick_ckpt_q;
-  logic    [NUM_THREADS-1:0]            first_q;
-  logic    [NUM_THREADS-1:0]            second_q;
-  num_t                                 shift_q;
+  logic    [NUM_THREADS-1:0][NUM_THREADS-1:0] precede_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pick_q   <= '0;
-      first_q  <= '0;
-      second_q <= '0;
-      shift_q  <= '0;
-      fence_q  <= '0;
+      pick_q    <= '0;
+      precede_q <= '0;
+      fence_q   <= '0;
     end else begin
-      pick_q   <= take_f;
-      first_q  <= rank0 & go;
-      second_q <= rank1 & go;
-      shift_q  <= shift_d;
-      fence_q  <= ctl.fence;
+      pick_q    <= take_f;
+      precede_q <= precede;
+      fence_q   <= ctl.fence;
     end
   end
 
@@ -560,7 +601,8 @@ module sf_thread_sel
   // ===========================================================================
   // Group assembly
   // ===========================================================================
-  // The first thread fills slots from zero and the second follows it.
+  // Each thread's run starts after the runs taken by the threads ahead of it.
+  // The runs are disjoint, so every slot ORs the ops that land on it.
   logic    [WIDTH-1:0] g_valid;
   tid_t    [WIDTH-1:0] g_tid;
   seq_t    [WIDTH-1:0] g_seq;
@@ -569,77 +611,40 @@ module sf_thread_sel
   logic    [WIDTH-1:0] g_to_b;
   logic    [WIDTH-1:0] g_ckpt;
 
-  logic    [WIDTH-1:0] r0_take;
-  uop_t    [WIDTH-1:0] r0_uop;
-  op_dec_t [WIDTH-1:0] r0_dec;
-  logic    [WIDTH-1:0] r0_to_b;
-  logic    [WIDTH-1:0] r0_ckpt;
-  seq_t                r0_seq;
-  tid_t                r0_tid;
-  logic    [WIDTH-1:0] r1_take;
-  uop_t    [WIDTH-1:0] r1_uop;
-  op_dec_t [WIDTH-1:0] r1_dec;
-  logic    [WIDTH-1:0] r1_to_b;
-  logic    [WIDTH-1:0] r1_ckpt;
-  seq_t                r1_seq;
-  tid_t                r1_tid;
+  logic    [NUM_THREADS-1:0][WIDTH-1:0] at;
+  seq_t    [NUM_THREADS-1:0][WIDTH-1:0] run_seq;
 
   always_comb begin
-    r0_take = '0;
-    r0_uop  = '0;
-    r0_dec  = '0;
-    r0_to_b = '0;
-    r0_ckpt = '0;
-    r0_seq  = '0;
-    r0_tid  = '0;
-    r1_take = '0;
-    r1_uop  = '0;
-    r1_dec  = '0;
-    r1_to_b = '0;
-    r1_ckpt = '0;
-    r1_seq  = '0;
-    r1_tid  = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (first_q[t]) begin
-        r0_take = r0_take | pick_q[t];
-        r0_uop  = r0_uop | pick_uop_q[t];
-        r0_dec  = r0_dec | pick_dec_q[t];
-        r0_to_b = r0_to_b | pick_to_b_q[t];
-        r0_ckpt = r0_ckpt | pick_ckpt_q[t];
-        r0_seq  = r0_seq | pick_seq_q[t];
-        r0_tid  = r0_tid | tid_t'(t);
+      set_sum_t offset;
+      offset = '0;
+      for (int j = 0; j < NUM_THREADS; j++) begin
+        if (precede_q[t][j]) offset = offset + set_sum_t'(lag_q[j][RES_ROB]);
       end
-      if (second_q[t]) begin
-        r1_take = r1_take | pick_q[t];
-        r1_uop  = r1_uop | pick_uop_q[t];
-        r1_dec  = r1_dec | pick_dec_q[t];
-        r1_to_b = r1_to_b | pick_to_b_q[t];
-        r1_ckpt = r1_ckpt | pick_ckpt_q[t];
-        r1_seq  = r1_seq | pick_seq_q[t];
-        r1_tid  = r1_tid | tid_t'(t);
-      end
+      for (int s = 0; s < WIDTH; s++) at[t][s] = offset == set_sum_t'(s);
+      for (int k = 0; k < WIDTH; k++) run_seq[t][k] = pick_seq_q[t] + seq_t'(k);
     end
   end
 
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      g_valid[i] = r0_take[i];
-      g_tid[i]   = r0_tid;
-      g_seq[i]   = r0_seq + seq_t'(i);
-      g_uop[i]   = r0_uop[i];
-      g_dec[i]   = r0_dec[i];
-      g_to_b[i]  = r0_to_b[i];
-      g_ckpt[i]  = r0_ckpt[i];
-      if (!r0_take[i]) begin
+      g_valid[i] = 1'b0;
+      g_tid[i]   = '0;
+      g_seq[i]   = '0;
+      g_uop[i]   = '0;
+      g_dec[i]   = '0;
+      g_to_b[i]  = '0;
+      g_ckpt[i]  = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
         for (int s = 0; s <= i; s++) begin
-          if (shift_q == num_t'(s)) begin
-            g_valid[i] = r1_take[i-s];
-            g_tid[i]   = r1_tid;
-            g_seq[i]   = r1_seq + seq_t'(i - s);
-            g_uop[i]   = r1_uop[i-s];
-            g_dec[i]   = r1_dec[i-s];
-            g_to_b[i]  = r1_to_b[i-s];
-            g_ckpt[i]  = r1_ckpt[i-s];
+          if (at[t][s] && pick_q[t][i-s]) begin
+            g_valid[i] = 1'b1;
+            g_tid[i]   = g_tid[i] | tid_t'(t);
+            g_seq[i]   = g_seq[i] | run_seq[t][i-s];
+            g_uop[i]   = g_uop[i] | pick_uop_q[t][i-s];
+            g_dec[i]   = g_dec[i] | pick_dec_q[t][i-s];
+            g_to_b[i]  = g_to_b[i] | pick_to_b_q[t][i-s];
+            g_ckpt[i]  = g_ckpt[i] | pick_ckpt_q[t][i-s];
           end
         end
       end
@@ -789,8 +794,7 @@ module sf_thread_sel
   // thread state for the whole stop.
   stall_e [NUM_THREADS-1:0]               why;
   stall_e [NUM_THREADS-1:0]               why_q;
-  logic   [NUM_THREADS-1:0]               rank0_q;
-  logic   [NUM_THREADS-1:0]               rank1_q;
+  logic   [NUM_THREADS-1:0]               ranked_q;
   logic   [NUM_THREADS-1:0]               eligible_q;
   logic   [NUM_THREADS-1:0]               go_q;
   logic   [NUM_THREADS-1:0]               open_q;
@@ -805,8 +809,7 @@ module sf_thread_sel
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       why_q         <= {NUM_THREADS{STALL_NONE}};
-      rank0_q       <= '0;
-      rank1_q       <= '0;
+      ranked_q      <= '0;
       eligible_q    <= '0;
       go_q          <= '0;
       open_q        <= '0;
@@ -818,8 +821,7 @@ module sf_thread_sel
       fallback_q    <= '0;
     end else begin
       why_q         <= why;
-      rank0_q       <= rank0;
-      rank1_q       <= rank1;
+      ranked_q      <= ranked;
       eligible_q    <= eligible;
       go_q          <= go;
       open_q        <= open;
@@ -839,7 +841,7 @@ module sf_thread_sel
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [WIDTH-1:0] taken;
-      taken  = rank1[t] ? take2[t] : take1[t];
+      taken  = (ranked[t] && !rank0[t]) ? take2[t] : take1[t];
       why[t] = fit_reason[t];
       for (int k = 0; k < WIDTH; k++) begin
         if ((k == 0 || taken[k-1]) && !taken[k] && fit[t][k]) begin
@@ -857,7 +859,7 @@ module sf_thread_sel
       for (int k = 0; k < WIDTH; k++) n = n + num_t'(pick_q[t][k]);
 
       reason = why_q[t];
-      if (rank0_q[t] || rank1_q[t] || !eligible_q[t]) begin
+      if (ranked_q[t] || !eligible_q[t]) begin
         reason = (reason == STALL_NONE) ? STALL_SLOTS : reason;
       end else begin
         reason = STALL_SLOTS;

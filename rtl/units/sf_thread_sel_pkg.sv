@@ -13,7 +13,7 @@ package sf_thread_sel_pkg;
   localparam int STG_DEPTH = 2 * WIDTH;
   localparam int INS_MAX = 4;
   localparam int CKPT_GROUP = 2;
-  localparam int RANKS = 2;
+  localparam int RANKS = (NUM_THREADS < 4) ? NUM_THREADS : 4;
 
   // Room seen by the slot assignment saturates here, above any group's take
   // plus the take of the group ahead of it.

@@ -313,6 +313,7 @@ module tb_thread_sel;
   stall_e stall_want   [NT];
   stall_e s_stall_want [NT];
   int   stall_hits;
+  int   group_threads [NT+1];
   int   off_checks [16];
   int   s_staged  [NT];
   int   renamed_stat [NT];
@@ -547,7 +548,10 @@ module tb_thread_sel;
       if (!ts_i.valid[i]) continue;
       t = int'(ts_i.tid[i]);
       if (i > 0 && !ts_i.valid[i-1]) tb_error($sformatf("slot %0d valid after an empty slot", i));
-      if (last_tid >= 0 && last_tid != t) switches++;
+      if (last_tid >= 0 && last_tid != t) begin
+        switches++;
+        if (thread_n[t] != 0) tb_error($sformatf("group splits the run of thread %0d", t));
+      end
       last_tid = t;
       if (staged[t].size() == 0) begin
         tb_error($sformatf("thread %0d picked with nothing staged", t));
@@ -612,12 +616,12 @@ module tb_thread_sel;
       group_hist[n]++;
       if (n < W) begin
         lost_lanes += (lanes >= W - 1);
-        lost_threads += (switches == 1);
+        lost_threads += (switches >= 1);
         lost_full += (lanes == W);
       end
     end
     if (lanes > W) tb_error("group needs more queue lanes than slots");
-    if (switches > 1) tb_error("group splits a thread's run");
+    if (switches >= ((NT < 4) ? NT : 4)) tb_error($sformatf("group of %0d runs", switches + 1));
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (ins[q] > INS_MAX) tb_error($sformatf("%0d inserts into queue %0d in one group", ins[q], q));
     end
@@ -675,6 +679,22 @@ module tb_thread_sel;
           tb_error($sformatf("thread %0d stalled by reason %0d, expected %0d", t, got, s_stall_want[t]));
         end
       end
+    end
+
+    // threads of the group, at most four
+    begin
+      bit in_group [NT];
+      int threads;
+      threads = 0;
+      for (int t = 0; t < NT; t++) in_group[t] = 1'b0;
+      for (int i = 0; i < W; i++) begin
+        if (rn1[i] != null && !in_group[rn1[i].tid]) begin
+          in_group[rn1[i].tid] = 1'b1;
+          threads++;
+        end
+      end
+      group_threads[threads]++;
+      if (threads > 4) tb_error($sformatf("group of %0d threads", threads));
     end
 
     // takes and starvation
@@ -1507,9 +1527,9 @@ module tb_thread_sel;
   // internal state of the units around a failure, for diagnosis only
   task automatic debug_print();
     for (int t = 0; t < NT; t++) begin
-      $display("[%0d] t%0d st=%0d staged=%0d hold=%0d kill=%0d elig=%0d why=%0d r0=%0d r1=%0d infl=%0d fit=%0d open=%0d",
+      $display("[%0d] t%0d st=%0d staged=%0d hold=%0d kill=%0d elig=%0d why=%0d r0=%0d ranked=%0d infl=%0d fit=%0d open=%0d",
                cyc, t, c_state[t], staged[t].size(), hold_v[t], kill_v[t], u_thread_sel.eligible[t],
-               u_thread_sel.fit_reason[t], u_thread_sel.rank0[t], u_thread_sel.rank1[t], inflight[t],
+               u_thread_sel.fit_reason[t], u_thread_sel.rank0[t], u_thread_sel.ranked[t], inflight[t],
                u_thread_sel.fit_count[t], fb_open[t].size());
       for (int r = 0; r < NUM_RES; r++) begin
         $display("        r%0d allow %0d taken %0d limit %0d dut_occ %0d", r, allow_i.allow[t][r],
@@ -1564,7 +1584,7 @@ module tb_thread_sel;
   always @(posedge clk) begin
     if (rst_n && cyc > warmup && cyc <= run_cycles && $test$plusargs("group_stats")) begin
       for (int t = 0; t < NT; t++) begin
-        if (u_thread_sel.rank0[t] || u_thread_sel.rank1[t]) fit_stops[u_thread_sel.fit_reason[t]]++;
+        if (u_thread_sel.rank0[t] || u_thread_sel.ranked[t]) fit_stops[u_thread_sel.fit_reason[t]]++;
       end
     end
   end
@@ -1946,6 +1966,16 @@ module tb_thread_sel;
         end
       end
 
+      // groups of every thread count up to four
+      "group_ranks": begin
+        if (cyc == run_cycles - 1) begin
+          for (int n = 1; n <= NT; n++) $display("groups of %0d threads: %0d", n, group_threads[n]);
+          for (int n = 2; n <= ((NT < 4) ? NT : 4); n++) begin
+            if (group_threads[n] == 0) tb_error($sformatf("no group of %0d threads", n));
+          end
+        end
+      end
+
       "case2_move_pin": begin
         if (fifo[0].size() < min_free) min_free = fifo[0].size();
         if (cyc == run_cycles - 1 && min_free > W) begin
@@ -2115,6 +2145,26 @@ module tb_thread_sel;
         mispredict_pm = 0;
         hold_pm       = 0;
         run_cycles    = 4000;
+      end
+
+      // short windows on every thread, so that groups take several threads
+      "group_ranks": begin
+        for (int q = 0; q < NUM_QUEUES; q++) issue_pm[q] = 1000;
+        for (int t = 0; t < NT; t++) begin
+          for (int k = 0; k < MIX_N; k++) mix[t][k] = 0;
+          mix[t][OC_ALU]   = 3;
+          mix[t][OC_LOAD]  = 1;
+          mix[t][OC_STORE] = 1;
+          fe_pm[t]  = 250;
+          lat_lo[t] = 1;
+          lat_hi[t] = 3;
+        end
+        check_starve  = 1'b1;
+        kill_pm       = 0;
+        kill_young_pm = 0;
+        mispredict_pm = 0;
+        hold_pm       = 0;
+        run_cycles    = 3000;
       end
 
       // every thread busy under the smallest legal bound
