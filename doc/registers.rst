@@ -253,8 +253,8 @@ Index  Resource       Main pool   Edge pool   Floor
 3      Checkpoints    32          16          0
 4      Load credits   48          32          1
 5      Store credits  32          24          1
-6      INT_A queue    32          16          1
-7      INT_B queue    32          24          1
+6      INT_A queue    32          24          1
+7      INT_B queue    32          32          1
 8      MEM queue      32          24          1
 9      STD queue      16          none        1
 9      FP queue       none        16          1

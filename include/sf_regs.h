@@ -23,7 +23,7 @@
 #define SF_WEIGHT_RESET       0x00000011u
 #define SF_FENCEABLE_PORTS    0x00000016u
 #define SF_FENCE_PAIR         0x00000006u
-#define SF_Q_ENTRIES(q)       (((q) == 0u || (q) == 3u) ? 16u : 24u)
+#define SF_Q_ENTRIES(q)       (((q) == 1u) ? 32u : ((q) == 3u) ? 16u : 24u)
 #else
 #define SF_NUM_THREADS        4u
 #define SF_WIDTH              6u

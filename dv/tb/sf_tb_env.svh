@@ -43,7 +43,7 @@ class sf_tb_env;
 
   // Pools and floors of the partition, by resource index
   localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
-  localparam int POOL_EDGE [10] = '{24, 129, 95, 16, 32, 24, 16, 24, 24, 16};
+  localparam int POOL_EDGE [10] = '{24, 129, 95, 16, 32, 24, 24, 32, 24, 16};
   localparam int FLOOR     [11] = '{2, 6, 6, 0, 1, 1, 1, 1, 1, 1, 1};
 
   typedef enum int {

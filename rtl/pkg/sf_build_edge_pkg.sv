@@ -35,7 +35,7 @@ package sf_build_pkg;
   localparam bit  HAS_STD     = 1'b0;
   localparam int  STD_LANES   = 0;
 
-  localparam int  Q_ENTRIES [NUM_QUEUES] = '{16, 24, 24, 16};
+  localparam int  Q_ENTRIES [NUM_QUEUES] = '{24, 32, 24, 16};
   localparam int  Q_SRCS    [NUM_QUEUES] = '{2,  2,  2,  3 };
   localparam int  Q_PORTS   [NUM_QUEUES] = '{1,  2,  3,  1 };
   localparam int  Q_PORT0   [NUM_QUEUES] = '{0,  1,  3,  6 };
