@@ -5,7 +5,8 @@
 module sf_dispatch_syn_top
   import sf_build_pkg::*, sf_pkg::*;
 #(
-  localparam int NSRC = 3
+  localparam int NSRC  = 3,
+  localparam int STD_N = (STD_LANES > 0) ? STD_LANES : 1
 ) (
   input  logic                                            clk,
   input  logic                                            rst_n,
@@ -91,6 +92,13 @@ module sf_dispatch_syn_top
   output psrc_t         [WIDTH-1:0]                       iq_ds_dst,
   output logic          [WIDTH-1:0]                       iq_ds_ckpt_valid,
   output ckpt_id_t      [WIDTH-1:0]                       iq_ds_ckpt,
+  output logic          [STD_N-1:0]                       iq_ds_std_valid,
+  output psrc_t         [STD_N-1:0]                       iq_ds_std_src,
+  output logic          [STD_N-1:0]                       iq_ds_std_src_ready,
+  output shadow_t       [STD_N-1:0]                       iq_ds_std_src_shadow,
+  output logic          [STD_N-1:0]                       iq_ds_std_src_prod_valid,
+  output logic          [STD_N-1:0]                       iq_ds_std_src_prod_b,
+  output iq_idx_t       [STD_N-1:0]                       iq_ds_std_src_prod_idx,
   input  iq_idx_t       [WIDTH-1:0]                       iq_ds_idx,
   input  cnt_t          [NUM_QUEUES-1:0][NUM_THREADS-1:0] iq_ds_occ,
   input  cnt_t          [NUM_QUEUES-1:0]                  iq_ds_free_cnt,
@@ -222,6 +230,15 @@ module sf_dispatch_syn_top
   assign iq_ds_dst            = iq_ds.dst;
   assign iq_ds_ckpt_valid     = iq_ds.ckpt_valid;
   assign iq_ds_ckpt           = iq_ds.ckpt;
+
+  assign iq_ds_std_valid          = iq_ds.std_valid;
+  assign iq_ds_std_src            = iq_ds.std_src;
+  assign iq_ds_std_src_ready      = iq_ds.std_src_ready;
+  assign iq_ds_std_src_shadow     = iq_ds.std_src_shadow;
+  assign iq_ds_std_src_prod_valid = iq_ds.std_src_prod_valid;
+  assign iq_ds_std_src_prod_b     = iq_ds.std_src_prod_b;
+  assign iq_ds_std_src_prod_idx   = iq_ds.std_src_prod_idx;
+
   assign iq_ds.idx            = iq_ds_idx;
   assign iq_ds.occ            = iq_ds_occ;
   assign iq_ds.free_cnt       = iq_ds_free_cnt;

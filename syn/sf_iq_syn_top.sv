@@ -6,6 +6,7 @@ module sf_iq_syn_top
   import sf_build_pkg::*, sf_pkg::*;
 #(
   localparam int NSRC = 3,
+  localparam int STD_N = (STD_LANES > 0) ? STD_LANES : 1,
   localparam int NWK  = 16
 ) (
   input  logic                                       clk,
@@ -31,6 +32,13 @@ module sf_iq_syn_top
   input  psrc_t     [WIDTH-1:0]                      iq_ds_dst,
   input  logic      [WIDTH-1:0]                      iq_ds_ckpt_valid,
   input  ckpt_id_t  [WIDTH-1:0]                      iq_ds_ckpt,
+  input  logic      [STD_N-1:0]                      iq_ds_std_valid,
+  input  psrc_t     [STD_N-1:0]                      iq_ds_std_src,
+  input  logic      [STD_N-1:0]                      iq_ds_std_src_ready,
+  input  shadow_t   [STD_N-1:0]                      iq_ds_std_src_shadow,
+  input  logic      [STD_N-1:0]                      iq_ds_std_src_prod_valid,
+  input  logic      [STD_N-1:0]                      iq_ds_std_src_prod_b,
+  input  iq_idx_t   [STD_N-1:0]                      iq_ds_std_src_prod_idx,
   output iq_idx_t   [WIDTH-1:0]                      iq_ds_idx,
   output cnt_t      [NUM_QUEUES-1:0][NUM_THREADS-1:0] iq_ds_occ,
   output cnt_t      [NUM_QUEUES-1:0]                 iq_ds_free_cnt,
@@ -98,6 +106,15 @@ module sf_iq_syn_top
   assign iq_ds.dst            = iq_ds_dst;
   assign iq_ds.ckpt_valid     = iq_ds_ckpt_valid;
   assign iq_ds.ckpt           = iq_ds_ckpt;
+
+  assign iq_ds.std_valid          = iq_ds_std_valid;
+  assign iq_ds.std_src            = iq_ds_std_src;
+  assign iq_ds.std_src_ready      = iq_ds_std_src_ready;
+  assign iq_ds.std_src_shadow     = iq_ds_std_src_shadow;
+  assign iq_ds.std_src_prod_valid = iq_ds_std_src_prod_valid;
+  assign iq_ds.std_src_prod_b     = iq_ds_std_src_prod_b;
+  assign iq_ds.std_src_prod_idx   = iq_ds_std_src_prod_idx;
+
   assign iq_ds_idx            = iq_ds.idx;
   assign iq_ds_occ            = iq_ds.occ;
   assign iq_ds_free_cnt       = iq_ds.free_cnt;

@@ -20,6 +20,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sf_rob_ds_if.sv" -match "*'ckpt'*"
 // The dispatch interface keeps the architecture's field name "queue"; the
 // generated C++ mangles it, so the clash with the C++ word is harmless.
 lint_off -rule SYMRSVDWORD -file "*rtl/if/sf_iq_ds_if.sv" -match "*queue*"
+// Builds without a store data queue drive the store data lanes to zero and
+// read none of them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sf_iq_ds_if.sv" -match "*'std_*"
 // Only the integer queues hold one-cycle producers, so the grant vectors of
 // the other queues wake nothing.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/sf_iq.sv" -match "*'grant'*"

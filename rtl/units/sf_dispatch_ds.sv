@@ -32,8 +32,6 @@ module sf_dispatch_ds
   logic    [WIDTH-1:0]           killed;
   logic    [WIDTH-1:0]           prim;
   logic    [WIDTH-1:0]           sent;
-  logic    [WIDTH-1:0]           own_lane;
-  logic    [WIDTH-1:0]           half;
   logic    [WIDTH-1:0]           one_cycle;
   psrc_t   [WIDTH-1:0][NSRC-1:0] src;
 
@@ -48,8 +46,6 @@ module sf_dispatch_ds
       live[i] = rn.valid[i] && !killed[i];
       prim[i] = live[i] && !rn.elim[i] && !rn.zero[i];
       sent[i] = rn.valid[i] && !rn.elim[i] && !rn.zero[i];
-      own_lane[i] = rn.valid[i] && !rn.zero[i];
-      half[i] = rn.valid[i] && dec[i].split;
       src[i][0] = rn.src1[i];
       src[i][1] = rn.src2[i];
       src[i][2] = rn.src3[i];
@@ -129,33 +125,9 @@ module sf_dispatch_ds
   // ===========================================================================
   // Queue lanes
   // ===========================================================================
-  // Lane i carries slot i's first entry. The STD halves of the main build's
-  // stores and atomics take the lanes of slots that need none, in slot
-  // order. Thread select keeps the group's entries within the lanes. An
-  // eliminated move keeps the lane that thread select counted for it, so
-  // that the placement does not wait for the elimination.
-  logic [WIDTH-1:0][WIDTH-1:0] half_of;
-
-  always_comb begin
-    num_t [WIDTH-1:0] half_rank;
-    num_t [WIDTH-1:0] spare_rank;
-    num_t             n_half;
-    num_t             n_spare;
-    n_half  = '0;
-    n_spare = '0;
-    for (int i = 0; i < WIDTH; i++) begin
-      half_rank[i]  = n_half;
-      spare_rank[i] = n_spare;
-      n_half        = n_half + num_t'(half[i]);
-      n_spare       = n_spare + num_t'(!own_lane[i]);
-    end
-    for (int l = 0; l < WIDTH; l++) begin
-      for (int i = 0; i < WIDTH; i++) begin
-        half_of[l][i] = !own_lane[l] && half[i] && (half_rank[i] == spare_rank[l]);
-      end
-    end
-  end
-
+  // Lane i carries slot i's entry, the address half of a store of the main
+  // build. An eliminated move keeps the lane that thread select counted for
+  // it, so that the lane does not wait for the elimination.
   always_comb begin
     for (int l = 0; l < WIDTH; l++) begin
       op_class_e cls;
@@ -191,37 +163,38 @@ module sf_dispatch_ds
         iq_ds.src_prod_b[l][1]     = 1'b0;
         iq_ds.src_prod_idx[l][1]   = '0;
       end
+    end
+  end
 
-      if (HAS_STD) begin
-        for (int i = 0; i < WIDTH; i++) begin
-          if (half_of[l][i]) begin
-            iq_ds.valid[l]             = 1'b1;
-            iq_ds.queue[l]             = queue_t'(Q_STD);
-            iq_ds.port[l]              = port_t'(P_STD);
-            iq_ds.tid[l]               = rn.tid[i];
-            iq_ds.seq[l]               = rn.seq[i];
-            iq_ds.rob[l]               = rob_ds.rob_id[i];
-            iq_ds.cls[l]               = OC_STD;
-            iq_ds.func[l]              = rn.uop[i].func;
-            iq_ds.dst[l]               = '0;
-            iq_ds.ckpt_valid[l]        = 1'b0;
-            iq_ds.ckpt[l]              = '0;
-            iq_ds.src[l]               = '0;
-            iq_ds.src_ready[l]         = '1;
-            iq_ds.src_shadow[l]        = '0;
-            iq_ds.src_prod_valid[l]    = '0;
-            iq_ds.src_prod_b[l]        = '0;
-            iq_ds.src_prod_idx[l]      = '0;
-            iq_ds.src[l][0]            = src[i][1];
-            iq_ds.src_ready[l][0]      = s_ready[i][1];
-            iq_ds.src_shadow[l][0]     = s_shadow[i][1];
-            iq_ds.src_prod_valid[l][0] = s_prod_valid[i][1];
-            iq_ds.src_prod_b[l][0]     = s_prod_b[i][1];
-            iq_ds.src_prod_idx[l][0]   = s_prod_idx[i][1];
-          end
-        end
+  // ===========================================================================
+  // Store data lanes
+  // ===========================================================================
+  // STD lane i takes the second source of slot i. Like the first lanes it is
+  // sent before the kill compare, and the STD queue drops a killed slot.
+  if (HAS_STD) begin : g_std
+    if (STD_LANES != WIDTH) begin : g_lanes_check
+      $error("sf_dispatch_ds: %0d store data lanes for %0d slots", STD_LANES, WIDTH);
+    end
+
+    always_comb begin
+      for (int i = 0; i < WIDTH; i++) begin
+        iq_ds.std_valid[i]          = rn.valid[i] && dec[i].split;
+        iq_ds.std_src[i]            = src[i][1];
+        iq_ds.std_src_ready[i]      = s_ready[i][1];
+        iq_ds.std_src_shadow[i]     = s_shadow[i][1];
+        iq_ds.std_src_prod_valid[i] = s_prod_valid[i][1];
+        iq_ds.std_src_prod_b[i]     = s_prod_b[i][1];
+        iq_ds.std_src_prod_idx[i]   = s_prod_idx[i][1];
       end
     end
+  end else begin : g_no_std
+    assign iq_ds.std_valid          = '0;
+    assign iq_ds.std_src            = '0;
+    assign iq_ds.std_src_ready      = '0;
+    assign iq_ds.std_src_shadow     = '0;
+    assign iq_ds.std_src_prod_valid = '0;
+    assign iq_ds.std_src_prod_b     = '0;
+    assign iq_ds.std_src_prod_idx   = '0;
   end
 
   // ===========================================================================

@@ -217,16 +217,112 @@ module sf_iq
     localparam int PORTS = Q_PORTS[q];
     localparam int PORT0 = Q_PORT0[q];
 
-    logic    [WIDTH-1:0]             ds_valid;
     logic    [PORTS-1:0][IQ_MAX-1:0] grant;
     logic    [PORTS-1:0]             q_pick_valid;
     pkt_t    [PORTS-1:0]             q_pick_pkt;
     iq_idx_t [PORTS-1:0]             q_pick_idx;
     logic    [PORTS-1:0]             q_kept;
 
-    always_comb begin
-      for (int s = 0; s < WIDTH; s++)
-      ds_valid[s] = iq_ds.valid[s] && (iq_ds.queue[s] == queue_t'(q));
+    logic      [WIDTH-1:0]           ds_valid;
+    port_t     [WIDTH-1:0]           ds_port;
+    op_class_e [WIDTH-1:0]           ds_cls;
+    psrc_t     [WIDTH-1:0][NSRC-1:0] ds_src;
+    port_t     [WIDTH-1:0]           h_port;
+    op_class_e [WIDTH-1:0]           h_cls;
+    psrc_t     [WIDTH-1:0][NSRC-1:0] h_src;
+    logic      [WIDTH-1:0][NSRC-1:0] h_ok;
+    shadow_t   [WIDTH-1:0][NSRC-1:0] h_mask;
+    logic      [WIDTH-1:0][NSRC-1:0] h_prod_valid;
+    logic      [WIDTH-1:0][NSRC-1:0] h_prod_b;
+    iq_idx_t   [WIDTH-1:0][NSRC-1:0] h_prod_idx;
+    psrc_t     [WIDTH-1:0]           h_dst;
+    logic      [WIDTH-1:0]           h_ckpt_valid;
+    ckpt_id_t  [WIDTH-1:0]           h_ckpt;
+
+    if (HAS_STD && q == Q_STD) begin : g_data
+      // -----------------------------------------------------------------------
+      // Store data lanes, held like the group
+      // -----------------------------------------------------------------------
+      // Slot s of this queue is the data half of slot s, so the thread,
+      // sequence number, kill compare and slot order are those of the group.
+      logic    [WIDTH-1:0] std_ok;
+      shadow_t [WIDTH-1:0] std_mask;
+      psrc_t   [WIDTH-1:0] std_src_q;
+      logic    [WIDTH-1:0] std_ok_q;
+      shadow_t [WIDTH-1:0] std_mask_q;
+      logic    [WIDTH-1:0] std_prod_valid_q;
+      logic    [WIDTH-1:0] std_prod_b_q;
+      iq_idx_t [WIDTH-1:0] std_prod_idx_q;
+
+      if (STD_LANES != WIDTH) begin : g_lanes_check
+        $error("sf_iq: %0d store data lanes for %0d slots", STD_LANES, WIDTH);
+      end
+
+      always_comb begin
+        for (int s = 0; s < WIDTH; s++) begin
+          std_ok[s]   = !iq_ds.std_src[s].valid ||
+                        (iq_ds.std_src_ready[s] && !(|(iq_ds.std_src_shadow[s] & sched.cancel_mask)));
+          std_mask[s] = (iq_ds.std_src[s].valid && std_ok[s]) ?
+                        (iq_ds.std_src_shadow[s] & ~sched.clear_mask) : '0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        std_src_q        <= iq_ds.std_src;
+        std_ok_q         <= std_ok;
+        std_mask_q       <= std_mask;
+        std_prod_valid_q <= iq_ds.std_src_prod_valid;
+        std_prod_b_q     <= iq_ds.std_src_prod_b;
+        std_prod_idx_q   <= iq_ds.std_src_prod_idx;
+      end
+
+      always_comb begin
+        for (int s = 0; s < WIDTH; s++) begin
+          ds_valid[s]        = iq_ds.std_valid[s];
+          ds_port[s]         = port_t'(P_STD);
+          ds_cls[s]          = OC_STD;
+          ds_src[s]          = '0;
+          ds_src[s][0]       = iq_ds.std_src[s];
+          h_port[s]          = port_t'(P_STD);
+          h_cls[s]           = OC_STD;
+          h_src[s]           = '0;
+          h_ok[s]            = '1;
+          h_mask[s]          = '0;
+          h_prod_valid[s]    = '0;
+          h_prod_b[s]        = '0;
+          h_prod_idx[s]      = '0;
+          h_src[s][0]        = std_src_q[s];
+          h_ok[s][0]         = std_ok_q[s];
+          h_mask[s][0]       = std_mask_q[s];
+          h_prod_valid[s][0] = std_prod_valid_q[s];
+          h_prod_b[s][0]     = std_prod_b_q[s];
+          h_prod_idx[s][0]   = std_prod_idx_q[s];
+          h_dst[s]           = '0;
+          h_ckpt_valid[s]    = 1'b0;
+          h_ckpt[s]          = '0;
+        end
+      end
+    end else begin : g_first
+      always_comb begin
+        for (int s = 0; s < WIDTH; s++) begin
+          ds_valid[s] = iq_ds.valid[s] && (iq_ds.queue[s] == queue_t'(q));
+        end
+      end
+
+      assign ds_port      = iq_ds.port;
+      assign ds_cls       = iq_ds.cls;
+      assign ds_src       = iq_ds.src;
+      assign h_port       = held_port_q;
+      assign h_cls        = held_cls_q;
+      assign h_src        = held_src_q;
+      assign h_ok         = held_ok_q;
+      assign h_mask       = held_mask_q;
+      assign h_prod_valid = held_prod_valid_q;
+      assign h_prod_b     = held_prod_b_q;
+      assign h_prod_idx   = held_prod_idx_q;
+      assign h_dst        = held_dst_q;
+      assign h_ckpt_valid = held_ckpt_valid_q;
+      assign h_ckpt       = held_ckpt_q;
     end
 
     sf_iq_queue #(
@@ -237,28 +333,28 @@ module sf_iq
         .clk              (clk),
         .rst_n            (rst_n),
         .ds_valid         (ds_valid),
-        .ds_port          (iq_ds.port),
+        .ds_port          (ds_port),
         .ds_tid           (iq_ds.tid),
-        .ds_cls           (iq_ds.cls),
-        .ds_src           (iq_ds.src),
+        .ds_cls           (ds_cls),
+        .ds_src           (ds_src),
         .ds_killed        (slot_killed),
         .slot_before      (slot_before),
         .ds_idx           (queue_idx[q]),
-        .held_port        (held_port_q),
+        .held_port        (h_port),
         .held_tid         (held_tid_q),
         .held_seq         (held_seq_q),
         .held_rob         (held_rob_q),
-        .held_cls         (held_cls_q),
+        .held_cls         (h_cls),
         .held_func        (held_func_q),
-        .held_src         (held_src_q),
-        .held_ok          (held_ok_q),
-        .held_mask        (held_mask_q),
-        .held_prod_valid  (held_prod_valid_q),
-        .held_prod_b      (held_prod_b_q),
-        .held_prod_idx    (held_prod_idx_q),
-        .held_dst         (held_dst_q),
-        .held_ckpt_valid  (held_ckpt_valid_q),
-        .held_ckpt        (held_ckpt_q),
+        .held_src         (h_src),
+        .held_ok          (h_ok),
+        .held_mask        (h_mask),
+        .held_prod_valid  (h_prod_valid),
+        .held_prod_b      (h_prod_b),
+        .held_prod_idx    (h_prod_idx),
+        .held_dst         (h_dst),
+        .held_ckpt_valid  (h_ckpt_valid),
+        .held_ckpt        (h_ckpt),
         .alu_grant        (alu_grant),
         .alu_shadow       (alu_shadow),
         .alu_drop         (alu_drop_q),

@@ -100,6 +100,14 @@ module sf_iq_reissue_fv
   assign iq_ds.ckpt_valid     = '0;
   assign iq_ds.ckpt           = '0;
 
+  assign iq_ds.std_valid          = '0;
+  assign iq_ds.std_src            = '0;
+  assign iq_ds.std_src_ready      = '0;
+  assign iq_ds.std_src_shadow     = '0;
+  assign iq_ds.std_src_prod_valid = '0;
+  assign iq_ds.std_src_prod_b     = '0;
+  assign iq_ds.std_src_prod_idx   = '0;
+
   // Two wakeup lanes carry any tag and shadow, the others are held low to
   // keep the proof small.
   assign sched.wk_valid  = {{(NWK - 2){1'b0}}, wk_valid[1:0]};
