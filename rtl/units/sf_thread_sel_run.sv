@@ -72,7 +72,7 @@ module sf_thread_sel_run
     for (int k = 0; k < WIDTH; k++) begin
       bound_pref[k]  = pref_b ? op_dec[k].int_b : op_dec[k].int_a;
       bound_other[k] = pref_b ? op_dec[k].int_a : op_dec[k].int_b;
-      op_lanes[k]    = op_dec[k].zero ? 2'd0 : (op_dec[k].split ? 2'd2 : 2'd1);
+      op_lanes[k]    = op_dec[k].zero ? 2'd0 : 2'd1;
     end
 
     n_pref  = '0;
