@@ -217,7 +217,7 @@ module sf_thread_sel_run
       f_stc = op_dec[k].stc && !above(cap_stc, n_stc[k]);
       f_queue = f_pref[k] || f_other[k];
       for (int q = Q_MEM; q < NUM_QUEUES; q++) begin
-        if (ins[k][q] && !above(cap_q[q], n_q[q][k])) f_queue = 1'b1;
+        if (ins[k][q] && (!above(cap_q[q], n_q[q][k]) || (HAS_STD && q == Q_STD && int'(n_q[q][k]) >= STD_LANES))) f_queue = 1'b1;
       end
 
       ok[k] = op_valid[k] && !f_serial && !f_slots && !f_rob && !f_ireg &&
