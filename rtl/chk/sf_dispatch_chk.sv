@@ -24,10 +24,8 @@ module sf_dispatch_chk
     input logic      [WIDTH-1:0] lane_valid,
     input queue_t    [WIDTH-1:0] lane_queue,
     input port_t     [WIDTH-1:0] lane_port,
-    input tid_t      [WIDTH-1:0] lane_tid,
-    input seq_t      [WIDTH-1:0] lane_seq,
-    input rob_id_t   [WIDTH-1:0] lane_rob,
     input op_class_e [WIDTH-1:0] lane_cls,
+    input logic      [WIDTH-1:0] std_valid,
 
     // ---------------------------------------------------------------------------
     // Credits and allowances
@@ -59,27 +57,29 @@ module sf_dispatch_chk
 
   logic [NUM_QUEUES-1:0][SLOT_W:0] ins;
   logic [     WIDTH-1:0]           paired;
+  logic [     WIDTH-1:0]           first_only;
 
+  // Store data lanes count against the STD queue, the first lanes against
+  // their own queues.
   always_comb begin
     ins = '0;
     for (int l = 0; l < WIDTH; l++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (lane_valid[l] && lane_queue[l] == queue_t'(q)) ins[q] = ins[q] + 1'b1;
+        if (HAS_STD && q == Q_STD && std_valid[l]) ins[q] = ins[q] + 1'b1;
       end
     end
   end
 
-  // every store data entry has its address entry in the same group
+  // Every store data entry has its store or atomic on the same slot's lane,
+  // and no first lane carries a data half.
   always_comb begin
     for (int l = 0; l < WIDTH; l++) begin
-      paired[l] = !(lane_valid[l] && lane_cls[l] == OC_STD);
-      for (int m = 0; m < WIDTH; m++) begin
-        if (lane_valid[l] && lane_cls[l] == OC_STD && lane_valid[m] && m != l &&
-            lane_queue[m] == queue_t'(Q_MEM) && lane_rob[m] == lane_rob[l] &&
-            lane_tid[m] == lane_tid[l] && lane_seq[m] == lane_seq[l]) begin
-          paired[l] = 1'b1;
-        end
-      end
+      paired[l]     = !std_valid[l] ||
+                      (lane_valid[l] && lane_queue[l] == queue_t'(Q_MEM) &&
+                       (lane_cls[l] == OC_STA || lane_cls[l] == OC_AMO));
+      first_only[l] = !(lane_valid[l] && (lane_cls[l] == OC_STD ||
+                                          (HAS_STD && lane_queue[l] == queue_t'(Q_STD))));
     end
   end
 
@@ -124,6 +124,9 @@ module sf_dispatch_chk
 
     a_data_paired :
     assert property (@(posedge clk) disable iff (!rst_n) paired[l]);
+
+    a_data_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) first_only[l]);
   end
 
   // ===========================================================================
