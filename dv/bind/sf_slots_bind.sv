@@ -195,7 +195,7 @@ module sf_slots_mon
     int lanes;
     int cause;
 
-    lanes = d.zero ? 0 : (d.split ? 2 : 1);
+    lanes = d.zero ? 0 : 1;
     if (lanes_now + lanes > WIDTH) return C_LANES;
     if (d.cbr && (ckpts_now >= CKPT_GROUP || bare_cbr[t])) return C_CKPT;
 
@@ -282,7 +282,7 @@ module sf_slots_mon
           misaligned++;
         filled++;
         taken[tid]++;
-        lanes_now += d.zero ? 0 : (d.split ? 2 : 1);
+        lanes_now += d.zero ? 0 : 1;
         ckpts_now += int'(g_ckpt[i]);
         if (d.cbr && !g_ckpt[i]) bare_cbr[tid] = 1'b1;
         for (int r = 0; r < NUM_RES; r++) begin

@@ -105,7 +105,7 @@ module sf_thread_sel_chk
           total[r]         = total[r] + num_t'(takes[i][r]);
         end
         ckpts = ckpts + num_t'(g_ckpt[i]);
-        lanes = lanes + (g_dec[i].zero ? num_t'(0) : (g_dec[i].split ? num_t'(2) : num_t'(1)));
+        lanes = lanes + (g_dec[i].zero ? num_t'(0) : num_t'(1));
         if (i > 0 && g_tid[i] != g_tid[i-1]) switches = switches + 1'b1;
       end
     end
