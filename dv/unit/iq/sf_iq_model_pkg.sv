@@ -9,6 +9,7 @@ package sf_iq_model_pkg;
   localparam int NSRC = 3;
   localparam int NWK = 16;
   localparam int MAX_LANES = (WIDTH < 4) ? WIDTH : 4;
+  localparam int Q_DATA = HAS_STD ? Q_STD : 0;
   localparam int RET_MAX = (1 << (SLOT_W + 1)) - 1;
   localparam int SLOT_NOW_W = $clog2(SHADOW_SLOTS);
 
@@ -33,6 +34,13 @@ package sf_iq_model_pkg;
     psrc_t [WIDTH-1:0]                     ds_dst;
     logic [WIDTH-1:0]                      ds_ckpt_valid;
     ckpt_id_t [WIDTH-1:0]                  ds_ckpt;
+    logic [WIDTH-1:0]                      ds_std_valid;
+    psrc_t [WIDTH-1:0]                     ds_std_src;
+    logic [WIDTH-1:0]                      ds_std_ready;
+    shadow_t [WIDTH-1:0]                   ds_std_shadow;
+    logic [WIDTH-1:0]                      ds_std_prod_valid;
+    logic [WIDTH-1:0]                      ds_std_prod_b;
+    iq_idx_t [WIDTH-1:0]                   ds_std_prod_idx;
     logic [NWK-1:0]                        wk_valid;
     ptag_t [NWK-1:0]                       wk_tag;
     shadow_t [NWK-1:0]                     wk_shadow;
@@ -139,6 +147,35 @@ package sf_iq_model_pkg;
     if (PORT_CLASSES[p][OC_FPU] && LAT_FMA > lat) lat = LAT_FMA;
     if (PORT_CLASSES[p][OC_DIV] || PORT_CLASSES[p][OC_FDIV]) lat = DIV_LAT_MAX;
     return lat;
+  endfunction
+
+  // the store data lanes seen as the slots of the STD queue, each with the
+  // thread, sequence number, ROB entry and function of its slot
+  function automatic in_t std_view(in_t in);
+    in_t v;
+    v = in;
+    for (int s = 0; s < WIDTH; s++) begin
+      v.ds_valid[s]         = in.ds_std_valid[s];
+      v.ds_queue[s]         = queue_t'(Q_DATA);
+      v.ds_port[s]          = port_t'(P_STD);
+      v.ds_cls[s]           = OC_STD;
+      v.ds_src[s]           = '0;
+      v.ds_ready[s]         = '0;
+      v.ds_shadow[s]        = '0;
+      v.ds_prod_valid[s]    = '0;
+      v.ds_prod_b[s]        = '0;
+      v.ds_prod_idx[s]      = '0;
+      v.ds_src[s][0]        = in.ds_std_src[s];
+      v.ds_ready[s][0]      = in.ds_std_ready[s];
+      v.ds_shadow[s][0]     = in.ds_std_shadow[s];
+      v.ds_prod_valid[s][0] = in.ds_std_prod_valid[s];
+      v.ds_prod_b[s][0]     = in.ds_std_prod_b[s];
+      v.ds_prod_idx[s][0]   = in.ds_std_prod_idx[s];
+      v.ds_dst[s]           = '0;
+      v.ds_ckpt_valid[s]    = 1'b0;
+      v.ds_ckpt[s]          = '0;
+    end
+    return v;
   endfunction
 
   function automatic int thread_rank(int t, longint cycle);
@@ -379,6 +416,7 @@ package sf_iq_model_pkg;
       for (int s = 0; s < WIDTH; s++) begin
         idx[s] = 0;
         if (in.ds_valid[s]) lane_slot[in.ds_queue[s]].push_back(s);
+        if (HAS_STD && in.ds_std_valid[s]) lane_slot[Q_DATA].push_back(s);
       end
 
       nxt = ent;
@@ -548,8 +586,10 @@ package sf_iq_model_pkg;
       // Dispatch writes
       // -----------------------------------------------------------------------
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        bit tids[NUM_THREADS];
-        int nthreads;
+        bit  tids[NUM_THREADS];
+        int  nthreads;
+        in_t v;
+        v = (HAS_STD && q == Q_DATA) ? std_view(in) : in;
         free_list = {};
         for (int e = 0; e < Q_ENTRIES[q]; e++) if (!ent[q][e].valid) free_list.push_back(e);
         for (int t = 0; t < NUM_THREADS; t++) begin
@@ -562,37 +602,37 @@ package sf_iq_model_pkg;
           int s;
           s = lane_slot[q][k];
           // a slot sent to the queue counts for one cycle, killed or not
-          occ[q][in.ds_tid[s]]++;
-          if (k < free_list.size()) idx[s] = free_list[k];
-          if (k < free_list.size() && !hits(in, in.ds_tid[s], in.ds_seq[s])) begin
+          occ[q][v.ds_tid[s]]++;
+          if (k < free_list.size() && !(HAS_STD && q == Q_DATA)) idx[s] = free_list[k];
+          if (k < free_list.size() && !hits(v, v.ds_tid[s], v.ds_seq[s])) begin
             ment_t w;
             int    e;
             e            = free_list[k];
             w            = '{cls: OC_ALU, default: '0};
             w.valid      = 1;
-            w.tid        = in.ds_tid[s];
-            w.seq        = in.ds_seq[s];
-            w.rob        = in.ds_rob[s];
-            w.cls        = in.ds_cls[s];
-            w.func       = in.ds_func[s];
-            w.port       = int'(in.ds_port[s]);
-            w.dst        = in.ds_dst[s];
-            w.ckpt_valid = in.ds_ckpt_valid[s];
-            w.ckpt       = in.ds_ckpt[s];
-            w.age        = cycle * 4096 + longint'(thread_rank(int'(in.ds_tid[s]), cycle) * 64 + s);
+            w.tid        = v.ds_tid[s];
+            w.seq        = v.ds_seq[s];
+            w.rob        = v.ds_rob[s];
+            w.cls        = v.ds_cls[s];
+            w.func       = v.ds_func[s];
+            w.port       = int'(v.ds_port[s]);
+            w.dst        = v.ds_dst[s];
+            w.ckpt_valid = v.ds_ckpt_valid[s];
+            w.ckpt       = v.ds_ckpt[s];
+            w.age        = cycle * 4096 + longint'(thread_rank(int'(v.ds_tid[s]), cycle) * 64 + s);
             for (int i = 0; i < Q_SRCS[q]; i++) begin
               msrc_t src;
-              src.tag = in.ds_src[s][i];
+              src.tag = v.ds_src[s][i];
               src.ready      = !src.tag.valid ||
-                               (in.ds_ready[s][i] && (in.ds_shadow[s][i] & in.cancel_mask) == '0);
-              src.mask = (src.tag.valid && src.ready) ? (in.ds_shadow[s][i] & ~in.clear_mask) : '0;
-              src.prod_valid = src.tag.valid && in.ds_prod_valid[s][i];
-              src.prod_b = in.ds_prod_b[s][i];
-              src.prod_idx = int'(in.ds_prod_idx[s][i]);
-              if (src.tag.valid && in.ds_ready[s][i] && (in.ds_shadow[s][i] & in.cancel_mask) != '0) begin
+                               (v.ds_ready[s][i] && (v.ds_shadow[s][i] & v.cancel_mask) == '0);
+              src.mask = (src.tag.valid && src.ready) ? (v.ds_shadow[s][i] & ~v.clear_mask) : '0;
+              src.prod_valid = src.tag.valid && v.ds_prod_valid[s][i];
+              src.prod_b = v.ds_prod_b[s][i];
+              src.prod_idx = int'(v.ds_prod_idx[s][i]);
+              if (src.tag.valid && v.ds_ready[s][i] && (v.ds_shadow[s][i] & v.cancel_mask) != '0) begin
                 hit("write_cycle_cancel");
               end
-              if (src.tag.valid && in.ds_ready[s][i] && (in.ds_shadow[s][i] & in.clear_mask) != '0) begin
+              if (src.tag.valid && v.ds_ready[s][i] && (v.ds_shadow[s][i] & v.clear_mask) != '0) begin
                 hit("write_cycle_clear");
               end
               if (src.prod_valid) begin
@@ -609,6 +649,7 @@ package sf_iq_model_pkg;
               w.src[i].ready = 1;
             end
             nxt[q][e] = w;
+            if (HAS_STD && q == Q_DATA) hit(in.ds_valid[s] ? "data_lane_paired" : "data_lane_alone");
             if (!tids[w.tid]) nthreads++;
             tids[w.tid] = 1;
           end

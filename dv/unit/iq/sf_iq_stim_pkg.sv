@@ -54,7 +54,7 @@ package sf_iq_stim_pkg;
     endfunction
 
     task cycle(in_t in);
-      cycle_in  = in;
+      cycle_in  = std_lanes(in);
       cycle_rst = 1'b0;
       cycle_req = 1'b1;
       @(cycle_end);
@@ -199,6 +199,37 @@ package sf_iq_stim_pkg;
       end
     endfunction
 
+    // An op built for the STD queue moves to the store data lane of its slot,
+    // which keeps the slot's thread and sequence number. The slot's first lane
+    // is left free.
+    function in_t std_lanes(in_t in);
+      in_t v;
+      v = in;
+      if (!HAS_STD) return v;
+      for (int s = 0; s < WIDTH; s++) begin
+        if (!(in.ds_valid[s] && int'(in.ds_queue[s]) == Q_DATA)) continue;
+        v.ds_valid[s]          = 1'b0;
+        v.ds_std_valid[s]      = 1'b1;
+        v.ds_std_src[s]        = in.ds_src[s][0];
+        v.ds_std_ready[s]      = in.ds_ready[s][0];
+        v.ds_std_shadow[s]     = in.ds_shadow[s][0];
+        v.ds_std_prod_valid[s] = in.ds_prod_valid[s][0];
+        v.ds_std_prod_b[s]     = in.ds_prod_b[s][0];
+        v.ds_std_prod_idx[s]   = in.ds_prod_idx[s][0];
+      end
+      return v;
+    endfunction
+
+    // data half of a store address op, on the same slot as dispatch sends it
+    function void add_data_half(ref in_t in, input int slot);
+      in.ds_std_valid[slot] = 1'b1;
+      if (chance(850)) begin
+        in.ds_std_src[slot]   = '{valid: 1'b1, tag: '{fp: $urandom % 2, preg: preg_t'($urandom % TAG_POOL)}};
+        in.ds_std_ready[slot] = chance(ready_rate);
+        if (in.ds_std_ready[slot] && chance(spec_rate)) in.ds_std_shadow[slot] = random_mask();
+      end
+    endfunction
+
     // ---------------------------------------------------------------------------
     // Random traffic
     // ---------------------------------------------------------------------------
@@ -329,6 +360,14 @@ package sf_iq_stim_pkg;
               set_prod(in, s, i, pq == Q_INT_B, e);
           end
         end
+      end
+
+      // store address ops of the main build carry their data half
+      for (int s = 0; s < WIDTH; s++) begin
+        if (!HAS_STD || !in.ds_valid[s] || in.ds_cls[s] != OC_STA || !chance(700)) continue;
+        if (per_queue[Q_DATA] >= MAX_LANES || per_queue[Q_DATA] >= model.free_entries(Q_DATA)) continue;
+        per_queue[Q_DATA]++;
+        add_data_half(in, s);
       end
 
       if (killed_tid >= 0) seq_next[killed_tid] = int'(in.kill_seq[killed_tid]);

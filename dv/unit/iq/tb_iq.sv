@@ -69,6 +69,14 @@ module tb_iq;
     iq_ds.dst            = in.ds_dst;
     iq_ds.ckpt_valid     = in.ds_ckpt_valid;
     iq_ds.ckpt           = in.ds_ckpt;
+
+    iq_ds.std_valid          = HAS_STD ? in.ds_std_valid : '0;
+    iq_ds.std_src            = HAS_STD ? in.ds_std_src : '0;
+    iq_ds.std_src_ready      = HAS_STD ? in.ds_std_ready : '0;
+    iq_ds.std_src_shadow     = HAS_STD ? in.ds_std_shadow : '0;
+    iq_ds.std_src_prod_valid = HAS_STD ? in.ds_std_prod_valid : '0;
+    iq_ds.std_src_prod_b     = HAS_STD ? in.ds_std_prod_b : '0;
+    iq_ds.std_src_prod_idx   = HAS_STD ? in.ds_std_prod_idx : '0;
     sched.wk_valid       = in.wk_valid;
     sched.wk_tag         = in.wk_tag;
     sched.wk_shadow      = in.wk_shadow;
@@ -761,6 +769,10 @@ module tb_iq;
         "free_at_pick",
         "free_kept"
     };
+    if (HAS_STD) begin
+      required.push_back("data_lane_paired");
+      required.push_back("data_lane_alone");
+    end
     foreach (required[i]) begin
       if (!model.cov.exists(required[i])) begin
         errors++;
