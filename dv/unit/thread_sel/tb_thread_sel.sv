@@ -596,7 +596,7 @@ module tb_thread_sel;
         end
       end
       for (int q = 0; q < NUM_QUEUES; q++) ins[q] += o.takes[RES_Q0+q];
-      lanes += o.zero ? 0 : (splits(o.uop.cls) ? 2 : 1);
+      lanes += o.zero ? 0 : 1;
       thread_n[t]++;
       o.areg = int'(o.uop.dst.idx);
       rn1[i] = o;
@@ -848,7 +848,11 @@ module tb_thread_sel;
   // ===========================================================================
   task automatic dispatch_ds();
     bit lane_seen [W];
-    for (int l = 0; l < W; l++) lane_seen[l] = 1'b0;
+    bit std_seen  [W];
+    for (int l = 0; l < W; l++) begin
+      lane_seen[l] = 1'b0;
+      std_seen[l]  = 1'b0;
+    end
 
     for (int i = 0; i < W; i++) begin
       Op  o;
@@ -887,17 +891,12 @@ module tb_thread_sel;
         // A slot killed in DS may still be sent on its lanes, because the
         // queues drop it by their own compare of the same kill. It must carry
         // its own thread and sequence number so that the compare finds it.
-        if (iq_i.valid[i] && !lane_is_half(i)) begin
+        if (iq_i.valid[i]) begin
           if (int'(iq_i.tid[i]) != o.tid || int'(iq_i.seq[i]) != o.seq)
             tb_error($sformatf("killed slot %0d sent without its own thread and sequence", i));
           lane_seen[i] = 1'b1;
         end
-        if (splits(o.uop.cls)) begin
-          for (int l = 0; l < W; l++) begin
-            if (iq_i.valid[l] && lane_is_half(l) && int'(iq_i.seq[l]) == o.seq &&
-                int'(iq_i.tid[l]) == o.tid && !lane_seen[l]) lane_seen[l] = 1'b1;
-          end
-        end
+        if (splits(o.uop.cls)) std_seen[i] = 1'b1;
         continue;
       end
 
@@ -908,7 +907,7 @@ module tb_thread_sel;
       o.entries_left  = 0;
 
       if (o.elim || o.zero) begin
-        if (iq_i.valid[i] && !lane_is_half(i)) tb_error($sformatf("eliminated op in slot %0d written into a queue", i));
+        if (iq_i.valid[i]) tb_error($sformatf("eliminated op in slot %0d written into a queue", i));
         o.done    = 1'b1;
         o.done_at = cyc;
         continue;
@@ -921,40 +920,34 @@ module tb_thread_sel;
       end else begin
         lane_seen[i] = 1'b1;
         check_sources(i, i, 1'b0);
-        iq_write(o, i, 1'b0);
+        iq_write(o, o.queue, int'(iq_i.idx[i]), 1'b0);
       end
 
-      // data half in another lane
+      // data half on the slot's own store data lane
       if (splits(o.uop.cls)) begin
-        int found;
-        found = -1;
-        for (int l = 0; l < W; l++) begin
-          if (iq_i.valid[l] && iq_i.cls[l] == OC_STD && int'(iq_i.seq[l]) == o.seq &&
-              int'(iq_i.tid[l]) == o.tid && !lane_seen[l]) found = l;
-        end
-        if (found < 0 || int'(iq_i.queue[found]) != Q_STD || iq_i.rob[found] != iq_i.rob[i]) begin
+        if (!iq_i.std_valid[i] || int'(iq_i.tid[i]) != o.tid || int'(iq_i.seq[i]) != o.seq) begin
           tb_error($sformatf("slot %0d store data entry missing or wrong", i));
         end else begin
-          lane_seen[found] = 1'b1;
-          check_sources(found, i, 1'b1);
-          iq_write(o, found, 1'b1);
+          std_seen[i] = 1'b1;
+          check_sources(i, i, 1'b1);
+          iq_write(o, Q_STD, int'(std_idx[i]), 1'b1);
         end
       end
     end
 
     for (int l = 0; l < W; l++) begin
       if (iq_i.valid[l] && !lane_seen[l]) tb_error($sformatf("unexpected queue write on lane %0d", l));
+      if (HAS_STD && iq_i.std_valid[l] && !std_seen[l]) tb_error($sformatf("unexpected store data write on lane %0d", l));
+      if (iq_i.valid[l] && int'(iq_i.queue[l]) == Q_STD) tb_error($sformatf("store data entry on first lane %0d", l));
     end
   endtask
-
-  function automatic bit lane_is_half(int l);
-    return HAS_STD && iq_i.cls[l] == OC_STD;
-  endfunction
 
   // a source written by an older slot of the group is not ready
   task automatic check_sources(int lane, int slot, bit half);
     for (int j = 0; j < NSRC; j++) begin
       psrc_t s;
+      psrc_t lane_src;
+      bit    lane_ready;
       bit    inner;
       int    src_j;
       src_j = half ? 1 : j;
@@ -967,20 +960,20 @@ module tb_thread_sel;
         if (dsg[k] != null && dsg[k].alloc && dsg[k].tid == dsg[slot].tid &&
             dsg[k].dst_fp == s.tag.fp && dsg[k].dst_preg == int'(s.tag.preg)) inner = 1'b1;
       end
-      if (iq_i.src[lane][j] != s) tb_error($sformatf("lane %0d source %0d tag wrong", lane, j));
-      if (inner && iq_i.src_ready[lane][j]) tb_error($sformatf("lane %0d source %0d from the group marked ready", lane, j));
-      if (!inner && !iq_i.src_ready[lane][j]) tb_error($sformatf("lane %0d source %0d not ready", lane, j));
+      lane_src   = half ? iq_i.std_src[lane] : iq_i.src[lane][j];
+      lane_ready = half ? iq_i.std_src_ready[lane] : iq_i.src_ready[lane][j];
+      if (lane_src != s) tb_error($sformatf("lane %0d source %0d tag wrong", lane, j));
+      if (inner && lane_ready) tb_error($sformatf("lane %0d source %0d from the group marked ready", lane, j));
+      if (!inner && !lane_ready) tb_error($sformatf("lane %0d source %0d not ready", lane, j));
     end
   endtask
 
-  task automatic iq_write(Op o, int lane, bit half);
+  task automatic iq_write(Op o, int q, int idx, bit half);
     Ent e;
-    int q;
-    q = int'(iq_i.queue[lane]);
     e = new();
     e.op       = o;
     e.half     = half;
-    e.idx      = int'(iq_i.idx[lane]);
+    e.idx      = idx;
     e.ready_at = cyc + rand_range(1, 4);
     if (iqs[q].size() >= Q_ENTRIES[q] || iq_used[q][e.idx]) begin
       tb_error($sformatf("queue %0d written past its capacity", q));
@@ -1482,6 +1475,28 @@ module tb_thread_sel;
           if (found == k) iq_i.idx[l] = iq_idx_t'(e);
           found++;
         end
+      end
+    end
+  end
+
+  // store data lanes take the free STD entries in lane order
+  iq_idx_t std_idx [W];
+
+  always_comb begin
+    int k;
+    k = 0;
+    for (int l = 0; l < W; l++) begin
+      int found;
+      std_idx[l] = '0;
+      found = 0;
+      if (HAS_STD) begin
+        for (int e = 0; e < 32; e++) begin
+          if (e < Q_ENTRIES[Q_STD] && !iq_used_q[Q_STD][e]) begin
+            if (found == k) std_idx[l] = iq_idx_t'(e);
+            found++;
+          end
+        end
+        if (iq_i.std_valid[l]) k++;
       end
     end
   end
