@@ -275,18 +275,29 @@ allocates is mapped only in its own thread's table, and the dispatch checker
 asserts that every match is of one thread. The thread number of the DS group
 therefore reaches the lane outputs only as data.
 
-Lane ``i`` carries the first entry of slot ``i``, and the STD halves of the
-main build take the lanes of slots that need no entry (invalid slots and
-zeroing idioms), in slot order. The lanes are placed without the kill
-compare and the move elimination. An eliminated move leaves its lane empty,
-as thread select counted it, and a slot killed in DS is still sent. Each
-queue drops a killed slot with its own kill compare, so the kill bus reaches
-neither the lane placement nor the lane data.
+Lane ``i`` carries the entry of slot ``i``, which for a store or atomic of
+the main build is the address half in the MEM queue. The data half goes to
+the STD queue on store data lane ``i``, one of ``STD_LANES`` lanes that
+only the STD queue reads. ``STD_LANES`` equals ``WIDTH`` on the main build
+and is 0 on the others, so every store of a group has a data lane and a
+store takes one rename slot and one lane. A data lane carries the second
+source of its slot with its readiness, shadow mask and producer entry, and
+takes the thread, sequence number, ROB entry and function of lane ``i``.
+The STD queue therefore orders and kills its new entries by the slots they
+came from, like every other queue.
+
+The lanes are sent without the kill compare and the move elimination. An
+eliminated move leaves its lane empty, as thread select counted it, and a
+slot killed in DS is still sent, on both of its lanes. Each queue drops a
+killed slot with its own kill compare, so the kill bus reaches neither the
+lanes nor their data.
 
 A queue finds its free entries and assigns its lanes in DS, and returns
 ``idx`` in that cycle. The lane choices are registered, each entry registers
 whether it is written and from which lane, and ``sf_iq`` holds the group in
 registers with the cancel and hit clear of DS already applied to the sources.
+The STD queue holds its data lanes the same way, in registers of its own,
+and fills the fields a data half does not carry with constants.
 In the next cycle an entry taken by a lane reads the held lane in place of
 its own registers, which take the lane at the end of that cycle. The
 free-entry search of that cycle reads the valid and written flops of the
@@ -641,7 +652,7 @@ table leaves internal names that the merge step does not renumber.
 With more than one thread online the apply check keeps the limits of the
 active threads within each pool, so with the even split of the limits every
 thread renames against its own share of each issue queue (8 entries of a
-32-entry queue in mode 4, 8 of INT_A and 12 of INT_B in mode 2 on the edge
+32-entry queue in mode 4, 12 of INT_A and 16 of INT_B in mode 2 on the edge
 build). On the rate kernels the stall-reason counters give issue-queue room
 and slots as the reasons of nearly every stalled cycle, and queue room is
 the first reason of at least one thread in each test. An entry counts
@@ -1002,6 +1013,65 @@ takes still held its op. The fit is formed a cycle ahead from allowances
 one cycle older (section 4.2), which this category is expected to hold,
 but the monitor does not separate that from any error in its own room.
 
+2.19 Store Data Lanes and the Edge Queues
+------------------------------------------
+
+Up to revision 557c476 the data half of a main build store took a second
+dispatch lane, the lane of a slot that needed none, so a store cost two of
+the six lanes and a group with stores ended early. The STD queue now takes
+its writes on store data lanes of its own (section 2.7), and thread select
+counts one lane per store (section 4.1). The wakeup-select loop and the
+held writes of ``sf_iq`` are unchanged.
+
+The table below gives the ops renamed per cycle in the rate window and the
+slots of that window by cause, in percent, before the change (557c476) and
+after it (f244f9b), from ``make test-top-main`` with ``TOP_ARGS=+slots``.
+Other holds checkpoints, queue inserts and serialization.
+
+======================  =======  =====  ======  ======  =======  =====  =====  =====  ======  =====
+Test                    RTL      Rate   Filled  No op   Packing  Guard  Own    Lanes  Fit     Other
+                                                staged           band   limit         timing
+======================  =======  =====  ======  ======  =======  =====  =====  =====  ======  =====
+``int_rate``            557c476  4.310  71.8    12.9    0.0      0.5    0.0    12.3   2.3     0.1
+``int_rate``            f244f9b  4.513  75.2    6.5     0.0      4.7    0.4    0.0    13.0    0.1
+``mt_rate``             557c476  4.804  80.1    0.0     12.3     0.0    0.5    6.2    0.9     0.2
+``mt_rate``             f244f9b  4.903  81.7    0.0     15.5     0.0    0.9    0.0    1.7     0.2
+``mt_rate_mix``         557c476  4.781  79.7    0.0     13.8     0.0    0.9    3.8    1.6     0.1
+``mt_rate_mix``         f244f9b  4.831  80.5    0.0     15.4     0.0    1.4    0.0    2.5     0.2
+``mt_rate_mem``         557c476  4.321  72.0    0.0     8.0      1.3    4.3    10.5   3.8     0.1
+``mt_rate_mem``         f244f9b  4.419  73.7    0.0     8.7      2.7    7.9    0.0    6.9     0.2
+======================  =======  =====  ======  ======  =======  =====  =====  =====  ======  =====
+
+No slot goes to lanes after the change. The rates rose by 1.0% to 4.7%,
+less than the lanes share, because most of the freed slots moved to
+packing, own limit and fit timing. With one thread, ``int_rate`` now stops
+more often on its queue room, seen as fit timing and guard band. In
+``mt_miss10`` 0.45% of the issues were replays with 10.3% of loads missed.
+
+The edge build has no STD queue, and its integer queues were enlarged from
+16 and 24 entries to the 24 and 32 of section 2.17, so that mode 2 gives
+each thread 12 entries of INT_A and 16 of INT_B. The pools of the
+Safi-SMT Engine Configuration Registers changed with them. The table below
+gives the figures of ``make test-top-edge`` with ``TOP_ARGS=+slots`` on the
+RTL of revision b2f0be9, with the rates before measured at revision 260f840.
+
+======================  =====  =====  ======  ======  =======  =====  =====  ======  =====
+Test                    Rate   Rate   Filled  No op   Packing  Guard  Own    Fit     Other
+                        16/24  24/32          staged           band   limit  timing
+======================  =====  =====  ======  ======  =======  =====  =====  ======  =====
+``int_rate``            3.273  3.134  78.4    3.5     0.0      2.7    5.6    9.8     0.1
+``mt_rate_edge``        3.206  3.259  81.5    0.0     4.7      0.0    3.7    10.0    0.2
+``mt_rate_mix_edge``    3.115  3.194  79.8    0.0     6.7      0.2    4.1    9.0     0.1
+``mt_rate_mix_edge_b``  2.985  3.261  81.5    0.0     4.9      0.0    3.9    9.6     0.2
+``mt_rate_mem_edge``    2.847  2.855  71.4    0.0     2.8      6.4    12.1   7.3     0.0
+======================  =====  =====  ======  ======  =======  =====  =====  ======  =====
+
+The figures repeat those of the earlier attempt in section 2.17. With the
+larger queues ``reconf_rand_off_drain`` keeps 72.9% after an online (5,229
+ops against 7,169), ``mt_reserve_edge`` still fails, its thread 0 never
+coming within a group of its integer register limit, and ``regs_live``
+passes, with no starvation report of the thread select checker.
+
 3 Wakeup-Select Loop
 ====================
 
@@ -1257,11 +1327,20 @@ Short groups with every lane used               1,518       1,589
 A fit ends on an issue queue at its own room there or at the four inserts
 a group. The guard band therefore costs about 0.04 ops per cycle in this
 test, and the other 0.05 of the loss against the 5.43 of the second pass
-is packing. Most short groups end at the lane limit, because a store takes
-two lanes. No pool runs short in this test, and the two-group rule of
+is packing. Most short groups ended at the lane limit, because a store then
+took two lanes. No pool runs short in this test, and the two-group rule of
 section 4.1 gave the same 5.34. A fit formed from the allowances of its own
 cycle measured 5.37 in the unit test but puts the allowance inputs ahead
 of the window checks in one cycle, and was not kept.
+
+Every op with a queue entry takes one lane, a store or atomic of the main
+build included, because its data half has a store data lane of its own
+(section 2.7). The STD queue counts its inserts apart from the lanes, and a
+group holds no more of them than ``STD_LANES`` and the four inserts of any
+queue. Each store also inserts into the MEM queue, so on the main build the
+MEM count binds first. With one lane per store the unit test renames 5.72
+ops per cycle on the main build (``make test-thread_sel``, test
+``rename_rate``).
 
 4.3 Stall Reasons
 -----------------
