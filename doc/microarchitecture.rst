@@ -1021,7 +1021,9 @@ dispatch lane, the lane of a slot that needed none, so a store cost two of
 the six lanes and a group with stores ended early. The STD queue now takes
 its writes on store data lanes of its own (section 2.7), and thread select
 counts one lane per store (section 4.1). The wakeup-select loop and the
-held writes of ``sf_iq`` are unchanged.
+held writes of ``sf_iq`` are unchanged. ``sf_iq`` alone meets 400 MHz with a
+worst setup slack of +147.6 ps and +875.4 ps on the wakeup-select loop, at
+456,041 cells (``make synth-iq`` at f244f9b).
 
 The table below gives the ops renamed per cycle in the rate window and the
 slots of that window by cause, in percent, before the change (557c476) and
