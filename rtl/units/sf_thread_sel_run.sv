@@ -72,7 +72,7 @@ module sf_thread_sel_run
     for (int k = 0; k < WIDTH; k++) begin
       bound_pref[k]  = pref_b ? op_dec[k].int_b : op_dec[k].int_a;
       bound_other[k] = pref_b ? op_dec[k].int_a : op_dec[k].int_b;
-      op_lanes[k]    = op_dec[k].zero ? 2'd0 : (op_dec[k].split ? 2'd2 : 2'd1);
+      op_lanes[k]    = op_dec[k].zero ? 2'd0 : 2'd1;
     end
 
     n_pref  = '0;
@@ -217,7 +217,7 @@ module sf_thread_sel_run
       f_stc = op_dec[k].stc && !above(cap_stc, n_stc[k]);
       f_queue = f_pref[k] || f_other[k];
       for (int q = Q_MEM; q < NUM_QUEUES; q++) begin
-        if (ins[k][q] && !above(cap_q[q], n_q[q][k])) f_queue = 1'b1;
+        if (ins[k][q] && (!above(cap_q[q], n_q[q][k]) || (HAS_STD && q == Q_STD && int'(n_q[q][k]) >= STD_LANES))) f_queue = 1'b1;
       end
 
       ok[k] = op_valid[k] && !f_serial && !f_slots && !f_rob && !f_ireg &&
