@@ -739,12 +739,13 @@ class sf_tb_exec;
       vif.ld_resp_kind[lane] = LR_BANK;
       sfm_cancel(op.id);
     end else if (op.force_kind == LR_MISS || (op.force_kind < 0 && roll < cfg.bank_rate + cfg.miss_rate) ||
-                 flush_next(op)) begin
+                 flush_next(op) || lsq.hold_wanted(op.tid)) begin
       misses++;
       op.miss_cycle = tb_cycle;
       vif.ld_resp_kind[lane] = LR_MISS;
       op.missed    = 1'b1;
-      op.refill_at = tb_cycle + $urandom_range(cfg.refill_max, cfg.refill_min);
+      op.refill_at = lsq.hold_wanted(op.tid) ? lsq.hold_load(op.tid, int'(op.seq))
+                                             : tb_cycle + $urandom_range(cfg.refill_max, cfg.refill_min);
       done = 1'b0;
     end else begin
       hits++;

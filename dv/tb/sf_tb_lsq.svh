@@ -23,6 +23,17 @@ class sf_tb_lsq;
   // Last cycle that ended with a free slot not granted to the engine
   longint          short_at = -1;
 
+  // Long refill of one missed load of hold_thread at a time (+hold_thread,
+  // +hold_cycles, +hold_gap), hold_gap cycles apart. The load's cancelled
+  // dependents wait for the refill, so hold_cycles stays below the replay
+  // checker's bound of 2,048 cycles for a reissue.
+  int              hold_thread = -1;
+  int              hold_cycles = 1000;
+  int              hold_gap    = 200;
+  int              hold_key;
+  longint          hold_end;
+  longint          hold_next;
+
   // Slots held per thread against the thread's limit in force. A limit
   // lowered by the set-up binds only once the thread has fallen under it.
   int              ld_held  [NUM_THREADS];
@@ -37,6 +48,9 @@ class sf_tb_lsq;
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg);
     this.vif = vif;
     this.cfg = cfg;
+    void'($value$plusargs("hold_thread=%d", hold_thread));
+    void'($value$plusargs("hold_cycles=%d", hold_cycles));
+    void'($value$plusargs("hold_gap=%d", hold_gap));
   endfunction
 
   function void reset();
@@ -51,6 +65,9 @@ class sf_tb_lsq;
     cut_from   = -1;
     cut_to     = -1;
     short_at   = -1;
+    hold_key   = -1;
+    hold_end   = -1;
+    hold_next  = 0;
     foreach (ld_held[t]) begin
       ld_held[t]  = 0;
       st_held[t]  = 0;
@@ -141,6 +158,8 @@ class sf_tb_lsq;
 
   function void kill(int tid, seq_t kseq);
     int keys [$];
+    if (hold_key >= 0 && hold_key / 1024 == tid && seq_at_or_after(seq_t'(hold_key % 1024), kseq))
+      end_hold();
     foreach (ld_slot[k])
       if (k / 1024 == tid && seq_at_or_after(seq_t'(k % 1024), kseq)) keys.push_back(k);
     foreach (keys[i]) begin
@@ -164,9 +183,30 @@ class sf_tb_lsq;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Held refills
+  // ---------------------------------------------------------------------------
+  // The next load of the thread answered after the gap misses, and its
+  // refill is held back for hold_cycles
+  function bit hold_wanted(int tid);
+    return tid == hold_thread && hold_key < 0 && cfg.state.config_done && tb_cycle >= hold_next;
+  endfunction
+
+  function longint hold_load(int tid, int seq);
+    hold_key = key(tid, seq);
+    hold_end = tb_cycle + hold_cycles;
+    return hold_end;
+  endfunction
+
+  function void end_hold();
+    hold_key  = -1;
+    hold_next = tb_cycle + hold_gap;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Commit and grants
   // ---------------------------------------------------------------------------
   function void step(bit count_grants);
+    if (hold_key >= 0 && tb_cycle > hold_end) end_hold();
     while (st_commit.size() > 0 && st_commit[0] <= tb_cycle) begin
       void'(st_commit.pop_front());
       sfm_credit_free(1);
