@@ -214,8 +214,6 @@ class sf_tb_reconfig;
   longint          stop_request;
   longint          request_at;
   int              stop_aims;
-  int              stop_aims_late;
-  bit              bank_next;
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_apb apb);
     this.vif   = vif;
@@ -273,7 +271,6 @@ class sf_tb_reconfig;
     stop_delay   = '{-1, -1};
     stop_waiting = 1'b0;
     stop_aims    = 0;
-    stop_aims_late = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       park_level[t]    = 1'b0;
       offline_level[t] = 1'b0;
@@ -1975,13 +1972,8 @@ class sf_tb_reconfig;
   // Stops aimed at a load cancel
   // ---------------------------------------------------------------------------
   // Threads 1 and up are parked and taken offline in turn, in flush mode. The
-  // first stop of each kind learns the delay from its request to its flush
-  // kill. A later stop waits for a load of the thread on its port, makes it
-  // miss or conflict, and is requested so that the flush kill lands in the
-  // cycle of the load's cancel, four cycles after its port cycle.
-  localparam int LOAD_TO_CANCEL = 4;
-  localparam int AIM_WAIT       = 5000;
-
+  // kill cancel checker picks the cycle of each request, which stays at -1
+  // until it does.
   function void request_stop(int t);
     stop_request = tb_cycle;
     stop_waiting = 1'b1;
@@ -1993,33 +1985,13 @@ class sf_tb_reconfig;
     return stop_waiting && target == t;
   endfunction
 
-  function sf_tb_op load_of(int t);
-    foreach (units.new_loads[i])
-      if (units.new_loads[i].tid == t && !units.new_loads[i].held) return units.new_loads[i];
-    return null;
+  function bit stop_unaimed(int t);
+    return scenario == "kill_cancel" && target == t && phase == 1 && request_at < 0;
   endfunction
 
-  function void aim_stop();
-    sf_tb_op load = load_of(target);
-
-    if (load == null) begin
-      if (tb_cycle - wait_until > AIM_WAIT) begin
-        tb_error($sformatf("no load of thread %0d left on a port to aim its stop at", target));
-        request_stop(target);
-        phase = 2;
-      end
-      return;
-    end
-    bank_next       = !bank_next;
-    load.force_kind = bank_next ? LR_BANK : LR_MISS;
-    request_at      = tb_cycle + LOAD_TO_CANCEL - stop_delay[stop_park];
-    stop_aims++;
-    if (request_at > tb_cycle) begin
-      phase = 1;
-      return;
-    end
-    request_stop(target);
-    phase = 2;
+  function void note_stop_delay(int delay);
+    if (stop_delay[0] < 0 || delay < stop_delay[0]) stop_delay[0] = delay;
+    if (delay > stop_delay[1]) stop_delay[1] = delay;
   endfunction
 
   function void run_kill_cancel();
@@ -2035,25 +2007,20 @@ class sf_tb_reconfig;
           phase    = 9;
           return;
         end
-        target    = 1 + (round / 2) % (NUM_THREADS - 1);
-        stop_park = (round % 2 == 0);
-        if (stop_delay[stop_park] < 0 || stop_delay[stop_park] > LOAD_TO_CANCEL) begin
-          request_stop(target);
-          phase = 2;
-          return;
-        end
-        aim_stop();
+        target     = 1 + (round / 2) % (NUM_THREADS - 1);
+        stop_park  = (round % 2 == 0);
+        request_at = -1;
+        stop_aims++;
+        phase      = 1;
       end
       1: begin
-        if (tb_cycle < request_at) return;
+        if (request_at < 0 || tb_cycle < request_at) return;
         request_stop(target);
         phase = 2;
       end
       2: begin
         if (!vif.kill_valid[target] || sfm_ctl_stop_pending(target)) return;
-        if (stop_delay[stop_park] >= 0 && tb_cycle - stop_request != stop_delay[stop_park])
-          stop_aims_late++;
-        stop_delay[stop_park] = int'(tb_cycle - stop_request);
+        note_stop_delay(int'(tb_cycle - stop_request));
         stop_waiting = 1'b0;
         phase        = 3;
       end
@@ -2237,8 +2204,8 @@ class sf_tb_reconfig;
                            occ_max_sum, pool(RES_IREG)));
     end
     if (scenario == "kill_cancel")
-      $display("MEASURE %s %s stop_delay park %0d offline %0d aimed_stops %0d late %0d",
-               cfg.test_name, build, stop_delay[1], stop_delay[0], stop_aims, stop_aims_late);
+      $display("MEASURE %s %s stop_to_flush_kill min %0d max %0d aimed_stops %0d",
+               cfg.test_name, build, stop_delay[0], stop_delay[1], stop_aims);
     if (scenario == "fence" && ports_fenced == 0) tb_error("no port was fenced");
     if (scenario == "offline_park") begin
       $display("MEASURE %s %s stops_parked_with_registers %0d stops_through_offline %0d thread_state_samples %0d",
