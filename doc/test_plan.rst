@@ -224,3 +224,46 @@ Test                             Change   Main        Edge
 ``reconf_rand_park``             park     103.9% (6)  137.7% (1)
 ``reconf_rand_park``             unpark   89.6% (6)   74.4% (1)
 ===============================  =======  ==========  ==========
+
+4 Coincidence and Limit Tests
+=============================
+
+4.1 Kills at a Load Cancel
+--------------------------
+
+``mt_kill_cancel`` aims exception kills and park and offline flush kills at
+the cycle in which a load of the same thread is cancelled, four cycles after
+the load is on its port. The delay from a released refill to its trap and
+from a stop request to its flush kill is not fixed by the interface, so each
+round assumes one delay, swept from 1 to 8 cycles on every other round of a
+kind and taken as the delay seen most often on the others. From the trigger
+until the kill every load of the thread misses or conflicts, so a round
+meets its cancel whenever a load of the thread was on its port four cycles
+before the kill. Each kill is judged at the ports. A kill that meets a
+cancel must come with a set ``skill_mask`` bit, an exception kill must start
+at the excepting load, and no op of the thread from the kill point may be
+issued again before the front end sends it again. The test fails when a kind
+of kill meets no cancel, or fewer than its line in the test list asks.
+
+4.2 One Thread at Its Register Limit
+------------------------------------
+
+The reserve tests set a partition in which thread 0 may take nearly all
+integer registers and check through the occupancy registers that it comes
+within a rename group of its limit while the other threads rename from their
+reserves. ``mt_reserve_edge`` reaches the limit by holding the refill of one
+missed load of thread 0 at a time for 1,500 cycles, 100 cycles apart, with no
+other misses. The ops behind the held load complete and keep their
+destinations until it retires, so the thread's window grows until its
+integer limit stops rename. The knobs are listed below.
+
+================  ======================================================
+Knob              Effect
+================  ======================================================
+``+hold_thread``  thread whose next answered load misses and is held
+``+hold_cycles``  cycles from the miss answer to the refill
+``+hold_gap``     cycles from the end of one hold to the next
+================  ======================================================
+
+The hold must stay below the 2,048 cycles within which the replay checker
+requires a cancelled op to be issued again.
