@@ -12,6 +12,9 @@ class sf_tb_cfg;
   string  reserves [int];                   // resource index to a list of shadow reserves
   string  weights        = "";              // list of thread weights
   int     starve_bound   = 0;               // 0 keeps the reset value
+  bit     bound_check    = 1'b0;            // waits judged against the bound in force
+  int     trickle        = -1;              // thread offered one op at a time, -1 for none
+  int     trickle_rate   = 0;               // permille of cycles it offers its op
   bit     keep_limits    = 1'b0;            // raise the mode with the reset partition in force
   int     watch_res      = -1;              // resource whose occupancy is sampled, -1 for none
   int     expect_full    = -1;              // thread that must reach its limit of watch_res
@@ -88,6 +91,10 @@ class sf_tb_cfg;
     end
     void'($value$plusargs("weights=%s", weights));
     void'($value$plusargs("starve_bound=%d", starve_bound));
+    bound_check    = $test$plusargs("bound_check");
+    if ($value$plusargs("trickle=%s", text))
+      if ($sscanf(text, "%d,%d", trickle, trickle_rate) != 2)
+        $fatal(1, "+trickle takes a thread and a permille");
     keep_limits    = $test$plusargs("keep_limits");
     void'($value$plusargs("watch_res=%d", watch_res));
     void'($value$plusargs("expect_full=%d", expect_full));
