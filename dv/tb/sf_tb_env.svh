@@ -17,6 +17,7 @@ class sf_tb_env;
   localparam logic [11:0] WEIGHT_ADDR        = 12'h038;
   localparam logic [11:0] STARVE_BOUND_ADDR  = 12'h03C;
   localparam logic [11:0] WEIGHT_LIVE_ADDR   = 12'h040;
+  localparam logic [11:0] STARVE_LIVE_ADDR   = 12'h044;
   localparam logic [11:0] LIMIT_BASE         = 12'h200;
   localparam logic [11:0] RESERVE_BASE       = 12'h240;
   localparam logic [11:0] LIMIT_LIVE_BASE    = 12'h400;
@@ -69,6 +70,7 @@ class sf_tb_env;
   sf_tb_reconfig   reconfig;
   sf_tb_kill_cancel kill_cancel;
   sf_tb_regs       regs;
+  sf_tb_bound_regs bound_regs;
   sf_tb_slots      slots;
 
   int              reset_left;
@@ -117,6 +119,7 @@ class sf_tb_env;
     reconfig.units = units;
     kill_cancel = new(vif, cfg, units, reconfig);
     regs      = new(vif, cfg, apb);
+    bound_regs = new(vif, cfg, apb);
     stall     = new(vif, cfg, apb);
     slots     = new(vif, cfg);
     monitor.verbose = cfg.verbose;
@@ -218,6 +221,13 @@ class sf_tb_env;
            cfg.weights != "" || cfg.starve_bound != 0 || cfg.no_checkpoints;
   endfunction
 
+  // Bound in force after the set-up apply, which a bound outside the legal
+  // range refuses
+  function int starve_bound();
+    int value = sf_tb_bound_regs::stored(cfg.starve_bound);
+    return sf_tb_bound_regs::legal(value) ? value : sfr_const("STARVE_BOUND_RESET");
+  endfunction
+
   function logic [31:0] weight_word();
     int          values [NUM_THREADS];
     logic [31:0] word = '0;
@@ -240,6 +250,7 @@ class sf_tb_env;
     reconfig.reset();
     kill_cancel.reset();
     regs.reset();
+    bound_regs.reset();
     stall.reset();
     slots.reset();
   endfunction
@@ -343,6 +354,7 @@ class sf_tb_env;
                      32'(limit[t][CKPT_RES]));
           end
           if (cfg.weights != "") apb.push(1'b0, WEIGHT_LIVE_ADDR, '0, 1'b1, weight_word());
+          if (cfg.bound_check) apb.push(1'b0, STARVE_LIVE_ADDR, '0, 1'b1, 32'(starve_bound()));
           setup_state = SETUP_APPLY;
         end else begin
           setup_state = SETUP_MODE;
@@ -476,6 +488,7 @@ class sf_tb_env;
       if (done_at < 0) sample_occupancy();
       reconfig.step();
       regs.step();
+      bound_regs.step();
       apb.step();
       sfm_end_cycle();
       first_after_reset = 1'b0;
@@ -485,7 +498,7 @@ class sf_tb_env;
       // Verdict
       if (sfm_errors() + tb_errors >= cfg.max_errors) finish("errors found");
       if (done_at < 0 && programs_done() && setup_state == SETUP_DONE && reconfig.done() &&
-          regs.done() && stall.done()) begin
+          regs.done() && stall.done() && bound_regs.done()) begin
         done_at   = tb_cycle;
         end_cycle = tb_cycle;
       end
@@ -641,6 +654,7 @@ class sf_tb_env;
       if (starve.worst() > STARVE_LIMIT)
         tb_error($sformatf("a ready thread waited %0d cycles for a rename slot, the bound is %0d",
                            starve.worst(), STARVE_LIMIT));
+      if (cfg.bound_check) starve.check_bound(build, cfg.mode, starve_bound());
     end
 
     // Occupancy reached by each thread, from the engine's own registers
@@ -785,6 +799,7 @@ class sf_tb_env;
     reconfig.report();
     kill_cancel.report();
     regs.report();
+    bound_regs.report();
     stall.report();
     errors = sfm_errors() + tb_errors;
     sfm_report();

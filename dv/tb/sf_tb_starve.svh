@@ -272,6 +272,20 @@ class sf_tb_starve;
     return value;
   endfunction
 
+  // Waits against the bound in force. A run in which no thread waited half
+  // the bound never reached the pressure it was set up for, so it fails.
+  function void check_bound(string build, int threads, int bound);
+    for (int t = 0; t < threads; t++)
+      if (wait_max[t] > bound)
+        tb_error($sformatf("thread %0d waited %0d cycles for a rename slot up to cycle %0d, the bound in force is %0d",
+                           t, wait_max[t], wait_end[t], bound));
+    $display("MEASURE %s %s starve_bound_in_force %0d rename_wait_max %0d", cfg.test_name, build,
+             bound, worst());
+    if (2 * worst() < bound)
+      tb_error($sformatf("the longest rename wait was %0d cycles, under half the bound of %0d",
+                         worst(), bound));
+  endfunction
+
   function void report(string build, int threads);
     for (int t = 0; t < threads; t++)
       $display("MEASURE %s %s thread%0d_rename_wait_judged %0d cycles %0d waits of %0d candidates, left out recovery %0d serial %0d limit %0d credit %0d cap %0d",
