@@ -224,3 +224,58 @@ Test                             Change   Main        Edge
 ``reconf_rand_park``             park     103.9% (6)  137.7% (1)
 ``reconf_rand_park``             unpark   89.6% (6)   74.4% (1)
 ===============================  =======  ==========  ==========
+
+4 Starvation Bound
+==================
+
+4.1 Tests
+---------
+
+The starvation tests run busy rate kernels at weights 1 and 15, with every
+thread of the build running. On the main build one of the four threads is
+fed a single op in 30% of the cycles (``+trickle``), so it keeps few ops
+staged and is often first in the in-flight order. The
+bound is written through ``STARVE_BOUND`` and applied before traffic, and
+``STARVE_LIVE`` is read back against it. Each test stops after a window of
+8,000 cycles.
+
+The testbench measures the wait of every thread as in the other multi-thread
+tests. A cycle counts while the thread is active and not held, its front end
+offers ops and ``in_ready`` is low, and the cycles of recovery, serialization,
+limits, credits and the branch cap are left out. With ``+bound_check`` a test
+fails when a wait exceeds the bound in force, and also when the longest wait
+of the run stays under half the bound, because the test has then not reached
+the pressure it is aimed at. The table below lists the tests.
+
+======================  =====  =====  ==============  ======================
+Test                    Build  Bound  Weights         Thread fed one op
+======================  =====  =====  ==============  ======================
+``mt_starve_b4``        main   4      1, 15, 15, 15   3
+``mt_starve_b8``        main   8      15, 1, 15, 15   2
+``mt_starve_b16``       main   16     15, 15, 1, 15   0
+``mt_starve_b32``       main   32     1, 15, 15, 1    3
+``mt_starve_b2_edge``   edge   2      1, 15           none
+``mt_starve_b6_edge``   edge   6      15, 1           none
+``mt_starve_b16_edge``  edge   16     15, 1           none
+``mt_starve_b32_edge``  edge   32     1, 15           none
+======================  =====  =====  ==============  ======================
+
+``regs_starve_low`` writes every value from 1 up to one below the smallest
+legal bound, each after a legal bound that differs from it, and then 0, 33
+and 63. After each write it reads ``STARVE_BOUND``, writes ``APPLY``, and
+reads ``STARVE_LIVE`` and ``ERROR``. A value below the smallest legal bound
+must read back as that bound and come into force, and 0, 33 and 63 must read
+back as written, leave ``STARVE_LIVE`` unchanged and set ``RANGE``, which the
+test then clears.
+
+5 Store Runs
+============
+
+``store_runs`` holds rows of 22 stores and one load. Each row writes eight
+doublewords, then eight words, halves and bytes, then five FP doublewords
+and one doubleword on the stack, in runs of eight, eight and six stores.
+Eight ALU ops lie between the first two runs and the load and its add
+between the last two. ``mt_store_runs`` runs it on the four
+threads of the main build and ``mt_store_runs_edge`` on the two of the edge
+build, to the end of the program and checked against the model, and both
+report their rename rate.
