@@ -268,6 +268,33 @@ must read back as that bound and come into force, and 0, 33 and 63 must read
 back as written, leave ``STARVE_LIVE`` unchanged and set ``RANGE``, which the
 test then clears.
 
+4.2 Results
+-----------
+
+The table below gives the longest judged wait of each starvation test at
+b6e300e, before the change of the thread order, with the thread that waited.
+
+======================  =====  ==============  ========================
+Test                    Bound  Longest wait    Verdict
+======================  =====  ==============  ========================
+``mt_starve_b4``        4      4 (thread 1)    pass
+``mt_starve_b8``        8      6 (thread 1)    pass
+``mt_starve_b16``       16     18 (thread 2)   fails, wait above bound
+``mt_starve_b32``       32     19 (thread 0)   pass
+``mt_starve_b2_edge``   2      2 (thread 1)    pass
+``mt_starve_b6_edge``   6      5 (thread 1)    pass
+``mt_starve_b16_edge``  16     4 (thread 1)    fails, under half
+``mt_starve_b32_edge``  32     6 (thread 0)    fails, under half
+======================  =====  ==============  ========================
+
+In busy runs the wait measurement leaves out nearly every candidate cycle
+as limit-bound, because a thread of a rate kernel runs at its queue and ROB
+limits, and on the edge build the second thread takes rank 1 in every group
+that the first leaves room in. The edge waits therefore come only from the
+first cycles after the mode change. Note that ``in_ready`` stays low while
+staging holds more than a group, so a run of low cycles can include cycles
+in which the thread took a slot, and a measured wait is an upper bound.
+
 5 Store Runs
 ============
 
@@ -275,7 +302,11 @@ test then clears.
 doublewords, then eight words, halves and bytes, then five FP doublewords
 and one doubleword on the stack, in runs of eight, eight and six stores.
 Eight ALU ops lie between the first two runs and the load and its add
-between the last two. ``mt_store_runs`` runs it on the four
-threads of the main build and ``mt_store_runs_edge`` on the two of the edge
-build, to the end of the program and checked against the model, and both
-report their rename rate.
+between the last two. ``mt_store_runs`` runs it on the four threads of the
+main build and ``mt_store_runs_edge`` on the two of the edge build, to the
+end of the program and checked against the model, and both report their
+rename rate. At b6e300e the main build renamed 1.575 ops per cycle over
+42,587 cycles, with the issue queues (about 26,500 cycles per thread) and
+the store credits (about 10,200) as the first stall reasons. The edge build
+renamed 1.347 over 24,891 cycles, held by the store credits in about 20,900
+cycles per thread.
