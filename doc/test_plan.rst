@@ -264,9 +264,9 @@ Test                    Build  Bound  Weights         Thread fed one op
 legal bound, each after a legal bound that differs from it, and then 0, 33
 and 63. After each write it reads ``STARVE_BOUND``, writes ``APPLY``, and
 reads ``STARVE_LIVE`` and ``ERROR``. A value below the smallest legal bound
-must read back as that bound and come into force, and 0, 33 and 63 must read
-back as written, leave ``STARVE_LIVE`` unchanged and set ``RANGE``, which the
-test then clears.
+must read back as that bound and come into force. 0, 33 and 63 must read
+back as written, and their apply must complete with ``pslverr`` high, leave
+``STARVE_LIVE`` unchanged and set ``RANGE``, which the test then clears.
 
 4.2 Results
 -----------

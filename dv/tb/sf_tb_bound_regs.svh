@@ -98,6 +98,7 @@ class sf_tb_bound_regs;
     apb.push(1'b1, 12'(sfr_addr("STARVE_BOUND", -1, -1)), 32'(value));
     apb.push(1'b0, 12'(sfr_addr("STARVE_BOUND", -1, -1)), '0, 1'b1, 32'(stored(value)));
     last = apb.write(12'(sfr_addr("APPLY", -1, -1)), 32'h1);
+    last.expect_slverr = !legal(stored(value));
     if (legal(stored(value))) live = stored(value);
     push_checks(legal(stored(value)) ? '0 : range_bit);
     $display("[tb] cycle %0d: STARVE_BOUND write 0x%02h, stored %0d expected, %0d in force after the apply",
