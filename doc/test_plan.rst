@@ -312,3 +312,89 @@ Knob              Effect
 
 The hold must stay below the 2,048 cycles within which the replay checker
 requires a cancelled op to be issued again.
+
+6 Starvation Bound
+==================
+
+6.1 Tests
+---------
+
+The starvation tests run busy rate kernels at weights 1 and 15, with every
+thread of the build running. On the main build one of the four threads is
+fed a single op in 30% of the cycles (``+trickle``), so it keeps few ops
+staged and is often first in the in-flight order. The
+bound is written through ``STARVE_BOUND`` and applied before traffic, and
+``STARVE_LIVE`` is read back against it. Each test stops after a window of
+8,000 cycles.
+
+The testbench measures the wait of every thread as in the other multi-thread
+tests. A cycle counts while the thread is active and not held, its front end
+offers ops and ``in_ready`` is low, and the cycles of recovery, serialization,
+limits, credits and the branch cap are left out. With ``+bound_check`` a test
+fails when a wait exceeds the bound in force, and also when the longest wait
+of the run stays under half the bound, because the test has then not reached
+the pressure it is aimed at. The table below lists the tests.
+
+======================  =====  =====  ==============  ======================
+Test                    Build  Bound  Weights         Thread fed one op
+======================  =====  =====  ==============  ======================
+``mt_starve_b4``        main   4      1, 15, 15, 15   3
+``mt_starve_b8``        main   8      15, 1, 15, 15   2
+``mt_starve_b16``       main   16     15, 15, 1, 15   0
+``mt_starve_b32``       main   32     1, 15, 15, 1    3
+``mt_starve_b2_edge``   edge   2      1, 15           none
+``mt_starve_b6_edge``   edge   6      15, 1           none
+``mt_starve_b16_edge``  edge   16     15, 1           none
+``mt_starve_b32_edge``  edge   32     1, 15           none
+======================  =====  =====  ==============  ======================
+
+``regs_starve_low`` writes every value from 1 up to one below the smallest
+legal bound, each after a legal bound that differs from it, and then 0, 33
+and 63. After each write it reads ``STARVE_BOUND``, writes ``APPLY``, and
+reads ``STARVE_LIVE`` and ``ERROR``. A value below the smallest legal bound
+must read back as that bound and come into force. 0, 33 and 63 must read
+back as written, and their apply must complete with ``pslverr`` high, leave
+``STARVE_LIVE`` unchanged and set ``RANGE``, which the test then clears.
+
+6.2 Results
+-----------
+
+The table below gives the longest judged wait of each starvation test at
+b6e300e, before the change of the thread order, with the thread that waited.
+
+======================  =====  ==============  ========================
+Test                    Bound  Longest wait    Verdict
+======================  =====  ==============  ========================
+``mt_starve_b4``        4      4 (thread 1)    pass
+``mt_starve_b8``        8      6 (thread 1)    pass
+``mt_starve_b16``       16     18 (thread 2)   fails, wait above bound
+``mt_starve_b32``       32     19 (thread 0)   pass
+``mt_starve_b2_edge``   2      2 (thread 1)    pass
+``mt_starve_b6_edge``   6      5 (thread 1)    pass
+``mt_starve_b16_edge``  16     4 (thread 1)    fails, under half
+``mt_starve_b32_edge``  32     6 (thread 0)    fails, under half
+======================  =====  ==============  ========================
+
+In busy runs the wait measurement leaves out nearly every candidate cycle
+as limit-bound, because a thread of a rate kernel runs at its queue and ROB
+limits, and on the edge build the second thread takes rank 1 in every group
+that the first leaves room in. The edge waits therefore come only from the
+first cycles after the mode change. Note that ``in_ready`` stays low while
+staging holds more than a group, so a run of low cycles can include cycles
+in which the thread took a slot, and a measured wait is an upper bound.
+
+7 Store Runs
+============
+
+``store_runs`` holds rows of 22 stores and one load. Each row writes eight
+doublewords, then eight words, halves and bytes, then five FP doublewords
+and one doubleword on the stack, in runs of eight, eight and six stores.
+Eight ALU ops lie between the first two runs and the load and its add
+between the last two. ``mt_store_runs`` runs it on the four threads of the
+main build and ``mt_store_runs_edge`` on the two of the edge build, to the
+end of the program and checked against the model, and both report their
+rename rate. At b6e300e the main build renamed 1.575 ops per cycle over
+42,587 cycles, with the issue queues (about 26,500 cycles per thread) and
+the store credits (about 10,200) as the first stall reasons. The edge build
+renamed 1.347 over 24,891 cycles, held by the store credits in about 20,900
+cycles per thread.
