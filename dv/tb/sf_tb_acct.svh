@@ -2,17 +2,18 @@
 // sf_tb_acct.svh : register accounting against the reference model
 // =============================================================================
 
-// Once traffic has drained, every physical register other than register 0
-// is either free or held by the committed map of a thread that keeps its
-// registers (ACTIVE, STOPPING or PARKED, and OFFLINE threads through
-// register 0 alone), so for each register file
+// Once every thread is drained, every physical register other than
+// register 0 is either free or named by the committed map of a thread that
+// is ACTIVE or PARKED, so for each register file
 //
 //   free + 1 + committed = INT_PREGS or FP_PREGS
 //
 // with committed counted once per register over those maps by the model.
-// The register map holds no free count, so the counts are taken from the
-// engine's register counter at the testbench's port bundle. Occupancies
-// are read through APB and must all be zero then.
+// The register map holds no free count, so it is taken from the engine's
+// register counter at the testbench's port bundle. The walker's release of
+// killed ops cannot be seen at the ports, so after the last op has left
+// the occupancies are read through APB until every one is zero, within
+// the progress bound, and the free count is taken two cycles after.
 class sf_tb_acct;
 
   localparam logic [11:0] THREAD_STATE_ADDR = 12'h024;
@@ -21,6 +22,8 @@ class sf_tb_acct;
   localparam int          RES_IREG          = 1;
   localparam int          RES_FREG          = 2;
   localparam int          SETTLE_CYCLES     = 40;
+  localparam int          PROGRESS_BOUND    = 3000;
+  localparam int          FREE_LAG          = 2;
   localparam int          DRAIN_BOUND       = 20000;
 
   virtual sf_tb_if vif;
@@ -37,6 +40,8 @@ class sf_tb_acct;
   sf_tb_apb_xfer   end_occ [NUM_THREADS][2];
   sf_tb_apb_xfer   end_state;
   longint          end_reads_at;
+  longint          end_zero_at;
+  int              end_rounds;
 
   // Occupancy of stopped threads while the others run (+acct_watch)
   bit              watch;
@@ -62,6 +67,8 @@ class sf_tb_acct;
     idle_from    = -1;
     checked      = 1'b0;
     end_reads_at = -1;
+    end_zero_at  = -1;
+    end_rounds   = 0;
     end_state    = null;
     foreach (end_occ[t, f]) end_occ[t][f] = null;
     watch_read   = null;
@@ -69,7 +76,11 @@ class sf_tb_acct;
     watch_next   = 0;
     watch_reads  = 0;
     watch_bad    = 0;
-    foreach (idle_since[t]) idle_since[t] = -1;
+    foreach (idle_since[t]) begin
+      idle_since[t]    = -1;
+      kills_base[t]    = state.kills[t];
+      restarts_seen[t] = state.restarts[t];
+    end
   endfunction
 
   function bit all_idle();
@@ -113,9 +124,14 @@ class sf_tb_acct;
       return;
     end
     if (idle_from < 0) idle_from = tb_cycle;
+    if (end_zero_at >= 0) begin
+      if (tb_cycle >= end_zero_at + FREE_LAG) end_check();
+      return;
+    end
     if (end_reads_at < 0) begin
-      if (tb_cycle - idle_from < SETTLE_CYCLES) return;
+      if (tb_cycle - idle_from < SETTLE_CYCLES || !apb.idle()) return;
       end_reads_at = tb_cycle;
+      end_rounds++;
       end_state    = apb.read(THREAD_STATE_ADDR);
       for (int t = 0; t < NUM_THREADS; t++) begin
         end_occ[t][0] = apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * RES_IREG);
@@ -125,7 +141,14 @@ class sf_tb_acct;
     end
     foreach (end_occ[t, f]) if (!end_occ[t][f].done) return;
     if (!end_state.done) return;
-    end_check();
+
+    // Read again until the walker has released every killed op
+    foreach (end_occ[t, f])
+      if (end_occ[t][f].rdata != 0 && tb_cycle - idle_from < PROGRESS_BOUND) begin
+        end_reads_at = -1;
+        return;
+      end
+    end_zero_at = tb_cycle;
   endfunction
 
   function bit end_done();
@@ -152,13 +175,14 @@ class sf_tb_acct;
                               sfm_committed_regs(t, 1))};
       for (int f = 0; f < 2; f++)
         if (end_occ[t][f].rdata != 0)
-          tb_error($sformatf("thread %0d holds %0d %s registers with nothing in flight (THREAD_STATE 0x%08h, read at cycle %0d)",
-                             t, end_occ[t][f].rdata, f ? "FP" : "integer", end_state.rdata,
+          tb_error($sformatf("thread %0d holds %0d %s registers %0d cycles after its last op left (THREAD_STATE 0x%08h, read at cycle %0d)",
+                             t, end_occ[t][f].rdata, f ? "FP" : "integer",
+                             end_occ[t][f].done_cycle - idle_from, end_state.rdata,
                              end_occ[t][f].done_cycle));
     end
-    $display("MEASURE %s %s register_count int free %0d committed %0d of %0d fp free %0d committed %0d of %0d thread_state 0x%08h occupancy_int/fp%s",
+    $display("MEASURE %s %s register_count int free %0d committed %0d of %0d fp free %0d committed %0d of %0d thread_state 0x%08h occupancy_reads %0d from_idle %0d occupancy_int/fp%s",
              cfg.test_name, build, free[0], held[0], size[0], free[1], held[1], size[1],
-             end_state.rdata, line);
+             end_state.rdata, end_rounds, end_zero_at - idle_from, line);
     for (int f = 0; f < 2; f++)
       if (free[f] + 1 + held[f] != size[f])
         tb_error($sformatf("%s registers: %0d free and %0d committed, with register 0 %0d of %0d",
@@ -169,24 +193,33 @@ class sf_tb_acct;
   // ---------------------------------------------------------------------------
   // Idle threads hold nothing
   // ---------------------------------------------------------------------------
-  // A thread that is PARKED or OFFLINE, or that has had no op in flight for
-  // IDLE_CYCLES, must read zero in each of its register occupancies. A
-  // release is only bounded, so a thread that has just gone idle is not
-  // read. A read counts only when the thread is still idle at its end.
-  localparam int IDLE_CYCLES = 64;
+  // A PARKED or OFFLINE thread is drained, and so is an ACTIVE thread with
+  // nothing in flight that has not been killed since it came online, from
+  // a few cycles after its last retire. Each must read zero in both of its
+  // register occupancies. A read counts only when the thread is still
+  // drained at its end.
+  localparam int IDLE_CYCLES = 4;
 
   longint          idle_since [NUM_THREADS];
+  longint          kills_base [NUM_THREADS];
+  int              restarts_seen [NUM_THREADS];
 
   function bit stopped(int t);
     if (sfm_in_flight(t) != 0) return 1'b0;
     return vif.park_ack[t] || vif.offline_ack[t] ||
-           (idle_since[t] >= 0 && tb_cycle - idle_since[t] >= IDLE_CYCLES);
+           (state.kills[t] == kills_base[t] && idle_since[t] >= 0 &&
+            tb_cycle - idle_since[t] >= IDLE_CYCLES);
   endfunction
 
   function void step();
-    for (int t = 0; t < NUM_THREADS; t++)
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (state.restarts[t] != restarts_seen[t]) begin
+        restarts_seen[t] = state.restarts[t];
+        kills_base[t]    = state.kills[t];
+      end
       if (sfm_in_flight(t) != 0 || vif.kill_valid[t]) idle_since[t] = -1;
       else if (idle_since[t] < 0) idle_since[t] = tb_cycle;
+    end
     if (!watch || !state.config_done) return;
 
     if (watch_read != null) begin

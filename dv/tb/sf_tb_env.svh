@@ -510,7 +510,8 @@ class sf_tb_env;
       end
       if (done_at >= 0 && tb_cycle == done_at + 20 && !cfg.window_stop) read_counters();
       if (done_at >= 0 && tb_cycle >= done_at + 50 && apb.idle() && acct.end_done()) finish("");
-      if (done_at >= 0 && tb_cycle >= done_at + 1000) begin
+      // The register count may wait up to the progress bound for releases
+      if (done_at >= 0 && tb_cycle >= done_at + 4000) begin
         if (!acct.end_done())
           tb_error("the threads never drained, so the register count could not be taken");
         else
