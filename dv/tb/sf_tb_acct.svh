@@ -37,6 +37,7 @@ class sf_tb_acct;
   longint          drain_from;
   longint          idle_from;
   bit              checked;
+  bit              ending;
   sf_tb_apb_xfer   end_occ [NUM_THREADS][2];
   sf_tb_apb_xfer   end_state;
   longint          end_reads_at;
@@ -66,6 +67,7 @@ class sf_tb_acct;
     drain_from   = -1;
     idle_from    = -1;
     checked      = 1'b0;
+    ending       = 1'b0;
     end_reads_at = -1;
     end_zero_at  = -1;
     end_rounds   = 0;
@@ -118,6 +120,7 @@ class sf_tb_acct;
   // Called every cycle after the verdict cycle. Reads start once every thread
   // has been idle for a while, because a release is only bounded.
   function void end_step();
+    ending = 1'b1;
     if (checked) return;
     if (!all_idle()) begin
       idle_from = -1;
@@ -220,7 +223,7 @@ class sf_tb_acct;
       if (sfm_in_flight(t) != 0 || vif.kill_valid[t]) idle_since[t] = -1;
       else if (idle_since[t] < 0) idle_since[t] = tb_cycle;
     end
-    if (!watch || !state.config_done) return;
+    if (!watch || !state.config_done || ending) return;
 
     if (watch_read != null) begin
       if (!watch_read.done || !watch_state.done) return;
