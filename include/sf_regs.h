@@ -172,6 +172,7 @@
 #define SF_WEIGHT_OF(v, t)          (((v) >> SF_WEIGHT_SHIFT(t)) & SF_WEIGHT_MASK)
 #define SF_STARVE_BOUND_MASK        0x3Fu
 #define SF_STARVE_BOUND_MAX         32u
+#define SF_STARVE_BOUND_MIN         SF_NUM_THREADS
 
 #define SF_THREAD_REQ_PARK(t)       (1u << (t))
 #define SF_THREAD_REQ_PARK_ACK(t)   (1u << (8u + (t)))

@@ -9,15 +9,16 @@
 //   free + 1 + committed = INT_PREGS or FP_PREGS
 //
 // with committed counted once per register over those maps by the model.
-// The register map holds no free count, so it is taken from the engine's
-// register counter at the testbench's port bundle. The walker's release of
-// killed ops cannot be seen at the ports, so after the last op has left
+// The free counts are read at FREE_IREG and FREE_FREG. The walker's release
+// of killed ops cannot be seen at the ports, so after the last op has left
 // the occupancies are read through APB until every one is zero, within
-// the progress bound, and the free count is taken two cycles after.
+// the progress bound, and the free counts are read two cycles after.
 class sf_tb_acct;
 
   localparam logic [11:0] THREAD_STATE_ADDR = 12'h024;
   localparam logic [11:0] OCC_BASE          = 12'h600;
+  localparam logic [11:0] FREE_IREG_ADDR    = 12'h04C;
+  localparam logic [11:0] FREE_FREG_ADDR    = 12'h050;
   localparam logic [11:0] THREAD_STRIDE     = 12'h080;
   localparam int          RES_IREG          = 1;
   localparam int          RES_FREG          = 2;
@@ -42,6 +43,7 @@ class sf_tb_acct;
   sf_tb_apb_xfer   end_state;
   longint          end_reads_at;
   longint          end_zero_at;
+  sf_tb_apb_xfer   end_free [2];
   int              end_rounds;
 
   // Occupancy of stopped threads while the others run (+acct_watch)
@@ -70,6 +72,7 @@ class sf_tb_acct;
     ending       = 1'b0;
     end_reads_at = -1;
     end_zero_at  = -1;
+    foreach (end_free[f]) end_free[f] = null;
     end_rounds   = 0;
     end_state    = null;
     foreach (end_occ[t, f]) end_occ[t][f] = null;
@@ -128,7 +131,13 @@ class sf_tb_acct;
     end
     if (idle_from < 0) idle_from = tb_cycle;
     if (end_zero_at >= 0) begin
-      if (tb_cycle >= end_zero_at + FREE_LAG) end_check();
+      if (end_free[0] == null) begin
+        if (tb_cycle < end_zero_at + FREE_LAG || !apb.idle()) return;
+        end_free[0] = apb.read(FREE_IREG_ADDR);
+        end_free[1] = apb.read(FREE_FREG_ADDR);
+        return;
+      end
+      if (end_free[0].done && end_free[1].done) end_check();
       return;
     end
     if (end_reads_at < 0) begin
@@ -168,8 +177,8 @@ class sf_tb_acct;
     checked = 1'b1;
     size[0] = INT_PREGS;
     size[1] = FP_PREGS;
-    free[0] = int'(vif.int_free);
-    free[1] = int'(vif.fp_free);
+    free[0] = int'(end_free[0].rdata);
+    free[1] = int'(end_free[1].rdata);
     for (int f = 0; f < 2; f++) held[f] = sfm_committed_regs(-1, f);
 
     for (int t = 0; t < NUM_THREADS; t++) begin

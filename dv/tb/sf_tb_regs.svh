@@ -326,6 +326,12 @@ class sf_tb_regs;
           end
         end
       end
+      "STARVE_BOUND": begin
+        // A bound below the smallest legal one is raised to it at the write
+        logic [31:0] v = merged & sfr_bits(addr);
+        if (v != 0 && v < hdr("STARVE_BOUND_MIN")) v = hdr("STARVE_BOUND_MIN");
+        value[addr] = v;
+      end
       default: value[addr] = merged & sfr_bits(addr);
     endcase
     return refused;
