@@ -300,7 +300,10 @@ reserves. ``mt_reserve_edge`` reaches the limit by holding the refill of one
 missed load of thread 0 at a time for 1,500 cycles, 100 cycles apart, with no
 other misses. The ops behind the held load complete and keep their
 destinations until it retires, so the thread's window grows until its
-integer limit stops rename. The knobs are listed below.
+integer limit stops rename. ``mt_reserve_edge_fill`` runs the rate kernels
+with a fifth of the loads missing and refills of 200 to 400 cycles, long
+enough that the destinations written behind a missed load stay live until
+the limit is reached (117 of 117 at its seed). The knobs are listed below.
 
 ================  ======================================================
 Knob              Effect
