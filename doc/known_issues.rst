@@ -355,7 +355,10 @@ verified at the top level, or not measured:
   divide's packet until its latency has run out, also after a kill. ``mt_div_reject`` and ``mt_div_reject_kill`` let
   an idle divider be taken now and then for one to eight cycles by a user
   that the engine cannot see (``+div_reject``), and check that every
-  rejected divide is issued again within 2,048 cycles unless it is killed;
+  rejected divide is issued again within 2,048 cycles unless it is killed.
+  While a test still owes rejects of a divider (``+expect_div_rejects``),
+  every other divide that finds it idle is rejected, so a short program
+  reaches the count by construction;
 * the renamed counter and the replay and fallback counters are checked by
   value only for threads with no kills (``regs_count_exact``). Occupancy is
   checked by value for offline and parked threads and at the end of a test,

@@ -63,6 +63,7 @@ class sf_tb_exec;
   longint          rejects_of [2];
   longint          div_reissues;
   longint          div_taken_until [2];
+  bit              div_forced [2];
   longint          div_owed [int];
   longint          kill_responses;
   longint          excs_planted;
@@ -119,6 +120,7 @@ class sf_tb_exec;
     rejects_of     = '{0, 0};
     div_reissues   = 0;
     div_taken_until = '{-1, -1};
+    div_forced      = '{1'b0, 1'b0};
     div_owed.delete();
     kill_responses = 0;
     excs_planted   = 0;
@@ -636,7 +638,14 @@ class sf_tb_exec;
     if (!busy && cfg.div_reject > 0) begin
       if (div_taken_until[fp] < tb_cycle && chance(cfg.div_reject))
         div_taken_until[fp] = tb_cycle + $urandom_range(8, 1);
+
+      // Every other divide is taken while the test still owes rejects, so
+      // that a short program reaches +expect_div_rejects by construction
+      if (div_taken_until[fp] < tb_cycle && rejects_of[fp] < cfg.expect_div_rejects &&
+          !div_forced[fp])
+        div_taken_until[fp] = tb_cycle + $urandom_range(8, 1);
       busy = div_taken_until[fp] >= tb_cycle;
+      div_forced[fp] = busy && !div_forced[fp];
     end
     if (cfg.verbose)
       $display("[tb] cycle %0d: divider %s seq %0d", tb_cycle, busy ? "rejects" : "accepts",
