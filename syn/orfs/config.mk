@@ -13,7 +13,10 @@ export SDC_FILE            = $(SF_ROOT)/syn/orfs/constraint.sdc
 # Synthesis
 # -----------------------------------------------------------------------------
 export SYNTH_HDL_FRONTEND     = slang
-export SYNTH_ARGS             = -noabc
+# The SAT-based resource sharing of the coarse step does not finish on the
+# rank prefixes of thread select, so that unit is synthesized without it.
+SF_NOSHARE_UNITS         ?= sf_thread_sel
+export SYNTH_ARGS             = -noabc $(if $(filter $(SF_UNIT),$(SF_NOSHARE_UNITS)),-noshare)
 export SYNTH_CANONICALIZE_TCL = $(SF_ROOT)/syn/sf_dedup.tcl
 export ADDER_MAP_FILE        :=
 
