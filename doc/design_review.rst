@@ -306,3 +306,86 @@ earlier tables before it landed.
        finishes and misses by 992 ps, the split ``sf_rob`` run still stopped
        at its limit
 
+
+1.4 Registered Kill, Rename Ranks and Store Lanes
+-------------------------------------------------
+
+The changes that register the kill in ``sf_rob``, rank up to four threads a
+group in thread select and give every store one dispatch lane were reviewed
+against the plan and the earlier tables before they landed. The table below
+lists the cases found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - With the kill registered, the walker can choose a thread in the cycle
+       of its kill and step it once over entries that the kill has already
+       cut off.
+     - High
+     - A thread chosen in its kill cycle takes no step, and the walk starts
+       from the registered kill at least two cycles after it.
+     - ``test-rob`` (no clear of a killed thread in its kill cycle or the
+       next), Interface Specification section 5.14
+   * - U2
+     - A second kill of the same thread in the cycle after a first, or a
+       kill in the cycle the thread comes online, could meet a tail room
+       that is held at zero for one cycle only and then formed from
+       registers that do not yet show the second kill.
+     - High if reachable
+     - The room is held at zero the cycle after every kill, so each kill
+       restarts the hold. The online case was worked through separately.
+     - see the closing text of this section
+   * - U3
+     - The idle flag of a thread can rise for one cycle between a flush
+       kill and the start of its walk, so a handshake that waits for idle
+       could close a cycle early.
+     - Medium
+     - see the closing text of this section
+     - see the closing text of this section
+   * - U4
+     - A stopping thread's flush walk waits behind backward walks of other
+       threads, and continuous mispredicts of those threads can hold it
+       without a bound.
+     - Medium
+     - None. The case predates the change, and every test and proof sees
+       the walk end within its drain bound.
+     - listed in the Safi-SMT Known Issues, section 4
+   * - U5
+     - The pair order of thread select was formed from wait counts that did
+       not include the services of the pick cycle, so a thread just served
+       could lead again and another wait past a ``STARVE_BOUND`` below 6.
+     - Medium
+     - The order is formed for every combination of cleared waits and
+       chosen by the registered clears of the pick.
+     - ``test-thread_sel`` scenario ``starve_low``, top-level
+       ``mt_starve_low`` and ``mt_starve_b*``
+   * - U6
+     - A ``STARVE_BOUND`` below the thread count cannot hold when every
+       thread waits, because a group serves at most one new thread at
+       rank 0.
+     - Low
+     - The smallest legal bound is the thread count. A lower nonzero write
+       is stored as that count, and 0 or a value above 32 is refused at
+       the next APPLY.
+     - ``regs_starve_low``, ``test-cfg``
+   * - U7
+     - A stream of APPLY writes, or park closes of other threads, can hold
+       thread select's picks without a bound.
+     - Medium
+     - None. The case predates the change, and no test streams applies.
+     - listed in the Safi-SMT Known Issues, section 4
+   * - U8
+     - Six stores in one group would need six store-data lanes and six
+       store-address inserts.
+     - none
+     - No fault. The store-address half is a MEM insert, so the
+       four-inserts rule of thread select holds a group to four stores,
+       and the store-data queue gets one write lane per slot.
+     - ``test-dispatch``, ``test-iq``, ``mt_store_runs``

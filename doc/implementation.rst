@@ -646,6 +646,14 @@ cells, more than the 173,249 of 98368f8, because the fits of each thread are
 formed twice, once for an idle cycle and once behind the thread's whole fit,
 and the rank 1 limits are formed for every pair of threads.
 
+Revision 3d597fe of ``sf_thread_sel`` forms the pair order for every
+combination of cleared waits and picks one by the registered clears of the
+pick, so that the order comes from the waits of its own pick cycle. With it
+``make synth-thread_sel`` gives 154,459 cells and +64.5 ps worst, in-to-reg,
+in 2,174 s. Revision f244f9b of ``sf_iq`` adds the write lanes of the store
+data queue. ``make synth-iq`` gives 456,041 cells, +147.6 ps worst and
++875.4 ps for the wakeup-select loop, in 2,753 s.
+
 6 Wakeup-Select Loop
 ====================
 
@@ -988,6 +996,43 @@ worst in ``make synth-rob`` on the same RTL, because the part is mapped in
 the context of the engine. The ``sf_rob`` part held 626,894 cells and took
 1,139 s. Every path that leaves a unit meets on both builds. The edge
 ``sf_rob`` meets alone by +258.4 ps (259,166 cells).
+
+7.3 Registered Kill and Lagged Free Sum
+---------------------------------------
+
+Before the change, the main engine was synthesized once more with every part
+from revision afc761a (``make synth``, three parts at a time, a limit of
+5,400 s each). It held 2,022,331 cells and 112,819 flops and missed by
+960.5 ps, from the kill register of recovery into the tail room, as in
+section 7.2. The move-elimination count path kept +610.9 ps, the closest
+path leaving a unit was -95.1 ps from ``sf_cfg`` (``phase_q``) into the
+store free count of ``sf_rob``, and in-to-reg was +46.6 ps, inside
+``sf_thread_sel``. The run took 2,676 s, of which 606 s were engine timing.
+
+``sf_rob`` then takes the kill from a register before the walker chooses a
+thread, forms each thread's tail room from registers only and holds it at
+zero in the cycle after a kill, registers the release flag of every lane
+and sums the flags in the next cycle, and decodes the walker's state a
+cycle ahead of the sum. The table below gives the two runs of
+``make synth-rob`` on these changes. Slack is in picoseconds.
+
+==========  =======  ==========  =========  ==========  =========  =========  ======
+Commit      Cells    Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis  Timing
+==========  =======  ==========  =========  ==========  =========  =========  ======
+b259091     687,982  -958.5      n/a        n/a         n/a        n/a        n/a
+ba2d2a3     702,022  -410.3      +131.0     -43.1       -25.4      714 s      218 s
+==========  =======  ==========  =========  ==========  =========  =========  ======
+
+The first run moved the worst path from the kill into the walker's clear of
+the entry state, where one entry number fans out to 241 loads in the banks
+(``ent_pend``). The second run reads the walker's columns per thread and
+compares the late kill in each of the ten held group copies, and its worst
+paths are that fanout, then the segment head (``u_segs/head_seg``, -211 ps),
+the free segment count (-184 ps) and an RT2 read (-140 ps). The first run
+was read from its flow log only, so its other groups are not given. The
+allowance pipeline of ``sf_dispatch`` and ``sf_partition`` is unchanged,
+because only the freeing counts lag, and a count that is low for a cycle
+can never hand out a resource twice.
 
 8 Runs Without a Result
 =======================

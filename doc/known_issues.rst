@@ -381,18 +381,6 @@ verified at the top level, or not measured:
 The weaknesses below were found by reasoning, by probes or by the tests and
 are not yet removed:
 
-* thread select forms the order of the next group from wait counts that do
-  not yet include the services of the current cycle, so a thread just served
-  can lead the next group on its old wait and take rank 0 twice in a row.
-  With four busy threads a thread can then wait six groups, which breaks a
-  ``STARVE_BOUND`` below 6 (``mt_rate`` with ``+starve_bound=4`` fires the
-  starvation assertion for thread 3 at cycle 2,735). At the reset bound and
-  in every test of the suites the waits stay within the bound, and the
-  longest measured wait is 15 cycles against the 32 of the requirements. A
-  fix that forms the order with each thread's wait cleared as well was
-  built, but it is not part of this revision, because ``sf_thread_sel`` has
-  not been synthesized with it and its in-to-reg margin in the engine is
-  46.6 ps;
 * a thread renames past any number of open branches without a checkpoint,
   at most one per group. A misprediction of the oldest of them walks back as
   far as the thread's ROB limit, which reopens the case of design review
@@ -444,15 +432,34 @@ are not yet removed:
   delay that the Safi-SMT Engine Interface Specification does not fix
   (section 5.14). Every other aim assumes the delay seen most often in the
   same run and the rest sweep 1 to 7 cycles, so a delay outside that range
-  is never aimed at. ``mt_kill_cancel`` still learns its refill-to-trap and
-  stop-to-flush delays from one release and one stop of each kind, and
-  aims nothing when the trap comes four cycles or more after its refill or
-  the flush kill more than four cycles after its request. A version that
-  swept both delays and made every load of the thread miss while the kill
-  could come was tried. It reached 3 of the 5 required exception meets, 9
-  park and 8 offline meets, and its end-of-run register check read an
-  integer occupancy of 40 for thread 0 where 0 was expected, which was not
-  explained. It was not kept;
+  is never aimed at. ``mt_kill_cancel`` learns its delays from one probe
+  and then sweeps 1 to 8 cycles for each kind of kill, so a delay beyond
+  that range is not reached either;
+* the integer occupancy of 40 that an earlier version of ``mt_kill_cancel``
+  read for thread 0 was a read taken before the thread had drained. The
+  program was cut after 200 quiet cycles while refills were still held, and
+  the counters were read 20 cycles after the end. The same stimulus read
+  after the drain gives zero on both builds, and the end-of-test count of
+  every test checks the pool identity of the Interface Specification,
+  section 5.15. The occupancy registers are exact only on a drained thread,
+  as that section states;
+* the walker of ``sf_rob`` takes a kill from a register, so the tail room
+  of a killed thread is held at zero in the cycle after each kill (Design
+  Review case U2). A second kill in that cycle restarts the hold, but the
+  case of a kill in the cycle a thread comes online has been worked through
+  by reasoning only;
+* a stopping thread's flush walk waits behind the backward walks of other
+  threads, and continuous mispredicts of those threads could hold it without
+  a bound (Design Review case U4). No test or proof shows such a wait;
+* a stream of APPLY writes, or park closes of other threads, could hold the
+  picks of thread select without a bound (Design Review case U7). No test
+  streams applies;
+* the top-level starvation monitor reads a wait from ``in_ready``, which
+  stays low while a thread renames fewer ops than its staging holds, so a
+  thread that is given a slot every cycle but fewer than it offers can
+  count as waiting. Its waits are therefore upper bounds. The bound itself
+  is checked exactly by the thread select assertion bound into every test
+  and by the unit scenario ``starve_low``;
 * the age matrix marks an entry older than itself if a lane's order bit for
   itself is set, and that entry is then never granted. The proof assumes
   that the lanes form a strict order, and the checker asserts it;
