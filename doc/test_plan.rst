@@ -313,6 +313,29 @@ Knob              Effect
 The hold must stay below the 2,048 cycles within which the replay checker
 requires a cancelled op to be issued again.
 
+5.3 A Thread Parked With Ops Staged
+-----------------------------------
+
+``mt_stall_park`` parks thread 1 in drain mode while its staging buffer
+holds ops, so that the thread-state stall reason counts in every cycle from
+the first STOPPING cycle up to the flush kill. Thread 1 runs at its ROB floor
+of two segments, and the refill of one missed load of thread 1 at a time is
+held for 600 cycles, 200 cycles apart, with the knobs of section 5.2. A held
+miss stops its rename, and its staging fills while the front end keeps
+offering ops. The park is requested once ``in_ready[1]`` has been low for 16
+cycles with no kill, inside a hold with at least 64 cycles left, and
+``in_ready[1]`` must still be low in the cycle after the request, which is
+the last ACTIVE cycle. The test fails when no such cycle comes within 1,500
+cycles of the start of the scenario.
+
+The stop must end in a park flush with its trap report, and the
+thread-state count between the two counter reads must equal the cycles from
+the first STOPPING cycle to the flush kill to within two. ``in_ready[1]``
+must stay low while the thread is parked, and the unpark must complete
+within the change bound. On the main build the park is requested in cycle
+2,040, inside the first hold, and the thread counts 402 thread-state stalls
+in a stop of 402 cycles.
+
 6 Starvation Bound
 ==================
 

@@ -202,6 +202,11 @@ class sf_tb_lsq;
     hold_next = tb_cycle + hold_gap;
   endfunction
 
+  // Cycles left until the held refill of the thread, -1 without one
+  function longint hold_left(int tid);
+    return (tid == hold_thread && hold_key >= 0) ? hold_end - tb_cycle : -1;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Commit and grants
   // ---------------------------------------------------------------------------

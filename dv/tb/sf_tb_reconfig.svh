@@ -203,7 +203,6 @@ class sf_tb_reconfig;
   int              busy_seen;
   int              park_thread = 1;
   int              park_bound  = 400;
-  longint          kill_seen_at;
   int              fill_target;
   int              fill_peak;
   int              sweep_order [NUM_THREADS];
@@ -264,7 +263,6 @@ class sf_tb_reconfig;
     mode_effect = -1;
     mode_write  = null;
     mode_stops  = '0;
-    kill_seen_at  = -1;
     flush_seen_at = -1;
     fill_peak    = 0;
     pool_short   = 1'b0;
@@ -1411,33 +1409,60 @@ class sf_tb_reconfig;
   // ---------------------------------------------------------------------------
   // Park with ops staged
   // ---------------------------------------------------------------------------
-  // One park in drain mode for the thread-state stall reason. The request
-  // goes out in a cycle in which in_ready is low, and in_ready must still be
-  // low in the cycle after, with no kill of the thread in between. Staging
-  // then holds more than a group when the last ACTIVE cycle begins, rename
-  // takes at most a group in it, and a STOPPING thread takes none, so ops
-  // stay staged up to the flush kill.
+  // One park in drain mode for the thread-state stall reason. The thread runs
+  // at its ROB floor with refills held (+hold_thread), so a held miss stops
+  // its rename and its staging fills. The request goes out once in_ready has
+  // been low for STAGED_RUN cycles without a kill, inside a hold with at
+  // least STAGED_HOLD cycles left, and in_ready must still be low in the
+  // cycle after. Staging then holds more than a group when the last ACTIVE
+  // cycle begins, rename takes at most a group in it, and a STOPPING thread
+  // takes none, so ops stay staged up to the flush kill.
+  localparam int STAGED_RUN   = 16;
+  localparam int STAGED_HOLD  = 64;
+  localparam int STAGED_BOUND = 1500;
+
+  longint          staged_from;
+
   function void run_stall_park();
     int t = park_thread;
 
-    if (vif.kill_valid[t] && phase == 0) kill_seen_at = tb_cycle;
     case (phase)
       0: begin
         if (step_count == 0) begin
+          if (units.lsq.hold_thread != t)
+            tb_error($sformatf("the staged park needs the refills of thread %0d held, +hold_thread=%0d",
+                               t, t));
           apb.push(1'b1, CTRL_ADDR, 32'h0);
           apb.push(1'b1, BOUND_ADDR, 32'(park_bound));
-          step_count = 1;
+          staged_from = -1;
+          step_count  = 1;
         end
-        if (tb_cycle < wait_until || !apb.idle() || vif.in_ready[t] || vif.kill_valid[t] ||
-            (kill_seen_at >= 0 && tb_cycle - kill_seen_at < 4))
+        if (vif.in_ready[t] || vif.kill_valid[t]) staged_from = -1;
+        else if (staged_from < 0) staged_from = tb_cycle;
+        if (tb_cycle < wait_until || !apb.idle()) return;
+
+        if (tb_cycle - wait_until > STAGED_BOUND) begin
+          tb_error($sformatf("thread %0d never had in_ready low for %0d cycles inside a held refill in %0d cycles",
+                             t, STAGED_RUN, STAGED_BOUND));
+          finished = 1'b1;
+          phase    = 9;
           return;
+        end
+        if (staged_from < 0 || tb_cycle - staged_from + 1 < STAGED_RUN ||
+            units.lsq.hold_left(t) < STAGED_HOLD)
+          return;
+        $display("[tb] cycle %0d: park of thread %0d requested, in_ready low since cycle %0d, refill held until cycle %0d",
+                 tb_cycle, t, staged_from, tb_cycle + units.lsq.hold_left(t));
         request_park(t);
         state.stop_at[t] = tb_cycle;
         phase = 1;
       end
       1: begin
-        if (tb_cycle == state.stop_at[t] + 1)
+        if (tb_cycle == state.stop_at[t] + 1) begin
           state.stop_staged[t] = !vif.in_ready[t] && !vif.kill_valid[t];
+          if (state.stop_staged[t])
+            $display("[tb] cycle %0d: last ACTIVE cycle of thread %0d with in_ready low", tb_cycle, t);
+        end
         if (vif.kill_valid[t] && state.stop_kill_at[t] < 0) begin
           state.stop_kill_at[t] = tb_cycle;
           state.stop_report[t]  = vif.trap_valid[t] && vif.trap_kind[t] == TRAP_PARK;
