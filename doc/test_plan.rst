@@ -325,16 +325,26 @@ miss stops its rename, and its staging fills while the front end keeps
 offering ops. The park is requested once ``in_ready[1]`` has been low for 16
 cycles with no kill, inside a hold with at least 64 cycles left, and
 ``in_ready[1]`` must still be low in the cycle after the request, which is
-the last ACTIVE cycle. The test fails when no such cycle comes within 1,500
-cycles of the start of the scenario.
+the last ACTIVE cycle. The search starts 800 cycles after the set-up, and
+the test fails when no such cycle comes within 1,800 cycles.
 
 The stop must end in a park flush with its trap report, and the
 thread-state count between the two counter reads must equal the cycles from
 the first STOPPING cycle to the flush kill to within two. ``in_ready[1]``
 must stay low while the thread is parked, and the unpark must complete
-within the change bound. On the main build the park is requested in cycle
-2,040, inside the first hold, and the thread counts 402 thread-state stalls
-in a stop of 402 cycles.
+within the change bound.
+
+Both parks fall in the first hold, because no load of thread 1 is answered
+between the set-up and cycle 2,026 on the main build or cycle 2,061 on the
+edge build. Both stops run to the drain bound of 400 cycles. The table below
+gives the park of each build.
+
+=====  =======  ============  ==========  ===========  ==================
+Build  Request  Last ACTIVE   Flush kill  Stop cycles  Thread-state count
+=====  =======  ============  ==========  ===========  ==================
+Main   2,040    2,041         2,443       402          402
+Edge   2,075    2,076         2,478       402          402
+=====  =======  ============  ==========  ===========  ==================
 
 6 Starvation Bound
 ==================

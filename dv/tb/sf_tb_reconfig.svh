@@ -1417,9 +1417,12 @@ class sf_tb_reconfig;
   // cycle after. Staging then holds more than a group when the last ACTIVE
   // cycle begins, rename takes at most a group in it, and a STOPPING thread
   // takes none, so ops stay staged up to the flush kill.
+  //
+  // The search ends 1,800 cycles after it starts, so that a stop that runs
+  // to its drain bound still ends before the second stall-counter read.
   localparam int STAGED_RUN   = 16;
   localparam int STAGED_HOLD  = 64;
-  localparam int STAGED_BOUND = 1500;
+  localparam int STAGED_BOUND = 1800;
 
   longint          staged_from;
 
