@@ -15,8 +15,15 @@ export SDC_FILE            = $(SF_ROOT)/syn/orfs/constraint.sdc
 export SYNTH_HDL_FRONTEND     = slang
 # The SAT-based resource sharing of the coarse step does not finish on the
 # rank prefixes of thread select, so that unit is synthesized without it.
+# The flow's hierarchical mode runs its first coarse step without these
+# arguments, so the unit is flattened below its own module instead.
 SF_NOSHARE_UNITS         ?= sf_thread_sel
-export SYNTH_ARGS             = -noabc $(if $(filter $(SF_UNIT),$(SF_NOSHARE_UNITS)),-noshare)
+ifneq ($(filter $(SF_UNIT),$(SF_NOSHARE_UNITS)),)
+export SYNTH_ARGS             = -noabc -noshare
+override export SYNTH_HIERARCHICAL = 0
+else
+export SYNTH_ARGS             = -noabc
+endif
 export SYNTH_CANONICALIZE_TCL = $(SF_ROOT)/syn/sf_dedup.tcl
 export ADDER_MAP_FILE        :=
 
