@@ -12,7 +12,9 @@ mutants:
 	scripts/mutants.sh run $(MUTANT_TABLE)
 
 # Adds rows to the table, never rewrites the rows already drawn.
-# MUTANT_SINCE=<rev> draws from the lines changed since that revision only.
+# MUTANT_SINCE=<rev> draws from the lines changed since that revision only,
+# and MUTANT_UNITS="iq cfg" from the files of those units only (sf_iq and
+# every sf_iq_* file, for example).
 mutants-draw:
 	scripts/mutants.sh draw $(MUTANT_TABLE) $(MUTANT_COUNT)
 

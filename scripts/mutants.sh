@@ -19,7 +19,8 @@ timeout_s=${MUTANT_TIMEOUT:-900}
 top_timeout_s=${MUTANT_TOP_TIMEOUT:-3600}
 top_build_jobs=${MUTANT_TOP_BUILD_JOBS:-2}
 
-# Rows of these units only, named sf_iq or iq, or these rows only
+# Rows of these units only, named sf_iq or iq, or these rows only. A draw
+# takes its lines from the files of these units only.
 units=${MUTANT_UNITS:-}
 ids=${MUTANT_IDS:-}
 # Build suffix of the test targets (-main runs the main build only), and
@@ -99,12 +100,23 @@ draw() {
   scratch=$(mktemp -d)
   trap 'rm -rf "$scratch"' RETURN
 
-  # Every unit must be written before its lines can be drawn
-  local files=()
+  # Every unit must be written before its lines can be drawn, and
+  # MUTANT_UNITS keeps the files of those units only
+  local files=() module name wanted
   for file in rtl/units/*.sv; do
     head -n1 "$file" | grep -q '^// stub' && die "$file is still a stub"
+    if [ -n "$units" ]; then
+      module=$(basename "$file" .sv)
+      wanted=0
+      for name in $units; do
+        name=sf_${name#sf_}
+        [[ "$module" == "$name" || "$module" == "$name"_* ]] && wanted=1
+      done
+      [ "$wanted" -eq 1 ] || continue
+    fi
     files+=("$file")
   done
+  [ ${#files[@]} -gt 0 ] || die "no unit files for MUTANT_UNITS=$units"
   list_candidates "${files[@]}" > "$scratch/all"
   if [ -n "$since" ]; then
     changed_lines "$since" "$since_scope" "${files[@]}" > "$scratch/changed"
