@@ -313,6 +313,8 @@ module tb_thread_sel;
   stall_e stall_want   [NT];
   stall_e s_stall_want [NT];
   int   stall_hits;
+  int   rob_cut_hits;
+  int   later_segs;
   int   group_threads [NT+1];
   int   off_checks [16];
   int   s_staged  [NT];
@@ -508,6 +510,21 @@ module tb_thread_sel;
     return 1'b1;
   endfunction
 
+  // the first op left out of a pick of n ops needs a ROB segment past the
+  // thread's limit, before and after the last limit change
+  function automatic bit rob_cut(int t, int n);
+    Op  o;
+    int segs_now;
+    int segs_next;
+    if (n >= W || staged[t].size() == 0) return 1'b0;
+    o = staged[t][0];
+    if (uop_is_serial(o.uop) || uop_is_cond_branch(o.uop)) return 1'b0;
+    segs_now  = segs_of(head_ent[t], tail_ent[t] + pipe_ops(t) + n);
+    segs_next = segs_of(head_ent[t], tail_ent[t] + pipe_ops(t) + n + 1);
+    return segs_next > segs_now && segs_next > s_limit[t][RES_ROB] &&
+           segs_next > limit_seen[t][RES_ROB];
+  endfunction
+
   function automatic int rn1_count(int t);
     int n;
     n = 0;
@@ -643,6 +660,7 @@ module tb_thread_sel;
       if (segs_after > s_segs_before[t] && segs_after > s_limit[t][RES_ROB]) begin
         tb_error($sformatf("thread %0d takes a ROB segment past its limit", t));
       end
+      if (segs_after > s_segs_before[t] && rn1[0] != null && rn1[0].tid != t) later_segs++;
     end
 
     // first stall reason of the pick cycle
@@ -673,6 +691,13 @@ module tb_thread_sel;
         if (got != STALL_RECOV) tb_error($sformatf("thread %0d after its hold but stall reason %0d", t, got));
       end else if (got == STALL_NONE || got == STALL_EMPTY || got == STALL_RECOV || got == STALL_STATE) begin
         tb_error($sformatf("thread %0d got %0d of %0d ops but stall reason %0d", t, thread_n[t], s_staged[t], got));
+      end else if (rn1[0] != null && rn1[0].tid == t && rob_cut(t, thread_n[t])) begin
+        // rank 0 heads the group, and its cut is its own
+        rob_cut_hits++;
+        if (got != STALL_ROB) begin
+          tb_error($sformatf("thread %0d of rank 0 cut at a ROB segment past its limit but stall reason %0d",
+                             t, got));
+        end
       end else if (s_stall_want[t] != STALL_NONE && thread_n[t] == 0) begin
         stall_hits++;
         if (got != s_stall_want[t]) begin
@@ -1881,6 +1906,8 @@ module tb_thread_sel;
           if (stall_hits < 300 * NT) begin
             tb_error($sformatf("setup: only %0d cycles checked the stall reason", stall_hits));
           end
+          $display("rank 0 picks cut at a ROB segment: %0d", rob_cut_hits);
+          if (rob_cut_hits == 0) tb_error("setup: no pick of rank 0 cut at a ROB segment");
         end
       end
 
@@ -1988,6 +2015,8 @@ module tb_thread_sel;
           for (int n = 2; n <= ((NT < 4) ? NT : 4); n++) begin
             if (group_threads[n] == 0) tb_error($sformatf("no group of %0d threads", n));
           end
+          $display("ROB segments opened behind rank 0: %0d", later_segs);
+          if (later_segs == 0) tb_error("no thread behind rank 0 opened a ROB segment");
         end
       end
 
