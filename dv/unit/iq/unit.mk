@@ -14,7 +14,10 @@ IQ_DV    := rtl/chk/sf_iq_chk.sv dv/bind/sf_iq_bind.sv rtl/chk/sf_iq_age_prop_ch
 # The model and the unit need -O1 to simulate fast, but the constructors and
 # the simulator's own runtime gain nothing from it and take a quarter of the
 # compile, so they are built without optimisation.
-IQ_FLAGS := $(VL_SIM) --assert -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
+# -Wno-fatal would also let the unit's own elaboration checks ($error) pass as
+# warnings, so those are made errors again.
+IQ_FLAGS := $(VL_SIM) --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
+            -Wno-lint -Wno-style --unroll-count 4 \
             --output-split-cfuncs 300 --top-module tb_iq
 IQ_OPT   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 

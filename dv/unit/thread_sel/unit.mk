@@ -14,8 +14,9 @@ THREAD_SEL_SRC := rtl/if/*.sv \
                   dv/bind/sf_thread_sel_bind.sv dv/bind/sf_dispatch_bind.sv \
                   dv/unit/thread_sel/tb_thread_sel.sv
 
-# The runs take seconds, so the simulator is built with no optimization.
-THREAD_SEL_VFLAGS := $(VL_SIM) --assert -Wno-fatal
+# The runs take seconds, so the simulator is built with no optimization. The
+# elaboration checks of the units ($error) stay errors under -Wno-fatal.
+THREAD_SEL_VFLAGS := $(VL_SIM) --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL
 THREAD_SEL_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 THREAD_SEL_TESTS := random_fair random_shared case1_new_reserve case2_move_pin \
