@@ -177,6 +177,9 @@ module tb_rob;
   int          n_walk_timed;
   int          first_walk = 1 << 30;
   int          last_kill       [T_N];
+  int          n_idle_checks;
+  int          n_rooms_offered;
+  int          n_gated_kills;
 
   function automatic void fail(string msg);
     errors++;
@@ -214,6 +217,12 @@ module tb_rob;
   // releases the walker still owes, and in-flight count decrements
   int            owe_rel     [int];
   int            owe_occ     [        T_N] [          2];
+
+  // Killed entries that the walker has not cleared yet, by ROB entry, and the
+  // threads of the killed ops whose registers it still has to release
+  RobOp          owed_ent    [int];
+  int            owe_rel_tid [int]         [          $];
+  int            owe_rel_thr [        T_N];
 
   // Retire releases and count decrements still due. Either can come on any
   // lane, from the retire report up to RELEASE_LAG cycles after it.
@@ -517,22 +526,56 @@ module tb_rob;
     return int'(seq_t'(gen_seq[t] - nockpt_open[t][0].seq));
   endfunction
 
+  // Thread select of the engine picks from a tail room four cycles old and
+  // only in the fourth cycle after a kill, hold, init or state change of the
+  // thread. The testbench picks from the room of the pick cycle unless a test
+  // asks for the engine's timing.
+  bit   engine_pick;
+  int   room_seen [HIST] [T_N];
+  int   last_init [T_N];
+  RobOp picked    [$];
+
+  function automatic bit engine_gate(int t);
+    if (recov.hold[t] || kill.valid[t] || cyc - last_init[t] <= 3) return 1'b1;
+    for (int k = 1; k <= 3; k++) begin
+      if (h_hold[hi(cyc-k)][t] || h_kill_v[hi(cyc-k)][t] || h_state[hi(cyc-k)][t] != TS_ACTIVE)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Ops of the thread that the room of four cycles ago does not cover: those
+  // picked since its DS cycle and not dropped before its count
+  function automatic int engine_lag(int t);
+    int n;
+    n = 0;
+    foreach (picked[i]) begin
+      if (picked[i].tid == t && picked[i].pick_cycle >= cyc - 7 &&
+          picked[i].kill_cycle >= cyc - 4)
+        n++;
+    end
+    return n;
+  endfunction
+
   function automatic void pick_group();
     int granted[T_N];
+    int room[T_N];
     int segs_needed;
     int slots;
     int order[T_N];
     int want;
     RobOp op;
     ts_grp = {};
+    while (picked.size() > 0 && picked[0].pick_cycle < cyc - 8) void'(picked.pop_front());
     if (!traffic_on) return;
     for (int t = 0; t < T_N; t++) begin
-      inflight[t] = count_inflight(t);
+      inflight[t] = engine_pick ? engine_lag(t) : count_inflight(t);
+      room[t]     = engine_pick ? room_seen[hi(cyc-4)][t] : int'(rob_ds.tail_room[t]);
       granted[t]  = 0;
     end
     segs_needed = 0;
     for (int t = 0; t < T_N; t++) begin
-      if (inflight[t] > int'(rob_ds.tail_room[t])) segs_needed++;
+      if (inflight[t] > room[t]) segs_needed++;
     end
     want = int'(rng.below(T_N));
     for (int k = 0; k < T_N; k++) order[k] = (k + want) % T_N;
@@ -541,6 +584,7 @@ module tb_rob;
       int t;
       t = order[k];
       if (recov.hold[t] || ctl.state[t] != TS_ACTIVE || slots == 0) continue;
+      if (engine_pick && engine_gate(t)) continue;
       want = int'(rng.below(W + 1));
       while (granted[t] < want && slots > 0) begin
         int total;
@@ -549,9 +593,8 @@ module tb_rob;
         if (scripted[t] && script[t].size() == 0) break;
         if (!scripted[t] && since_nockpt(t) >= BR_CAP) break;
         total = inflight[t] + granted[t] + 1;
-        fresh = (inflight[t] + granted[t] <= int'(rob_ds.tail_room[t])) &&
-                (total > int'(rob_ds.tail_room[t]));
-        if (total > int'(rob_ds.tail_room[t]) + SEG_ENTRIES) break;
+        fresh = (inflight[t] + granted[t] <= room[t]) && (total > room[t]);
+        if (total > room[t] + SEG_ENTRIES) break;
         if (fresh && segs_needed + 1 > int'(rob_ds.seg_free)) break;
         // Registers are reserved at pick time, so an op that finds none goes back.
         op = next_op(t);
@@ -575,6 +618,7 @@ module tb_rob;
         if (fresh) segs_needed++;
         op.pick_cycle = cyc;
         ts_grp.push_back(op);
+        picked.push_back(op);
         granted[t]++;
         slots--;
       end
@@ -1012,6 +1056,8 @@ module tb_rob;
                        release_bus.rel_tag[s].fp, release_bus.rel_tag[s].preg));
       end else begin
         owe_rel[key]--;
+        if (owe_rel_tid.exists(key) && owe_rel_tid[key].size() > 0)
+          owe_rel_thr[owe_rel_tid[key].pop_front()]--;
         release_reg(release_bus.rel_tag[s], "walker");
         n_walk_rel++;
       end
@@ -1214,11 +1260,14 @@ module tb_rob;
               op.seq, k
           )) begin
         op.kill_cycle = cyc;
+        owed_ent[int'(op.rob)] = op;
         if (op.owes_release()) begin
           int key;
           key = tag_key(op.pdst);
           if (!owe_rel.exists(key)) owe_rel[key] = 0;
           owe_rel[key]++;
+          owe_rel_tid[key].push_back(t);
+          owe_rel_thr[t]++;
         end
         if (op.alloc) owe_occ[t][op.adst.fp]++;
         if (op.is_branch && !op.ckpt_valid) begin
@@ -1263,6 +1312,151 @@ module tb_rob;
              expect_map[i]
              ));
         break;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Idle threads, offered rooms and the walker against the killed entries
+  // ---------------------------------------------------------------------------
+  int gate_from[T_N];
+
+  function automatic bit thread_owes(int t);
+    foreach (owed_ent[e]) if (owed_ent[e].tid == t) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic RobOp live_at(int e);
+    for (int u = 0; u < T_N; u++) begin
+      foreach (live[u][i]) begin
+        if (int'(live[u][i].rob) == e && live[u][i].kill_cycle == NEVER &&
+            live[u][i].retire_cycle == NEVER && live[u][i].ds_cycle < cyc)
+          return live[u][i];
+      end
+    end
+    return null;
+  endfunction
+
+  // An idle thread has nothing in the ROB, and the walker has cleared every
+  // killed entry, released every register and count of the killed ops and
+  // given back every credit. The stop handshake of sf_cfg acts on the flag.
+  function automatic void check_idle(int t);
+    bit rel_pending;
+    bit occ_pending[2];
+    bit in_rob;
+    if (!thr.idle[t]) return;
+    n_idle_checks++;
+    if (dut.u_walk.walk_q[t] || dut.u_walk.back_q[t])
+      fail($sformatf("t%0d idle with a walk pending", t));
+    foreach (owed_ent[e]) begin
+      if (owed_ent[e].tid == t) begin
+        fail($sformatf("t%0d idle while the walker owes entry %0d of %s, killed in cycle %0d", t,
+                       e, op_name(owed_ent[e]), owed_ent[e].kill_cycle));
+        break;
+      end
+    end
+    rel_pending    = 1'b0;
+    occ_pending[0] = 1'b0;
+    occ_pending[1] = 1'b0;
+    foreach (rel_due[i]) if (rel_due[i].tid == t) rel_pending = 1'b1;
+    foreach (occ_due[i]) if (occ_due[i].tid == t) occ_pending[occ_due[i].fp] = 1'b1;
+    if (!rel_pending && owe_rel_thr[t] != 0)
+      fail($sformatf("t%0d idle with %0d registers of killed ops not released", t, owe_rel_thr[t]));
+    for (int f = 0; f < 2; f++) begin
+      if (!occ_pending[f] && owe_occ[t][f] != 0)
+        fail($sformatf("t%0d idle with %0d count decrements of file %0d owed", t, owe_occ[t][f], f));
+    end
+    in_rob = 1'b0;
+    foreach (live[t][i]) begin
+      if (!in_rob && live[t][i].kill_cycle == NEVER && live[t][i].retire_cycle == NEVER &&
+          live[t][i].ds_cycle < cyc) begin
+        in_rob = 1'b1;
+        fail($sformatf("t%0d idle while %s, written in cycle %0d, is in the ROB", t,
+                       op_name(live[t][i]), live[t][i].ds_cycle));
+      end
+    end
+    if (!in_rob && (rob_ds.ld_occ[t] != '0 || rob_ds.st_occ[t] != '0))
+      fail($sformatf("t%0d idle with load and store counts %0d and %0d", t, rob_ds.ld_occ[t],
+                     rob_ds.st_occ[t]));
+  endfunction
+
+  // The entries of the tail room hold no op in flight and none that the
+  // walker still owes, because dispatch may write every one of them.
+  function automatic void check_room(int t);
+    int   room;
+    int   off;
+    seg_t seg;
+    room = int'(rob_ds.tail_room[t]);
+    if (room == 0) return;
+    n_rooms_offered++;
+    if (!dut.has_seg[t]) begin
+      fail($sformatf("t%0d offered a tail room of %0d without a segment", t, room));
+      return;
+    end
+    seg = dut.tail_seg[t];
+    off = int'(dut.u_segs.tail_off_q[t]);
+    if (off + room > SEG_ENTRIES)
+      fail($sformatf("t%0d offered a tail room of %0d at offset %0d", t, room, off));
+    for (int k = 0; k < room && off + k < SEG_ENTRIES; k++) begin
+      int   e;
+      RobOp op;
+      e  = int'({seg, OFF_W'(off + k)});
+      op = live_at(e);
+      if (owed_ent.exists(e)) begin
+        fail($sformatf("t%0d offered entry %0d in its tail room, which the walker owes for %s", t,
+                       e, op_name(owed_ent[e])));
+        return;
+      end
+      if (op != null) begin
+        fail($sformatf("t%0d offered entry %0d in its tail room, which holds %s", t, e,
+                       op_name(op)));
+        return;
+      end
+    end
+  endfunction
+
+  // Thread select picks from a room formed four cycles before the pick and
+  // only in the fourth cycle after a kill or hold. A kill that leaves the
+  // walker owing entries must therefore be followed by a hold or kill within
+  // four cycles, or a pick could use the room of the kill cycle.
+  function automatic void check_gate(int t);
+    if (gate_from[t] < 0) return;
+    if (recov.hold[t] || kill.valid[t]) begin
+      n_gated_kills++;
+      gate_from[t] = -1;
+    end else if (cyc - gate_from[t] >= 4) begin
+      fail($sformatf("t%0d neither held nor killed in the four cycles after its kill of cycle %0d",
+                     t, gate_from[t]));
+      gate_from[t] = -1;
+    end
+  endfunction
+
+  // Clears must name killed entries or empty ones, and a freed segment may
+  // hold neither an op in flight nor an entry still owed.
+  function automatic void check_walker();
+    for (int j = 0; j < W; j++) begin
+      int   e;
+      RobOp op;
+      if (!dut.wk_clr_valid[j]) continue;
+      e  = int'(dut.wk_clr_rob[j]);
+      op = live_at(e);
+      if (owed_ent.exists(e)) owed_ent.delete(e);
+      else if (op != null) fail($sformatf("walker cleared entry %0d of %s in flight", e, op_name(op)));
+    end
+    for (int f = 0; f < 2; f++) begin
+      int seg;
+      if (!dut.wk_free_valid[f]) continue;
+      seg = int'(dut.wk_free_seg[f]);
+      for (int o = 0; o < SEG_ENTRIES; o++) begin
+        int   e;
+        RobOp op;
+        e  = seg * SEG_ENTRIES + o;
+        op = live_at(e);
+        if (owed_ent.exists(e))
+          fail($sformatf("walker freed segment %0d with entry %0d of %s not cleared", seg, e,
+                         op_name(owed_ent[e])));
+        else if (op != null)
+          fail($sformatf("walker freed segment %0d with %s in flight", seg, op_name(op)));
       end
     end
   endfunction
@@ -1381,6 +1575,15 @@ module tb_rob;
     check_releases();
     if (cyc >= 1) model_events(cyc - 1);
 
+    for (int t = 0; t < T_N; t++) begin
+      room_seen[hi(cyc)][t] = int'(rob_ds.tail_room[t]);
+      if (ctl.init[t]) last_init[t] = cyc;
+      check_idle(t);
+      check_room(t);
+      check_gate(t);
+    end
+    check_walker();
+
     // dispatch writes of this cycle
     foreach (ds_grp[i]) begin
       RobOp op;
@@ -1411,6 +1614,9 @@ module tb_rob;
           end
         end
       end
+      if (owed_ent.exists(int'(op.rob)))
+        fail($sformatf("%s written over entry %0d, which the walker owes for %s", op_name(op),
+                       op.rob, op_name(owed_ent[int'(op.rob)])));
       if (op.pick_cycle + 3 != cyc) fail("dispatch timing");
       live[op.tid].push_back(op);
     end
@@ -1420,6 +1626,7 @@ module tb_rob;
       if (kill.valid[t]) begin
         apply_kill(t, kill.seq[t]);
         last_kill[t] = cyc;
+        if (thread_owes(t)) gate_from[t] = cyc;
       end
       if (cyc >= 1 && h_kill_v[hi(cyc-1)][t]) begin
         n_room_holds++;
@@ -2070,7 +2277,7 @@ module tb_rob;
 
   // Flush without a report, release the committed registers, stay OFFLINE
   // for span cycles and come online through the init pulse
-  task automatic take_offline(int t, int span);
+  task automatic take_offline(int t, int span, bit irq_at_init = 1'b0);
     flush(t, 1'b0);
     ctl.state[t] = TS_STOPPING;
     for (int n = 0; n < 50 && !thr.idle[t]; n++) step();
@@ -2095,12 +2302,243 @@ module tb_rob;
     end
     run(span);
     ctl.init[t] = 1'b1;
+    if (irq_at_init) irq_req[t] = 1'b1;
     step();
     ctl.state[t]   = TS_ACTIVE;
     first_seq[t]   = '0;
     retired_log[t] = {};
     gen_seq[t]     = '0;
     last_rob[t].delete();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Kills close together, kills of a thread just online, and stops
+  // ---------------------------------------------------------------------------
+  localparam int TWICE_TRIALS  = 8 * SEG_ENTRIES;
+  localparam int ONLINE_TRIALS = 2 * SEG_ENTRIES;
+  localparam int STOP_TRIALS   = 4 * SEG_ENTRIES;
+
+  int n_twice_next;
+  int n_twice_planned;
+  int n_online_early;
+  int n_stop_in_walk;
+  int n_stop_after_kill;
+  int n_parks;
+  int stop_kill_at;
+
+  function automatic void add_path(int t, int n, int latency, ref RobOp ops[$]);
+    for (int i = 0; i < n; i++) begin
+      RobOp op;
+      op = alu(t, latency);
+      ops.push_back(op);
+      restart_ops[t].push_back(op);
+    end
+  endfunction
+
+  task automatic wait_written(RobOp op, string what);
+    for (int n = 0; n < 300 && op.ds_cycle == NEVER; n++) step();
+    if (op.ds_cycle == NEVER) fail($sformatf("%s: %s never dispatched", what, op_name(op)));
+  endtask
+
+  task automatic wait_done(RobOp ops[$], string what);
+    for (int n = 0; n < 600 && !all_retired(ops); n++) step();
+    if (!all_retired(ops)) fail($sformatf("%s did not retire", what));
+  endtask
+
+  // Two mispredicted branches of thread 0 resolve one to three cycles apart,
+  // the younger first, so that the kill at the older one lands while the room
+  // of the first kill is still zero. Thread 0 picks with the engine's timing
+  // and restarts at once on each new path.
+  task automatic test_kill_twice();
+    RobOp b1;
+    RobOp b2;
+    RobOp last;
+    RobOp path[$];
+    int   gap;
+    int   k1;
+    int   k2;
+    engine_pick = 1'b1;
+    for (int trial = 0; trial < TWICE_TRIALS; trial++) begin
+      gap = 1 + trial % 3;
+      for (int i = 0; i < trial % SEG_ENTRIES; i++) script[0].push_back(alu(0, 1));
+      b1 = branch(0, 1'b1, (trial / 2) % 2 == 0);
+      script[0].push_back(b1);
+      for (int i = 0; i < 1 + (trial / 3) % SEG_ENTRIES; i++) script[0].push_back(alu(0, 2));
+      b2 = branch(0, 1'b1, trial % 2 == 0);
+      script[0].push_back(b2);
+      for (int i = 0; i < 1 + (trial * 5) % (3 * SEG_ENTRIES); i++) script[0].push_back(alu(0, 3));
+      last = script[0][$];
+      path = {};
+      add_path(0, 2 * SEG_ENTRIES, 1, path);
+      wait_written(last, $sformatf("kill twice trial %0d", trial));
+
+      let_go(b2);
+      k1 = -1;
+      k2 = -1;
+      for (int n = 1; n < 30 && k2 < 0; n++) begin
+        step();
+        if (n == gap) let_go(b1);
+        if (kill.valid[0] && kill.seq[0] == b2.seq + 1'b1 && k1 < 0) begin
+          k1   = cyc;
+          path = {};
+          add_path(0, 2 * SEG_ENTRIES + trial % SEG_ENTRIES, 1, path);
+        end
+        if (kill.valid[0] && kill.seq[0] == b1.seq + 1'b1) k2 = cyc;
+      end
+      // A resolution that found no free branch port slips a cycle, and the
+      // older kill then covers the younger branch.
+      if (k2 < 0) begin
+        fail($sformatf("kill twice trial %0d: no kill at the older branch", trial));
+        continue;
+      end
+      if (k1 >= 0 && k2 - k1 == gap) n_twice_planned++;
+      if (k1 >= 0 && k2 - k1 == 1) n_twice_next++;
+      path.push_back(b1);
+      wait_done(path, $sformatf("kill twice trial %0d, the path after the older branch", trial));
+    end
+    engine_pick = 1'b0;
+    $display("kill twice: %0d of %0d trials at the planned gap, %0d with the kills in consecutive cycles",
+             n_twice_planned, TWICE_TRIALS, n_twice_next);
+    if (n_twice_next == 0) fail("kill twice: no second kill landed in the cycle after the first");
+  endtask
+
+  // Thread 0 is taken offline and brought online with a kill as early as one
+  // can reach it: an interrupt already pending at the init pulse, or a park
+  // flush requested in the first ACTIVE cycle. A kill in the init cycle
+  // itself needs an event in the cycle before, when the thread is OFFLINE.
+  // Half the trials pick with the engine's timing.
+  task automatic test_kill_online();
+    RobOp ops[$];
+    RobOp path[$];
+    int   init_at;
+    int   killed_at;
+    int   earliest;
+    earliest = NEVER;
+    for (int trial = 0; trial < ONLINE_TRIALS; trial++) begin
+      engine_pick = trial % 2 == 1;
+      ops = {};
+      for (int i = 0; i < 1 + trial % (2 * SEG_ENTRIES); i++) ops.push_back(alu(0, 1));
+      foreach (ops[i]) script[0].push_back(ops[i]);
+      wait_done(ops, $sformatf("online trial %0d, the burst", trial));
+      take_offline(0, 1 + trial % 5, trial % 4 < 2);
+
+      // take_offline leaves the thread ACTIVE in the cycle after its init
+      init_at = cyc - 1;
+      ops     = {};
+      for (int i = 0; i < SEG_ENTRIES + trial % SEG_ENTRIES; i++) ops.push_back(alu(0, 1));
+      foreach (ops[i]) script[0].push_back(ops[i]);
+      path = {};
+      add_path(0, SEG_ENTRIES + trial % 3, 1, path);
+      killed_at = -1;
+      if (trial % 4 < 2) begin
+        for (int n = 0; n < 30 && killed_at < 0; n++) begin
+          if (kill.valid[0]) killed_at = cyc;
+          else step();
+        end
+      end else begin
+        step();
+        park_threads(T_N'(1), 1 + trial % 3);
+        killed_at = stop_kill_at;
+      end
+      if (killed_at < 0) begin
+        fail($sformatf("online trial %0d: no kill", trial));
+        continue;
+      end
+      if (killed_at - init_at < earliest) earliest = killed_at - init_at;
+      if (killed_at - init_at <= 3) n_online_early++;
+      wait_done(path, $sformatf("online trial %0d, the path after the kill", trial));
+    end
+    engine_pick = 1'b0;
+    $display("kill after online: %0d of %0d kills in the three cycles after the init pulse, earliest %0d cycles after it",
+             n_online_early, ONLINE_TRIALS, earliest);
+    if (n_online_early == 0) fail("kill after online: no kill in the three cycles after the init pulse");
+  endtask
+
+  // Stop the threads of the mask as sf_cfg does. Each raises its flush with a
+  // report, waits after the acknowledge for thr.idle, parks in the cycle
+  // after it and comes back after the rest.
+  task automatic park_threads(bit [T_N-1:0] mask, int rest);
+    bit [T_N-1:0] acked;
+    bit [T_N-1:0] settled;
+    bit [T_N-1:0] parked;
+    for (int t = 0; t < T_N; t++) begin
+      if (!mask[t]) continue;
+      ctl.state[t]        = TS_STOPPING;
+      thr.flush_req[t]    = 1'b1;
+      thr.flush_report[t] = 1'b1;
+    end
+    acked        = '0;
+    settled      = '0;
+    parked       = '0;
+    stop_kill_at = -1;
+    for (int n = 0; n < 800 && parked != mask; n++) begin
+      step();
+      for (int t = 0; t < T_N; t++) begin
+        if (!mask[t]) continue;
+        if (settled[t] && !parked[t]) begin
+          ctl.state[t] = TS_PARKED;
+          parked[t]    = 1'b1;
+          n_parks++;
+          // the last segment goes back, so the next op may open a fresh one
+          last_rob[t].delete();
+        end else if (acked[t] && !settled[t] && thr.idle[t]) begin
+          settled[t] = 1'b1;
+        end
+        if (t == 0 && thr.flush_ack[0] && kill.valid[0]) begin
+          stop_kill_at = cyc;
+          if (dut.u_walk.walk_q[0]) n_stop_in_walk++;
+        end
+        if (!thr.flush_req[t]) acked[t] = 1'b1;
+      end
+    end
+    if (parked != mask) fail($sformatf("stop of threads %b: only %b parked", mask, parked));
+    run(rest);
+    for (int t = 0; t < T_N; t++) if (mask[t]) ctl.state[t] = TS_ACTIVE;
+  endtask
+
+  // Stops of thread 0 with ops in the ROB, during the walk of a mispredict,
+  // and with the flush requested in the mispredict's kill cycle, so that the
+  // flush kill follows it two cycles later. In a quarter of the trials every
+  // thread stops at once, so that the committed-table restores queue.
+  task automatic test_stop_idle();
+    RobOp ops[$];
+    RobOp b;
+    RobOp path[$];
+    int   kind;
+    int   mispredict_at;
+    for (int trial = 0; trial < STOP_TRIALS; trial++) begin
+      kind = trial % 4;
+      ops  = {};
+      for (int i = 0; i < 1 + trial % SEG_ENTRIES; i++) ops.push_back(alu(0, 1));
+      b = null;
+      if (kind == 1 || kind == 2) begin
+        b = branch(0, 1'b1, (trial / 4) % 2 == 0);
+        ops.push_back(b);
+        path = {};
+        add_path(0, SEG_ENTRIES + trial % SEG_ENTRIES, 4, path);
+      end
+      for (int i = 0; i < SEG_ENTRIES + trial % (2 * SEG_ENTRIES); i++) ops.push_back(alu(0, 20));
+      foreach (ops[i]) script[0].push_back(ops[i]);
+      wait_written(ops[$], $sformatf("stop trial %0d", trial));
+      mispredict_at = -1;
+      if (b != null) begin
+        let_go(b);
+        for (int n = 0; n < 30 && mispredict_at < 0; n++) begin
+          step();
+          if (kill.valid[0] && kill.seq[0] == b.seq + 1'b1) mispredict_at = cyc;
+        end
+        if (mispredict_at < 0) fail($sformatf("stop trial %0d: no mispredict kill", trial));
+        if (kind == 1) run(1 + trial % 6);
+      end
+      park_threads(kind == 3 ? '1 : T_N'(1), 1 + trial % 3);
+      if (stop_kill_at < 0) fail($sformatf("stop trial %0d: no flush kill of thread 0", trial));
+      if (kind == 2 && mispredict_at >= 0 && stop_kill_at == mispredict_at + 2) n_stop_after_kill++;
+      restart_ops[0] = {};
+    end
+    $display("stops: %0d parks, %0d flush kills of thread 0 during its walk, %0d two cycles after a mispredict kill",
+             n_parks, n_stop_in_walk, n_stop_after_kill);
+    if (n_stop_in_walk == 0) fail("stops: no flush kill landed during a walk");
+    if (n_stop_after_kill == 0) fail("stops: no flush kill came two cycles after a mispredict kill");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2247,6 +2685,7 @@ module tb_rob;
     p_long       = 40;
     traffic_on   = 1'b1;
     stop_issue   = 1'b0;
+    engine_pick  = 1'b0;
     errors       = 0;
     next_uid     = 0;
     restore_due  = 1'b0;
@@ -2260,6 +2699,9 @@ module tb_rob;
       m_flush_ack[t]  = 1'b0;
       m_flush_late[t] = 1'b0;
       hold_len[t]     = 0;
+      gate_from[t]    = -1;
+      last_init[t]    = -100;
+      owe_rel_thr[t]  = 0;
       irq_drop[t]     = 0;
       flush_rest[t]   = 0;
       owe_occ[t][0]   = 0;
@@ -2280,6 +2722,8 @@ module tb_rob;
     end
     for (int h = 0; h < HIST; h++) begin
       for (int t = 0; t < T_N; t++) begin
+        room_seen[h][t] = 0;
+        h_hold[h][t]   = 1'b0;
         h_kill_v[h][t] = 1'b0;
         h_irq[h][t]    = 1'b0;
         h_flush[h][t]  = 1'b0;
@@ -2338,6 +2782,9 @@ module tb_rob;
       "exc_irq": test_exc_irq();
       "offline_turn": test_offline_turn();
       "head_hold": test_head_hold();
+      "kill_twice": test_kill_twice();
+      "kill_online": test_kill_online();
+      "stop_idle": test_stop_idle();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -2353,7 +2800,10 @@ module tb_rob;
       if (n_branch_kills == 0) fail("no branch kill was checked");
       if (n_room_holds == 0) fail("no tail room was checked after a kill");
       if (n_walk_timed == 0) fail("no walker clear was timed against a kill");
+      if (n_gated_kills == 0) fail("no kill that left entries to walk was followed by a hold");
     end
+    if (n_idle_checks == 0) fail("no idle thread was checked");
+    if (n_rooms_offered == 0) fail("no offered tail room was checked");
     if (test_name == "r4" && n_kill_in_walk == 0) fail("R4: the second kill missed the walk");
     if (test_name == "r10" && n_kill_in_undo == 0)
       fail("R10: the second kill missed the backward walk");
@@ -2363,6 +2813,8 @@ module tb_rob;
         test_name, seed, cyc, n_retired, n_kills, n_kill_in_walk, n_kill_in_undo, n_traps,
         n_undo_writes, n_walk_rel, n_wide_in_walk, n_stale, n_table_checks, n_commit_checks,
         n_full_due, n_turn_short, worst_wait, n_room_holds, first_walk, n_walk_timed);
+    $display("%s seed %0d: %0d idle thread cycles, %0d offered rooms and %0d kills followed by a hold, checked against the entries the walker owes",
+             test_name, seed, n_idle_checks, n_rooms_offered, n_gated_kills);
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, errors);
     $display("PASS %s", test_name);
     $finish;
