@@ -2541,6 +2541,82 @@ module tb_rob;
     if (n_stop_after_kill == 0) fail("stops: no flush kill came two cycles after a mispredict kill");
   endtask
 
+  // Thread 0 stops with several segments of ops in the ROB while the other
+  // threads keep the walker busy with the backward and forward walks of
+  // mispredicted branches without checkpoints. Its flush walk must end, and
+  // the thread park, within the change bound of a park.
+  localparam int CHANGE_BOUND = 1500;
+
+  task automatic test_stop_walks();
+    RobOp ops[$];
+    int   asked_at;
+    int   killed_at;
+    int   idle_at;
+    int   starved;
+    int   worst;
+    int   steps;
+    int   undo_busy;
+    bit   acked;
+
+    void'($value$plusargs("round_ops=%d", round_ops));
+    void'($value$plusargs("round_latency=%d", round_latency));
+    for (int t = 1; t < T_N; t++) begin
+      scripted[t] = 1'b1;
+      walk_round(t);
+      script_restart(t);
+      walk_round(t);
+    end
+    for (int i = 0; i < 6 * SEG_ENTRIES; i++) ops.push_back(alu(0, 400));
+    foreach (ops[i]) script[0].push_back(ops[i]);
+    for (int n = 0; n < 400 && ops[$].ds_cycle == NEVER; n++) begin
+      step();
+      for (int t = 1; t < T_N; t++) if (restart_ops[t].size() == 0) walk_round(t);
+    end
+    if (ops[$].ds_cycle == NEVER) fail("stop behind walks: thread 0 did not fill its segments");
+    run(20);
+
+    ctl.state[0]        = TS_STOPPING;
+    thr.flush_req[0]    = 1'b1;
+    thr.flush_report[0] = 1'b1;
+    asked_at  = cyc;
+    killed_at = -1;
+    idle_at   = -1;
+    acked     = 1'b0;
+    starved   = 0;
+    worst     = 0;
+    steps     = 0;
+    undo_busy = 0;
+    while (idle_at < 0 && cyc - asked_at < 2 * CHANGE_BOUND) begin
+      step();
+      for (int t = 1; t < T_N; t++) if (restart_ops[t].size() == 0) walk_round(t);
+      if (acked && thr.idle[0]) idle_at = cyc;
+      if (thr.flush_ack[0] && kill.valid[0]) killed_at = cyc;
+      if (!thr.flush_req[0]) acked = 1'b1;
+      if (killed_at >= 0 && dut.u_walk.want_undo != '0) undo_busy++;
+      if (dut.u_walk.walk_q[0] && !dut.u_walk.back_q[0] && cyc - killed_at > 2) begin
+        if (dut.wk_clr_valid != '0 && dut.wk_free_tid == tid_t'(0)) begin
+          steps++;
+          starved = 0;
+        end else begin
+          starved++;
+          if (starved > worst) worst = starved;
+        end
+      end
+    end
+    $display("stop behind walks: flush kill %0d cycles after the request, idle %0d cycles after the kill with backward walks pending in %0d of them, %0d walker steps of thread 0, longest wait for one %0d cycles",
+             killed_at - asked_at, idle_at - killed_at, undo_busy, steps, worst);
+    if (killed_at < 0) fail("stop behind walks: no flush kill");
+    if (undo_busy == 0) fail("stop behind walks: no backward walk was pending during the flush walk");
+    if (idle_at < 0 || idle_at - asked_at >= CHANGE_BOUND)
+      fail($sformatf("stop behind walks: thread 0 not idle within %0d cycles of its flush request",
+                     CHANGE_BOUND));
+    step();
+    ctl.state[0] = TS_PARKED;
+    last_rob[0].delete();
+    for (int t = 1; t < T_N; t++) restart_ops[t] = {};
+    run(200);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Drain, park, offline release and bring-up
   // ---------------------------------------------------------------------------
@@ -2785,6 +2861,7 @@ module tb_rob;
       "kill_twice": test_kill_twice();
       "kill_online": test_kill_online();
       "stop_idle": test_stop_idle();
+      "stop_walks": test_stop_walks();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 
