@@ -306,3 +306,59 @@ earlier tables before it landed.
        finishes and misses by 992 ps, the split ``sf_rob`` run still stopped
        at its limit
 
+
+1.4 Restructured Reorder Buffer
+-------------------------------
+
+The registered kill ahead of the walker's thread choice, the tail room formed
+from registers and the registered credit frees of ``sf_rob`` were read again
+for the cases below. None of them could be shown, and each is kept as a
+directed test of ``test-rob`` on both builds. Every test of ``test-rob`` now
+also checks, in every cycle, that an offered tail room and every dispatch
+write miss the entries that the walker still owes, that the walker clears and
+frees no op in flight, and that an idle thread owes no clear, release, count
+decrement or credit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Test
+   * - U1
+     - A second kill of a thread in the cycle after its first, or a kill
+       in the cycle the thread comes online, lets dispatch use a stale
+       nonzero tail room over entries being walked or freed.
+     - High
+     - Not reachable. The room is forced to zero in the cycle after each
+       kill, and a kill that leaves entries to walk raises ``hold`` in the
+       next cycle through ``walk_hold``, or through the pending restore,
+       until the walker has left the tail segment, so thread select never
+       reads the room of the kill cycle. A second kill in the next cycle can
+       only come from an older mispredicted branch and is handled the same
+       way. A kill needs an event in the cycle before it, and a thread is
+       OFFLINE both in that cycle and in its init cycle, so the earliest kill
+       after the init pulse comes two cycles later.
+     - ``kill_twice`` (thread select's timing, 21 trials with kills in
+       consecutive cycles on each build), ``kill_online``
+   * - U2
+     - ``thr.idle`` rises for one cycle after a flush kill before the walk
+       starts, so a park or offline handshake ends early.
+     - Medium
+     - Not reachable. The flag is registered from ``walk_busy``, which takes
+       the restarted walk from the walker's next state in the kill cycle,
+       and from ``event_valid`` in the cycle before the kill.
+     - ``stop_idle`` (flushes during a walk and two cycles after a
+       mispredict kill, every thread stopped at once)
+   * - U3
+     - A stopping thread's flush walk waits without bound behind backward
+       walks of the other threads.
+     - Medium
+     - Not shown. Another thread can start a new backward walk only after
+       a forward step of its own, and forward steps rotate with the
+       stopping thread. The test measured no wait above 12 cycles for a
+       step. No worst-case bound is derived.
+     - ``stop_walks`` (park within the change bound)
