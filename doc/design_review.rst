@@ -312,8 +312,12 @@ earlier tables before it landed.
 
 The changes that register the kill in ``sf_rob``, rank up to four threads a
 group in thread select and give every store one dispatch lane were reviewed
-against the plan and the earlier tables before they landed. The table below
-lists the cases found.
+against the plan and the earlier tables before they landed. Every test of
+``test-rob`` now also checks, in every cycle, that an offered tail room and
+every dispatch write miss the entries that the walker still owes, that the
+walker clears and frees no op in flight, and that an idle thread owes no
+clear, release, count decrement or credit. The table below lists the cases
+found.
 
 .. list-table::
    :header-rows: 1
@@ -338,25 +342,38 @@ lists the cases found.
        kill in the cycle the thread comes online, could meet a tail room
        that is held at zero for one cycle only and then formed from
        registers that do not yet show the second kill.
-     - High if reachable
-     - The room is held at zero the cycle after every kill, so each kill
-       restarts the hold. The online case was worked through separately.
-     - see the closing text of this section
+     - High
+     - Not reachable. The room is forced to zero in the cycle after each
+       kill, and a kill that leaves entries to walk raises ``hold`` in the
+       next cycle, through the walk or the pending restore, until the walker
+       has left the tail segment, so thread select never reads the room of
+       the kill cycle. A second kill in the next cycle can only come from an
+       older mispredicted branch and is handled the same way. A thread is
+       OFFLINE in its init cycle and the cycle before, so its earliest kill
+       comes two cycles after init.
+     - ``test-rob`` scenarios ``kill_twice`` (kills in consecutive cycles in
+       21 trials on each build) and ``kill_online``
    * - U3
      - The idle flag of a thread can rise for one cycle between a flush
        kill and the start of its walk, so a handshake that waits for idle
        could close a cycle early.
      - Medium
-     - see the closing text of this section
-     - see the closing text of this section
+     - Not reachable. The flag is registered from the walker's next state,
+       which holds the restarted walk in the kill cycle, and the event that
+       causes the kill clears it in the cycle before.
+     - ``test-rob`` scenario ``stop_idle`` (flushes during a walk, two
+       cycles after a mispredict kill, every thread stopped at once)
    * - U4
      - A stopping thread's flush walk waits behind backward walks of other
        threads, and continuous mispredicts of those threads can hold it
        without a bound.
      - Medium
-     - None. The case predates the change, and every test and proof sees
-       the walk end within its drain bound.
-     - listed in the Safi-SMT Known Issues, section 4
+     - None. Another thread starts a new backward walk only after a forward
+       step of its own, and forward steps rotate with the stopping thread,
+       but no worst-case bound is derived. The longest wait measured for a
+       step is 12 cycles.
+     - ``test-rob`` scenario ``stop_walks`` (park within the change bound);
+       listed in the Safi-SMT Known Issues, section 4
    * - U5
      - The pair order of thread select was formed from wait counts that did
        not include the services of the pick cycle, so a thread just served
