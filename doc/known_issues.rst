@@ -443,14 +443,10 @@ are not yet removed:
   every test checks the pool identity of the Interface Specification,
   section 5.15. The occupancy registers are exact only on a drained thread,
   as that section states;
-* the walker of ``sf_rob`` takes a kill from a register, so the tail room
-  of a killed thread is held at zero in the cycle after each kill (Design
-  Review case U2). A second kill in that cycle restarts the hold, but the
-  case of a kill in the cycle a thread comes online has been worked through
-  by reasoning only;
 * a stopping thread's flush walk waits behind the backward walks of other
   threads, and continuous mispredicts of those threads could hold it without
-  a bound (Design Review case U4). No test or proof shows such a wait;
+  a bound (Design Review case U4). No bound is derived, and the directed
+  scenario ``stop_walks`` of ``test-rob`` shows steps of at most 12 cycles;
 * a stream of APPLY writes, or park closes of other threads, could hold the
   picks of thread select without a bound (Design Review case U7). No test
   streams applies;

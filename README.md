@@ -55,11 +55,14 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Stall-reason counters at the top against idle, limit-held and credit-starved threads and a thread parked with ops staged; every thread's reason against the documented order in the unit test; replay and fallback counters by value for threads with no kills | same (tests `mt_stall_*`, `regs_count_exact`), `make test-thread_sel` |
 | Whole register map at the top on both builds from the register header | same (tests `regs_*`) |
 | Rename tables, move elimination with reference counts, banked free lists with one write and one read per bank | `make test-rat`, `make test-freelist` |
-| Thread select with fits formed a cycle ahead of the pick, partitions and allowances in two registered stages, dispatch steering by open ports | `make test-thread_sel`, `make test-top-main` |
+| Thread select with fits formed a cycle ahead of the pick, up to four threads a rename group on the main build (two on edge) with the shared pools and reach cut as a prefix over the rank order, partitions and allowances in two registered stages, dispatch steering by open ports | `make test-thread_sel` (scenario `group_ranks`), `make test-top-main` |
+| `STARVE_BOUND` as a hard bound at every legal setting: the group order is formed from the waits of its own pick cycle, the smallest legal bound is the thread count and a lower nonzero write is raised to it | `make test-thread_sel` (scenario `starve_low`), tests `mt_starve_low`, `mt_starve_b*` not listed in dv/tb/known_failures.list, `regs_starve_low`, the starvation assertion of every top-level test |
+| One rename slot and one dispatch lane per store, with the store-data queue written on lanes of its own (main build) | `make test-dispatch`, `make test-iq`, tests `mt_store_runs`, `mt_store_runs_edge` |
+| Free register counts (`FREE_IREG`, `FREE_FREG`) and, at the end of every top-level test once traffic has drained, the free counts read through APB against the committed registers of the live threads and each pool's size | every top-level test, test `regs_acct` on both builds |
 | Checkpoint store; configuration registers, thread state machines and handshakes at unit level | `make test-ckpt`, `make test-cfg` |
 | Issue queues with age matrices, producer-entry wakeup and spare picks between sibling ports | `make test-iq` |
 | Busy table with cancels and hit clears taken a cycle late and applied by the queue to the entry it writes, scheduled and speculative wakeups, selective replay | `make test-sched`, `make model` |
-| Reorder buffer with the dispatch group written a cycle late from held copies, load and store frees counted from registers, retire at full width outside the walker's offline turn with the releasing lanes packed low and the lanes above them left to the walker, recovery merge, walker; a unit test that checks retire by order, completion, kills and a bound and the released registers of a cycle as a set, and shows the walker's offline turn is needed | `make test-rob`, tests `mt_retire_walk`, `mt_retire_walk_edge` |
+| Reorder buffer with the kill taken from a register before the walker's thread choice, each thread's tail room formed from registers and held at zero the cycle after a kill, release flags summed a cycle after they are registered, the dispatch group written a cycle late from held copies, load and store frees counted from registers, retire at full width outside the walker's offline turn with the releasing lanes packed low and the lanes above them left to the walker, recovery merge, walker; a unit test that checks retire by order, completion, kills and a bound and the released registers of a cycle as a set, and shows the walker's offline turn is needed | `make test-rob`, tests `mt_retire_walk`, `mt_retire_walk_edge` |
 | Where every rename slot of a rate window goes: each empty slot charged to exactly one cause, checked to sum to the slot count, with the packets per cycle of every port and the hold time of every queue entry | rate tests with `+slots` (`make test-top-main`, `make test-top-edge`) |
 | Three rate kernel sets, the third held to a class-mix rule (loads, stores, branches, ALU-port share) checked from the commit traces alone | `make class-mix-check` (run by `make programs`) |
 | Tests aimed at coincidences (a kill at a refill, an offline request at a mispredict, an offline release beside a walk) find or sweep their cycle and fail when they reach none; the latencies the Interface Specification fixes and those it only bounds are stated there | tests `mt_kill_mix`, `reconf_mix`, `reconf_offline_to_park`, `reconf_off_walk`, `mt_reserve_fill` |
