@@ -13,8 +13,9 @@ class sf_tb_cfg;
   string  weights        = "";              // list of thread weights
   int     starve_bound   = 0;               // 0 keeps the reset value
   bit     bound_check    = 1'b0;            // waits judged against the bound in force
-  int     trickle        = -1;              // thread offered one op at a time, -1 for none
-  int     trickle_rate   = 0;               // permille of cycles it offers its op
+  int     trickle        = -1;              // thread offered few ops at a time, -1 for none
+  int     trickle_rate   = 0;               // permille of cycles it offers its ops
+  int     trickle_ops    = 1;               // most ops it offers in one cycle
   bit     keep_limits    = 1'b0;            // raise the mode with the reset partition in force
   int     watch_res      = -1;              // resource whose occupancy is sampled, -1 for none
   int     expect_full    = -1;              // thread that must reach its limit of watch_res
@@ -93,8 +94,12 @@ class sf_tb_cfg;
     void'($value$plusargs("starve_bound=%d", starve_bound));
     bound_check    = $test$plusargs("bound_check");
     if ($value$plusargs("trickle=%s", text))
-      if ($sscanf(text, "%d,%d", trickle, trickle_rate) != 2)
-        $fatal(1, "+trickle takes a thread and a permille");
+      if ($sscanf(text, "%d,%d,%d", trickle, trickle_rate, trickle_ops) != 3) begin
+        trickle_ops = 1;
+        if ($sscanf(text, "%d,%d", trickle, trickle_rate) != 2)
+          $fatal(1, "+trickle takes a thread, a permille and an optional op count");
+      end
+    if (trickle_ops < 1) $fatal(1, "+trickle needs at least one op at a time");
     keep_limits    = $test$plusargs("keep_limits");
     void'($value$plusargs("watch_res=%d", watch_res));
     void'($value$plusargs("expect_full=%d", expect_full));

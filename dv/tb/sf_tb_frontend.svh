@@ -42,7 +42,7 @@ class sf_tb_frontend;
       if (count > 0 && chance(cfg.lane_hold))
         count = $urandom_range(count, 0);
       if (t == cfg.trickle && count > 0)
-        count = chance(cfg.trickle_rate) ? 1 : 0;
+        count = !chance(cfg.trickle_rate) ? 0 : (count < cfg.trickle_ops) ? count : cfg.trickle_ops;
 
       for (int k = 0; k < count; k++) begin
         int   cls, func, src1, src2, src3, dst, use_imm, imm, br_tag;
