@@ -320,12 +320,25 @@ requires a cancelled op to be issued again.
 ---------
 
 The starvation tests run busy rate kernels at weights 1 and 15, with every
-thread of the build running. On the main build one of the four threads is
-fed a single op in 30% of the cycles (``+trickle``), so it keeps few ops
-staged and is often first in the in-flight order. The
-bound is written through ``STARVE_BOUND`` and applied before traffic, and
-``STARVE_LIVE`` is read back against it. Each test stops after a window of
-8,000 cycles.
+thread of the build running. The bound is written through ``STARVE_BOUND``
+and applied before traffic, and ``STARVE_LIVE`` is read back against it.
+Each test stops after a window of 8,000 or 20,000 cycles.
+
+At the two smallest bounds of each build the kernels run as they are. In
+``mt_starve_b4`` one weight-15 thread is fed a single op in 30% of the
+cycles (``+trickle``), so it keeps few ops staged and is often first in the
+in-flight order.
+
+At the larger bounds a busy weight-1 thread spends nearly every cycle at its
+own queue or ROB limit, and such cycles are not counted. The weight-1 thread
+is therefore fed a few ops at a time (``+trickle`` with an op count) and has
+its loads held for 40 cycles back to back (``+hold_thread``), so its
+in-flight count stays high enough to keep it behind the other threads in the
+order. Its issue-queue, ROB and integer register limits are lowered in
+favour of the other threads, and planted exceptions (``+exc``) empty their
+windows from time to time. A thread whose window has just been emptied takes
+every slot of the group until its queue limits fill, and the weight-1 thread
+waits through that refill with room under its own limits.
 
 The testbench measures the wait of every thread as in the other multi-thread
 tests. A cycle counts while the thread is active and not held, its front end
@@ -333,20 +346,30 @@ offers ops and ``in_ready`` is low, and the cycles of recovery, serialization,
 limits, credits and the branch cap are left out. With ``+bound_check`` a test
 fails when a wait exceeds the bound in force, and also when the longest wait
 of the run stays under half the bound, because the test has then not reached
-the pressure it is aimed at. The table below lists the tests.
+the pressure it is aimed at. The table below lists the tests. The waiting
+thread is the one at weight 1, and the limits are given as the waiting
+thread's share against that of each other thread.
 
-======================  =====  =====  ==============  ======================
-Test                    Build  Bound  Weights         Thread fed one op
-======================  =====  =====  ==============  ======================
-``mt_starve_b4``        main   4      1, 15, 15, 15   3
-``mt_starve_b8``        main   8      15, 1, 15, 15   2
-``mt_starve_b16``       main   16     15, 15, 1, 15   0
-``mt_starve_b32``       main   32     1, 15, 15, 1    3
-``mt_starve_b2_edge``   edge   2      1, 15           none
-``mt_starve_b6_edge``   edge   6      15, 1           none
-``mt_starve_b16_edge``  edge   16     15, 1           none
-``mt_starve_b32_edge``  edge   32     1, 15           none
-======================  =====  =====  ==============  ======================
+======================  =====  =====  ===========  ==============  ===========  =========
+Test                    Build  Bound  Weights      Trickle         Queue limit  ROB limit
+======================  =====  =====  ===========  ==============  ===========  =========
+``mt_starve_b4``        main   4      1,15,15,15   none            8 / 8        10 / 10
+``mt_starve_b8``        main   8      15,1,15,15   6 ops, 30%      5 / 9        7 / 11
+``mt_starve_b16``       main   16     15,15,1,15   1 op, 100%      5 / 9        7 / 11
+``mt_starve_b32``       main   32     1,15,15,15   6 ops, 30%      5 / 9        7 / 11
+``mt_starve_b2_edge``   edge   2      1,15         none            12 / 12      12 / 12
+``mt_starve_b6_edge``   edge   6      15,1         none            12 / 12      12 / 12
+``mt_starve_b16_edge``  edge   16     15,1         1 op, 100%      6 / 18       8 / 16
+``mt_starve_b32_edge``  edge   32     15,1         1 op, 60%       6 / 18       8 / 16
+======================  =====  =====  ===========  ==============  ===========  =========
+
+The trickle of ``mt_starve_b4`` feeds one op to thread 3 in 30% of the
+cycles. The queue limit is that of the INT_A and MEM queues. INT_B has the
+same split on the main build and 6 against 26 entries on the edge build.
+The integer register limit is 31 against 44 on the main build and 39
+against 90 on the edge build. From a bound of 8 on the main build and 16
+on the edge build the weight-1 thread has its loads held and ``+exc=5`` is
+set.
 
 ``regs_starve_low`` writes every value from 1 up to one below the smallest
 legal bound, each after a legal bound that differs from it, and then 0, 33
@@ -359,29 +382,37 @@ back as written, and their apply must complete with ``pslverr`` high, leave
 6.2 Results
 -----------
 
-The table below gives the longest judged wait of each starvation test at
-b6e300e, before the change of the thread order, with the thread that waited.
+The table below gives the longest judged wait of each starvation test with
+the thread that waited.
 
 ======================  =====  ==============  ========================
 Test                    Bound  Longest wait    Verdict
 ======================  =====  ==============  ========================
-``mt_starve_b4``        4      4 (thread 1)    pass
+``mt_starve_b4``        4      3 (thread 1)    pass
 ``mt_starve_b8``        8      6 (thread 1)    pass
-``mt_starve_b16``       16     18 (thread 2)   fails, wait above bound
-``mt_starve_b32``       32     19 (thread 0)   pass
-``mt_starve_b2_edge``   2      2 (thread 1)    pass
-``mt_starve_b6_edge``   6      5 (thread 1)    pass
-``mt_starve_b16_edge``  16     4 (thread 1)    fails, under half
-``mt_starve_b32_edge``  32     6 (thread 0)    fails, under half
+``mt_starve_b16``       16     9 (thread 2)    pass
+``mt_starve_b32``       32     12 (thread 0)   fails, under half
+``mt_starve_b2_edge``   2      4 (thread 1)    fails, wait above bound
+``mt_starve_b6_edge``   6      3 (thread 1)    pass
+``mt_starve_b16_edge``  16     12 (thread 1)   pass
+``mt_starve_b32_edge``  32     23 (thread 1)   pass
 ======================  =====  ==============  ========================
 
-In busy runs the wait measurement leaves out nearly every candidate cycle
-as limit-bound, because a thread of a rate kernel runs at its queue and ROB
-limits, and on the edge build the second thread takes rank 1 in every group
-that the first leaves room in. The edge waits therefore come only from the
-first cycles after the mode change. Note that ``in_ready`` stays low while
-staging holds more than a group, so a run of low cycles can include cycles
-in which the thread took a slot, and a measured wait is an upper bound.
+A thread goes first once its wait reaches the bound less the thread count,
+so on the edge build the waits can reach about 14 cycles at a bound of 16
+and 30 at a bound of 32, and on the main build 12 and 28. The wait is read
+from ``in_ready``, which goes low only once staging holds more than a group,
+so a trickle of one op a cycle shows a wait about 3 cycles late on the edge
+build and 6 late on the main build. Note that a run of low cycles can also
+include cycles in which the thread took a slot, so a measured wait is an
+upper bound. The traced groups of ``mt_starve_b2_edge`` hold ops of thread 1
+inside its 4-cycle run, which most likely accounts for that failure.
+
+In ``mt_starve_b32`` the three weight-15 threads do not keep every slot of a
+group long enough, most likely because their 9-entry queue limits fill, and
+15,014 of the 15,385 candidate cycles of thread 0 are left out as limit-
+bound, because its 5-entry queue limits fill behind its held loads. Larger
+queue limits for thread 0 gave shorter waits.
 
 7 Store Runs
 ============
