@@ -1034,6 +1034,72 @@ allowance pipeline of ``sf_dispatch`` and ``sf_partition`` is unchanged,
 because only the freeing counts lag, and a count that is low for a cycle
 can never hand out a resource twice.
 
+7.4 Rename Ranks and Store Lanes
+--------------------------------
+
+The engine of both builds was synthesized again with every part from the
+RTL of revision 976d340, which holds the registered kill of ``sf_rob``, the
+rename ranks of ``sf_thread_sel``, the store-data lanes and the larger edge
+queues. The SAT-based resource sharing of the flow's coarse step did not
+finish on thread select with ranks (stopped after 3,600 s in the unit run
+and after 3,200 s as a part), so revision 4ce3f23 synthesizes that unit
+without it, flattened below its own module, because the flow's hierarchical
+mode runs its first coarse step without the extra arguments. Every other
+part was synthesized at 976d340 with the same settings as before, and the
+part of ``sf_thread_sel`` at 4ce3f23 on the same RTL (``make synth`` and
+``make synth-edge``, two parts at a time, a limit of 5,400 s each, then
+``make eng-part PART=sf_thread_sel``, ``make eng-time`` and
+``make eng-report``). The edge parts of ``sf_busy`` and ``sf_iq`` were
+stopped by mistake and run again the same way, so the wall-clock times
+below overstate both runs. The table below gives the whole engine.
+
+=================================  =====================  =====================
+Figure                             Main                   Edge
+=================================  =====================  =====================
+Cells                              2,080,385              947,778
+Flops                              113,236                60,607
+Worst setup slack                  -924.8 ps              +297.2 ps
+Reg-to-reg                         -924.8 ps              +297.2 ps
+In-to-reg                          +30.1 ps               +367.7 ps
+Reg-to-out                         +587.5 ps              +880.8 ps
+Move-elimination count path        +637.5 ps              none
+Closest path leaving a unit        +131.8 ps              +572.4 ps
+                                   (``sf_thread_sel``)    (``sf_rob``)
+Engine timing                      530 s                  385 s
+Wall-clock time in the report      7,491 s                3,062 s
+=================================  =====================  =====================
+
+The worst main path stays inside ``sf_rob``. It runs from the walker's
+backward flag (``u_walk/back_q``) through the clear of an entry into the
+pending flag of the first bank (``u_entries/g_bank[0].u_bank/ent_pend``),
+and 16 of its 32 cells are buffers that ``abc`` inserted for the fanout of
+the cleared entry number into the banks. The kill no longer reaches the
+tail room in one cycle, and the path from ``sf_cfg`` into the store free
+count now meets by +519.2 ps. The table below gives each part of the main
+build alone with the unit constraints. Slack is in picoseconds.
+
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+Part               Cells    Flops    Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis  Timing
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+``sf_busy``        265,677  5,896    860.0       966.3      211.9       213.8      736 s      84 s
+``sf_iq``          457,288  23,506   355.6       215.1      301.2       300.4      461 s      162 s
+``sf_rob``         687,527  32,792   -924.4      38.1       -150.2      -75.5      501 s      174 s
+``sf_thread_sel``  163,354  11,693   360.5       30.1       300.0       637.9      1,389 s    89 s
+``sf_freelist``    91,911   6,454    1,507.6     571.9      828.1       372.4      306 s      93 s
+``sf_rat``         163,714  5,388    981.9       396.7      828.8       329.7      918 s      55 s
+``sf_dispatch``    46,052   3,539    972.8       289.6      1,300.8     425.5      127 s      37 s
+``sf_ckpt``        160,467  19,545   1,367.8     720.4      1,634.6     none       176 s      34 s
+``sf_cfg``         40,606   4,175    1,219.8     138.4      1,450.9     none       108 s      9 s
+``sf_replay``      3,726    248      1,257.6     585.8      1,084.7     427.9      42 s       6 s
+top                                                                                 68 s
+=================  =======  =======  ==========  =========  ==========  =========  =========  ======
+
+``make synth-thread_sel`` at 4ce3f23 gives 148,805 cells and 11,296 flops,
++530.7 ps reg-to-reg, +206.1 ps in-to-reg, +245.3 ps reg-to-out and
++710.0 ps in-to-out, in 2,122 s of synthesis and 208 s of timing. Its worst
+path runs from an input op into the fit register of thread 0. The edge
+parts all meet, the closest ``sf_rob`` at +168.5 ps reg-to-out.
+
 8 Runs Without a Result
 =======================
 
