@@ -29,24 +29,26 @@ groups the listed tests by cause.
        the unit renames 5.34 ops a cycle against 5.4 (5.43 before the
        change). The change, which lets the unit meet 400 MHz, and its cost
        are described in section 2.
-   * - ``reconf_share_park_weight``
+   * - ``reconf_share_park_weight``, ``reconf_share_park_steps``
      - main
-     - In the last unpark, two of the four rate kernels have ended, and the
-       sum holds one thread, which slows on its own before the request
-       (section 2).
-   * - ``reconf_share_park_steps``
-     - main
-     - After the APPLY that raises the returning thread's weight again, the
-       unnamed threads keep 79.0% of their summed ops, because that thread
-       then takes more of the rename slots and ALU ports they were using
-       (``make test-top-main`` at 260f840; it passed at 78b6094, before the
-       restructure of ``sf_rob`` moved the schedule).
+     - In the sixth round of parks, threads 0 and 1 have finished their
+       programs and the sum holds thread 3 alone. Thread 3 enters the slow
+       last phase of its program within 200 cycles of the park or the
+       weight apply, so the windows keep 67.1% and 65.7%
+       (``make test-top-main`` at this revision, section 2).
    * - ``reconf_rand_park``, ``reconf_rand_off_flush``,
        ``reconf_rand_off_drain``, ``reconf_rand_mode``
      - edge
-     - Under random traffic the one unnamed thread keeps under 80% after an
-       unpark, an online or a MODE write that brings the other thread back
-       (section 2).
+     - Under random traffic the one unnamed thread keeps 72.9% to 76.8%
+       after an unpark, an online or a MODE write that brings the other
+       thread back, because the returning thread competes again for rename
+       slots and ALU ports (``make test-top-edge`` at this revision,
+       section 2).
+   * - ``reconf_rand_fence``
+     - edge
+     - While ALU2 is fenced, the two threads keep 78.7% of their summed
+       ops, because one of the three ALU ports is gone and the open INT_B
+       port saturates (``make test-top-edge`` at this revision, section 2).
    * - ``reconf_pool_empty``
      - main
      - With thread 3 parked and the integer room moved from thread 0 to
@@ -99,20 +101,22 @@ Engine Implementation Data Sheet with their revisions.
        ports allow 3.61, 3.98, 3.96 and 4.68
    * - Throughput kept by threads a change does not name, rate kernels
      - at least 80%
-     - 75.1% (last unpark of a thread at weight 1, one thread left in the
-       sum), 79.0% (weight raised again in two steps)
-     - ``make test-top-main`` at 260f840, tests ``reconf_share_park_weight``
-       and ``reconf_share_park_steps``,
-       lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan,
-       section 3); every other ``reconf_share_*`` and every
-       ``reconf_steady_*`` test passes on both builds
+     - 67.1% (park of the sixth round, one thread left in the sum), 65.7%
+       (weight apply after the park of the sixth round, weight raised again
+       in two steps)
+     - ``make test-top-main`` at this revision, tests
+       ``reconf_share_park_weight`` and ``reconf_share_park_steps``, lowest
+       summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3);
+       every other ``reconf_share_*`` and every ``reconf_steady_*`` test
+       passes on both builds
    * - Throughput kept by threads a change does not name, random traffic
      - at least 80%
-     - edge 72.5% (mode), 77.1% (unpark), 78.1% and 74.8% (online in drain
-       and flush policy)
-     - ``make test-top-edge`` at 260f840, tests ``reconf_rand_*``, lowest
-       summed 4,096-cycle window; every ``reconf_rand_*`` test passes on the
-       main build, and apply, interrupt and fence on the edge build
+     - edge 72.9% (mode), 76.5% (unpark), 73.5% and 76.8% (online in drain
+       and flush policy), 78.7% (fence of ALU2)
+     - ``make test-top-edge`` at this revision, tests ``reconf_rand_*``,
+       lowest summed 4,096-cycle window; every ``reconf_rand_*`` test passes
+       on the main build, and apply, interrupt and FP fence on the edge
+       build
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
      - -681.6 ps after three attempts (-659.0 ps at 3856cda, -755.3 ps
@@ -233,31 +237,73 @@ The share of unnamed threads is judged on their summed ops in equal
 4,096-cycle windows before and during a change (Safi-SMT Engine Test Plan,
 section 3). The rule was chosen from the no-change controls alone, whose
 summed windows stay at 92.3% or more on both builds, where the former
-1,024-cycle windows of single threads fell to 73.2%. With it the fence,
-park, two-step and random fence tests of the main build and the fence tests
-of the edge build pass. An unpark, an online or a MODE write that brings a
-thread back makes it compete again for the rename slots and ALU ports that
-the other threads were using. On the edge build the one unnamed thread then
-falls from about 1,800 ops per 1,024 cycles to 1,225 to 1,315, which is 73%
-to 76% of its rate, and a longer window does not change that figure,
-because the loss lasts as long as both threads run. On the main build the
-same returns keep 87.1% or more, except the last unpark of
-``reconf_share_park_weight`` (77.5%). There threads 0 and 1 have finished
-their programs, so the sum holds thread 3 alone, and thread 3 falls from
-about 1,760 to 1,150 ops per 1,024 cycles near cycle 64,500, while thread 2
-is still parked and before the unpark request of cycle 65,851.
+1,024-cycle windows of single threads fell to 73.2%. At this revision every
+share test of the main build passes except the two weighted park tests, and
+on the edge build the steady tests and the random apply, interrupt and FP
+fence tests pass. The figures below come from ``make test-top-main`` and
+``make test-top-edge`` at this revision. The ops of single threads come
+from reruns of the failing tests with
+``TOP_ARGS='+verbose +share_log=8 +max_errors=50'``, which log every
+thread's accepted ops every eight cycles and measure every window. Without
+``+max_errors`` a test stops at its first failing window.
+
+An unpark, an online or a MODE write that brings a thread back makes it
+compete again for the rename slots and ALU ports that the other threads
+were using. On the edge build thread 0 is then the only unnamed thread.
+Before the first return of the random park, offline and online tests it
+runs alone at 1,700 to 1,810 ops per 1,024 cycles, and after it at 1,240
+to 1,490, while the returning thread takes 1,370 to 1,610, so it keeps
+73.5% to 76.8%. Each of these tests returns thread 1 six times, and the
+other windows keep up to 100.8%. The lowest are the first and the last,
+where thread 0 ran alone in a fast phase of its program. In the third and
+fourth returns it ran alone at 1,430 to 1,640 and keeps 95.1% or more. In
+``reconf_rand_mode`` thread 0 ran alone at 1,630 to 2,020, slowing through
+the window, and keeps 72.9% after the MODE write that brings thread 1 back.
+On the main build every return keeps 91.5% or more.
+
+The two weighted park tests of the main build fail in the sixth round of
+parks. By then threads 0 and 1 have finished their programs, and thread 3
+is the only unnamed thread that runs through both windows. In
+``reconf_share_park_weight`` the park of thread 2 at cycle 61,751 keeps
+67.1% (4,374 of 6,514 ops). In ``reconf_share_park_steps`` the park of
+cycle 61,740 names thread 1, whose program has already ended, and the
+weight apply six cycles later keeps 65.7% (4,453 of 6,780 ops). Thread 2 is
+left out there, because its program ends inside the window. In both tests
+thread 3 (``kern_chase``) reaches the last phase of its program, which
+walks the rebuilt lists, after about 69,300 accepted ops, between 100
+cycles before and 200 cycles after the request. It falls from 1,580 to
+1,710 ops per 1,024 cycles to 1,070 to 1,100 and keeps that pace to the end
+of its program while thread 2 is parked, running or finished, so the parked
+thread takes none of its throughput. The rule judges these windows,
+because thread 3 runs through both of them, so the two tests fail on the
+pace of one program. The unparks that follow, with both windows in that
+phase, keep 99.4% and 98.7%. The first of them was the lowest window of
+``reconf_share_park_weight`` before, and the apply that raises the weight
+again, formerly the lowest of ``reconf_share_park_steps``, keeps 80.7%.
+
+A fence under random traffic on the edge build misses as well. In
+``reconf_rand_fence`` the fence of ALU2 at cycle 20,622 keeps 78.7% of the
+two threads' summed ops (9,171 of 11,650), thread 0 78.0% and thread 1
+79.4%. Neither program changes phase, and the packets of the ALU ports
+(ALU, branch, multiply and divide) stay at 68% of all packets, but they
+fall to 79% of their count before. The open INT_B port, ALU1, issues 0.92
+packets a cycle and ALU0 0.61, so INT_B is saturated while ALU0 has room.
+The steering of ALU ops between the integer queues counts a queue as one
+port only when a fence halves its limits (Safi-SMT Engine Microarchitecture,
+section 2.13), and a fence of the edge build halves no limit. The fence of
+ALU1 keeps about 85%, with ALU2 at 0.95 packets a cycle, the fence of LD1
+keeps 91.6%, and the same test passes on the main build. The test
+passed at 81.3% before thread select ranked several threads a group and
+stores took a dispatch lane each.
 
 Summing hides single threads. In ``reconf_share_fence`` one thread keeps
-67.8% while the sum keeps 85.0%, and in ``reconf_rand_fence`` 71.9% against
-83.4%. Where a change leaves one thread unnamed, the sum is that thread, and
-the random control's single-thread windows reach 81.9% on the edge build
-with no change at all. The interrupt window of ``reconf_rand_irq`` on the
-edge build was of this kind (78.5% at 78b6094, where the unnamed thread left
-a faster phase of its program), and it keeps 81.4% since the restructure of
-``sf_rob`` moved the schedule (``make test-top-edge`` at 260f840). The longer
-windows also leave fewer windows per test. On the edge build the random
-park, offline and online tests measure one window of six rounds, because a
-thread that returned less than two windows before a request is left out.
+66.6% while the sum keeps 82.8%, and in ``reconf_rand_fence`` on the main
+build 72.3% against 80.3%. Where a change leaves one thread unnamed, the sum
+is that thread, and the random control's single-thread windows reach 81.9%
+on the edge build with no change at all (Safi-SMT Engine Test Plan,
+section 3.2). The interrupt window of ``reconf_rand_irq`` on the edge build
+was of this kind (78.5% at 78b6094, where the unnamed thread left a faster
+phase of its program), and it keeps 86.6% at this revision.
 
 ``sf_rob`` now counts its load and store frees from registers, writes a
 dispatch group into its banks a cycle late from held copies, forms every
