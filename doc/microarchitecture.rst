@@ -964,22 +964,13 @@ loss of 4.2% in ``int_rate`` therefore comes from the MEM queue and the fit
 timing, and not from the integer queues. The worst rename wait over the
 edge sets went from 7 to 9 cycles.
 
-The share tests were run under the window rule of the Safi-SMT Test Plan,
-which compares the ops of the unnamed threads, summed over one 4,096-cycle
-window after a change, with the window before it (``TOP_FILTER`` of
-``^reconf_(steady|share|rand)_``). The table below gives the lowest window
-of each test in percent, with the kind of change that gave it, at 0b021d6
-and with the attempt of its build. A window under 80% fails the test.
-
-=================================  =====  ================  =========
 The steering, the packing of thread select and the guard band of
-``sf_partition`` were not changed. With the even limits summing to each
-queue, the whole test of ``sf_partition`` (section 2.16) holds while every
-thread is within its limit, so the guard band does not cut the reach in
-the rate tests. This follows from the test and was not counted. On the main
-build slots is the first stall reason of most threads, because four threads
-compete for two ranks a group, and the slot accounting of the testbench is
-needed to tell a full group from a short one.
+``sf_partition`` were not changed by the queue sizes. With the even limits
+summing to each queue, the whole test of ``sf_partition`` (section 2.16)
+holds while every thread is within its limit, so the guard band does not cut
+the reach in the rate tests. This follows from the test and was not counted.
+The share tests at the current revision are given in the Safi-SMT Known
+Issues, sections 1 and 2.
 
 2.18 Rename Slot Accounting
 ---------------------------
