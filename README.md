@@ -177,12 +177,12 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Same, four rate kernels that together exceed the rename rate | at least 80% | 75.1% in the last unpark of `reconf_share_park_weight`, where one thread is left in the sum, and 79.0% after the weight step of `reconf_share_park_steps` (missed); every other `reconf_share_*` test passes, 85.3% or more | not run (main-only tests) | same, tests `reconf_share_*` |
 | Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 82.4% or more, every `reconf_rand_*` test passes | apply, interrupt and fence pass, 81.3% or more; mode 72.5%, unpark 77.1%, online 78.1% and 74.8% (missed) | same, tests `reconf_rand_*` (no change: lowest summed window 98.6% main, 92.4% edge) |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.31 | 3.27 | same, test `int_rate` |
-| Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +912 ps | not run | `make synth-iq` at 49d9a28 |
-| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +226, +372, +330, +720, +428, +168 ps | +289, +403, +461, +891, +454, +610 ps | the parts of the main engine run at 127b2a2 and of `make synth-edge` on the RTL of 76a2646 |
-| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +237 ps (459,997 cells), `sf_dispatch` +260 ps | +473, +409 ps | `make synth-iq` at 49d9a28; `sf_dispatch` from its part of the main engine run at 127b2a2; edge from `make synth-edge` on the RTL of 76a2646 |
-| Worst setup slack of `sf_rob` alone | 0 ps or more | -681.6 ps (missed, after three attempts; -659.0 ps at 3856cda, -755.3 ps for a third attempt not kept, -1,553 ps before), 633,617 cells, 2,274 s | +258.4 ps, 259,166 cells (its part of the edge engine run) | `make synth-rob` at c0486c9; edge from `make synth-edge` on the RTL of 76a2646 |
-| Worst setup slack and size of `sf_thread_sel` alone | 0 ps or more, well under 173,249 cells | +89 ps, 153,382 cells (+46.6 ps in-to-reg in its part of the main engine run) | +261 ps | `make synth-thread_sel` at dcaaa31 and the main engine run at 127b2a2; edge from `make synth-edge` on the RTL of 76a2646 |
-| Whole engine, linked unit netlists | 0 ps or more, in three hours | -913.5 ps (missed, inside `sf_rob`, from the kill through the walker into the tail room), 2,021,994 cells; every path leaving a unit meets, the closest +66.8 ps from `sf_cfg`; move-elimination count path +610.9 ps; sum of the part times 12,970 s | +261.3 ps, 885,609 cells, one run of 2,479 s | the steps of `make synth` with the parts of 127b2a2 and the `sf_rob` part of c0486c9, the RTL of every unit at 260f840 but for one term of the held undo in `sf_rob`; `make synth-edge` on the RTL of 76a2646 |
+| Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +875 ps | not run | `make synth-iq` at f244f9b |
+| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +212, +372, +330, +720, +428, +138 ps | +267, +403, +461, +891, +454, +609 ps | the parts of the main engine run and of `make synth-edge` on the RTL of 976d340 |
+| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +148 ps (456,041 cells), +215 ps as a part (457,288 cells); `sf_dispatch` +290 ps | +383, +410 ps | `make synth-iq` at f244f9b; the parts of the engine runs on the RTL of 976d340 |
+| Worst setup slack of `sf_rob` alone | 0 ps or more | -410.3 ps at best (missed after two attempts of the registered kill and lagged free sum: -958.5 ps at b259091, -410.3 ps at ba2d2a3 with 702,022 cells); -924.4 ps as a part of the engine run on the RTL of 976d340 (687,527 cells), from the walker's clear of an entry into the bank flags | +168.5 ps, 269,359 cells (its part of the edge engine run) | `make synth-rob` at b259091 and ba2d2a3; the parts of the engine runs on the RTL of 976d340 |
+| Worst setup slack and size of `sf_thread_sel` alone, with up to four threads a group | 0 ps or more, well under 173,249 cells | +206.1 ps, 148,805 cells; +30.1 ps in-to-reg as a part of the engine run (163,354 cells) | +367.7 ps | `make synth-thread_sel` at 4ce3f23 (the RTL of 976d340, synthesized without resource sharing); the parts of the engine runs |
+| Whole engine, linked unit netlists | 0 ps or more, in three hours | -924.8 ps (missed, inside `sf_rob`, from the walker's backward flag through the clear of an entry into a bank flag), 2,080,385 cells; every path leaving a unit meets, the closest +131.8 ps from `sf_thread_sel`; move-elimination count path +637.5 ps; 7,491 s from start to report, with the part of `sf_thread_sel` stopped once and run again | +297.2 ps, 947,778 cells | `make synth` and `make synth-edge` on the RTL of 976d340, the part of `sf_thread_sel` at 4ce3f23 (Safi-SMT Engine Implementation Data Sheet, section 7.4) |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
 | Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` and `sf_freelist` stopped twice each (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
 | Line and branch coverage of the RTL, both builds merged | 90% each | 98.4% of lines, 97.7% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 61 of 63 cover points hit, the other 2 listed | both builds merged | `make regress` at f17f8c4 |
