@@ -35,20 +35,20 @@ groups the listed tests by cause.
        programs and the sum holds thread 3 alone. Thread 3 enters the slow
        last phase of its program within 200 cycles of the park or the
        weight apply, so the windows keep 67.1% and 65.7%
-       (``make test-top-main`` at this revision, section 2).
+       (``make test-top-main`` at @REV@, section 2).
    * - ``reconf_rand_park``, ``reconf_rand_off_flush``,
        ``reconf_rand_off_drain``, ``reconf_rand_mode``
      - edge
      - Under random traffic the one unnamed thread keeps 72.9% to 76.8%
        after an unpark, an online or a MODE write that brings the other
        thread back, because the returning thread competes again for rename
-       slots and ALU ports (``make test-top-edge`` at this revision,
+       slots and ALU ports (``make test-top-edge`` at @REV@,
        section 2).
    * - ``reconf_rand_fence``
      - edge
      - While ALU2 is fenced, the two threads keep 78.7% of their summed
        ops, because one of the three ALU ports is gone and the open INT_B
-       port saturates (``make test-top-edge`` at this revision, section 2).
+       port saturates (``make test-top-edge`` at @REV@, section 2).
    * - ``reconf_pool_empty``
      - main
      - With thread 3 parked and the integer room moved from thread 0 to
@@ -89,22 +89,22 @@ Engine Implementation Data Sheet with their revisions.
      - Make target and note
    * - Micro-ops renamed per cycle, four threads, main build
      - at least 5.4
-     - 4.80 (rate kernels), 4.78 (second set), 4.32 (memory set)
+     - 4.98 (rate kernels), 4.97 (second set), 4.47 (memory set)
      - ``make test-top-main``, tests ``mt_rate``, ``mt_rate_mix`` and
-       ``mt_rate_mem`` (at 260f840), a 21,000-cycle window; the ALU ports
-       allow 5.17, 5.43 and 6.28, and the store port 5.49 on the memory set
+       ``mt_rate_mem`` (at @REV@), a 21,000-cycle window; the ALU ports
+       allow 5.18, 5.43 and 6.30, and the store port 5.56 on the memory set
    * - Micro-ops renamed per cycle, two threads, edge build
      - at least 3.6
-     - 3.21 (rate kernels), 3.12 and 2.99 (second set), 2.85 (memory set)
+     - 3.26 (rate kernels), 3.19 and 3.26 (second set), 2.87 (memory set)
      - ``make test-top-edge``, tests ``mt_rate_edge``, ``mt_rate_mix_edge``,
-       ``mt_rate_mix_edge_b`` and ``mt_rate_mem_edge`` (at 260f840); the ALU
-       ports allow 3.61, 3.98, 3.96 and 4.68
+       ``mt_rate_mix_edge_b`` and ``mt_rate_mem_edge`` (at @REV@); the ALU
+       ports allow 3.61, 3.97, 3.90 and 4.68
    * - Throughput kept by threads a change does not name, rate kernels
      - at least 80%
      - 67.1% (park of the sixth round, one thread left in the sum), 65.7%
        (weight apply after the park of the sixth round, weight raised again
        in two steps)
-     - ``make test-top-main`` at this revision, tests
+     - ``make test-top-main`` at @REV@, tests
        ``reconf_share_park_weight`` and ``reconf_share_park_steps``, lowest
        summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3);
        every other ``reconf_share_*`` and every ``reconf_steady_*`` test
@@ -113,28 +113,31 @@ Engine Implementation Data Sheet with their revisions.
      - at least 80%
      - edge 72.9% (mode), 76.5% (unpark), 73.5% and 76.8% (online in drain
        and flush policy), 78.7% (fence of ALU2)
-     - ``make test-top-edge`` at this revision, tests ``reconf_rand_*``,
+     - ``make test-top-edge`` at @REV@, tests ``reconf_rand_*``,
        lowest summed 4,096-cycle window; every ``reconf_rand_*`` test passes
        on the main build, and apply, interrupt and FP fence on the edge
        build
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
-     - -681.6 ps after three attempts (-659.0 ps at 3856cda, -755.3 ps
-       for a third attempt that was not kept, -1,553.2 ps at 2b6bc76)
-     - ``make synth-rob`` at c0486c9, from the segment head through the RT1
-       fill and the sum of the retire and walker frees into a free
-       register, and from ``ctl_state`` into the same register (-374.4 ps)
-       (Data Sheet, section 5). The current RTL adds one term to the held
-       undo of ``sf_rob_entries`` and was not synthesized again
+     - -410.3 ps at best, after two attempts of the registered kill and
+       the lagged free sum (-958.5 ps at b259091); -924.4 ps as a part of
+       the engine run on the RTL of 976d340 (-681.6 ps at c0486c9 before
+       the change)
+     - ``make synth-rob`` at ba2d2a3, worst path the walker's clear of an
+       entry, whose number fans out to 241 loads in the banks, then the
+       segment head (-211 ps) and the free segment count (-184 ps). The
+       kill no longer reaches the tail room in one cycle (Data Sheet,
+       sections 7.3 and 7.4)
    * - Whole engine at 400 MHz, slow corner, main build
      - 0 ps or more
-     - -913.5 ps (-941.2 ps at 790b13a, -2,507.2 ps on the RTL of ffcd817)
-     - the steps of ``make synth`` with the parts of 127b2a2 and the
-       ``sf_rob`` part of c0486c9; worst path inside ``sf_rob``, from the
-       kill through the walker's thread choice into the tail room. Every
-       path that leaves a unit meets, the closest +66.8 ps from ``sf_cfg``
-       into a credit count of ``sf_rob``. The edge build meets, +261.3 ps
-       in one run of ``make synth-edge`` on the RTL of 76a2646 (2,479 s)
+     - -924.8 ps (-960.5 ps at afc761a, -913.5 ps with the ``sf_rob`` part
+       of c0486c9, -2,507.2 ps on the RTL of ffcd817)
+     - ``make synth`` on the RTL of 976d340, with the part of
+       ``sf_thread_sel`` at 4ce3f23; worst path inside ``sf_rob``, from the
+       walker's backward flag through the clear of an entry into a bank
+       flag. Every path that leaves a unit meets, the closest +131.8 ps
+       from ``sf_thread_sel``. The edge build meets, +297.2 ps in
+       ``make synth-edge`` on the same RTL
    * - Layout of ``sf_cfg``
      - every net routed, no DRC, no negative slack
      - no figure, stopped in detailed routing twice
@@ -174,26 +177,32 @@ Engine Implementation Data Sheet with their revisions.
        six processors)
 
 The rename rate is bounded by the four ALU ports of the main build (three on
-the edge build). In the rate kernels 77.4% of the renamed ops need one of
-them, which allows at most 5.17 ops a cycle (edge 83.1% and 3.61). The
-second kernel set, written to span ordinary integer code, needs an ALU port
-for 73.7% of its ops (ceiling 5.43), and the engine reaches 91% of that
-ceiling on main before the latest changes (4.94, now 4.78). On the edge build its ALU ports run at 0.76 to 0.85
-packets a cycle, below the ceiling, and issue-queue room is the first stall
-reason of every thread. The limit rule makes every queue partition hard in
-modes 2 and 4, so a thread waits for queue room that another thread leaves
-unused. The class mix of both sets is given in the README and by
-``make class-mix-window``.
+the edge build). In the rate windows of ``mt_rate`` 77.2% of the renamed ops
+need one of them, which allows at most 5.18 ops a cycle (edge 83.1% and
+3.61), and the engine reaches 96% of that ceiling (4.98), with its ALU ports
+issuing 0.91 to 0.98 packets a cycle. The second set needs an ALU port for
+73.7% of its ops (ceiling 5.43) and reaches 4.97. With up to four threads a
+group and one dispatch lane per store, the slots lost to packing fell from
+8% to 14% to 1% to 3% on the main build, and none is lost to lanes. The
+largest loss is now fit timing (9% to 13%), where a thread's fit, formed a
+cycle ahead of the pick, is shorter than the room the pick leaves, and next
+the thread's own queue limits (5% to 10%). The slot table and the class mix
+of every set are given in the README (``make class-mix-window``).
+
+The edge build renames one thread of ``int_rate`` at 3.13 ops a cycle,
+4.2% below the 3.27 before the larger edge queues. The single thread's
+own-limit slots moved from INT_B and MEM to MEM alone, which kept its 24
+entries, and its fit timing rose from 7.4% to 9.8% (Safi-SMT Engine
+Microarchitecture, section 2.17). Every rate test with two threads rose.
 
 The memory set (Safi-SMT Engine Test Plan, section 2) meets its class-mix
 rule over whole traces, but it does not raise the rate. ``mt_rate_mem``
-renames 4.32 ops a cycle and ``mt_rate_mem_edge`` 2.85, against ALU-port
-ceilings of 6.28 and 4.68, and issue-queue room is again the first stall
-reason of every thread (8,542 to 12,335 of the 21,000 cycles), with rename
-slots second. The 21,000-cycle window covers only the first 20,000 to
+renames 4.47 ops a cycle and ``mt_rate_mem_edge`` 2.87, against ALU-port
+ceilings of 6.30 and 4.68, and own-limit slots are their largest loss
+(10.1% and 11.4%). The 21,000-cycle window covers only the first 20,000 to
 31,000 ops of each kernel, which are their fill and insert phases. Over
-those ops the main set holds 18.2% stores and 16.3% loads, so the one
-store-address port allows at most 5.49, and the edge pair holds 16.9%
+those ops the main set holds 18.0% stores and 16.6% loads, so the one
+store-address port allows at most 5.56, and the edge pair holds 16.9%
 stores and 19.0% loads. Alone, the kernels rename the rates in the table
 below (``make test-top-main`` and ``make test-top-edge``, tests
 ``mem_<kernel>_rate`` at 78b6094, 21,000 cycles from reset). These rates
@@ -241,7 +250,7 @@ summed windows stay at 92.3% or more on both builds, where the former
 share test of the main build passes except the two weighted park tests, and
 on the edge build the steady tests and the random apply, interrupt and FP
 fence tests pass. The figures below come from ``make test-top-main`` and
-``make test-top-edge`` at this revision. The ops of single threads come
+``make test-top-edge`` at @REV@. The ops of single threads come
 from reruns of the failing tests with
 ``TOP_ARGS='+verbose +share_log=8 +max_errors=50'``, which log every
 thread's accepted ops every eight cycles and measure every window. Without
@@ -303,7 +312,7 @@ is that thread, and the random control's single-thread windows reach 81.9%
 on the edge build with no change at all (Safi-SMT Engine Test Plan,
 section 3.2). The interrupt window of ``reconf_rand_irq`` on the edge build
 was of this kind (78.5% at 78b6094, where the unnamed thread left a faster
-phase of its program), and it keeps 86.6% at this revision.
+phase of its program), and it keeps 86.6% at @REV@.
 
 ``sf_rob`` now counts its load and store frees from registers, writes a
 dispatch group into its banks a cycle late from held copies, forms every

@@ -167,16 +167,16 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 
 | Figure | Target | Main | Edge | Make target |
 |--------|--------|------|------|-------------|
-| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions: rate kernels | at least 5.4 (edge 3.6) | 4.80 (missed) | 3.21 (missed) | `make test-top-main`, `make test-top-edge` at 260f840 (tests `mt_rate`, `mt_rate_edge`) |
-| Same, second kernel set (copy and compare, matrix and histogram, table-driven tokenizer, tree and list walks) | at least 5.4 (edge 3.6) | 4.78 (missed) | 3.12 and 2.99 (missed) | same (tests `mt_rate_mix`, `mt_rate_mix_edge`, `mt_rate_mix_edge_b`) |
-| Same, memory set (hash table, LRU cache, library copies and compares, radix sort), held to the class-mix rule of the Safi-SMT Engine Test Plan | at least 5.4 (edge 3.6) | 4.32 (missed) | 2.85 (missed) | same (tests `mt_rate_mem`, `mt_rate_mem_edge`) |
-| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.53% (10.0% of loads missed) | 0.60% (8.4% of loads missed) | same, test `mt_miss10` |
-| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 16 (`mt_reserve_fill`) | 32 (`mt_reserve_edge_fill`, at the bound) | same, MEASURE `rename_wait_max` of the `mt_*` tests |
-| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 259, 456, 36, 27, 11 | 143, 71, 38, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
-| Throughput kept by unnamed threads during a change, steady loop, lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3): interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 88.9% or more, every `reconf_steady_*` test passes | 92.7% or more, every test passes | same, tests `reconf_steady_*` |
-| Same, four rate kernels that together exceed the rename rate | at least 80% | 75.1% in the last unpark of `reconf_share_park_weight`, where one thread is left in the sum, and 79.0% after the weight step of `reconf_share_park_steps` (missed); every other `reconf_share_*` test passes, 85.3% or more | not run (main-only tests) | same, tests `reconf_share_*` |
-| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 82.4% or more, every `reconf_rand_*` test passes | apply, interrupt and fence pass, 81.3% or more; mode 72.5%, unpark 77.1%, online 78.1% and 74.8% (missed) | same, tests `reconf_rand_*` (no change: lowest summed window 98.6% main, 92.4% edge) |
-| Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.31 | 3.27 | same, test `int_rate` |
+| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions: rate kernels | at least 5.4 (edge 3.6) | 4.98 (missed) | 3.26 (missed) | `make test-top-main`, `make test-top-edge` at @REV@ (tests `mt_rate`, `mt_rate_edge`) |
+| Same, second kernel set (copy and compare, matrix and histogram, table-driven tokenizer, tree and list walks) | at least 5.4 (edge 3.6) | 4.97 (missed) | 3.19 and 3.26 (missed) | same (tests `mt_rate_mix`, `mt_rate_mix_edge`, `mt_rate_mix_edge_b`) |
+| Same, memory set (hash table, LRU cache, library copies and compares, radix sort), held to the class-mix rule of the Safi-SMT Engine Test Plan | at least 5.4 (edge 3.6) | 4.47 (missed) | 2.87 (missed) | same (tests `mt_rate_mem`, `mt_rate_mem_edge`) |
+| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | @REPLAY_MAIN@ | @REPLAY_EDGE@ | same, test `mt_miss10` |
+| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | @WAIT_MAIN@ | @WAIT_EDGE@ | same, MEASURE `rename_wait_max` of the `mt_*` tests |
+| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | @CH_MAIN@ | @CH_EDGE@ | same, MEASURE `change_*` of the `reconf_*` tests |
+| Throughput kept by unnamed threads during a change, steady loop, lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3): interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | @STEADY_MAIN@ | @STEADY_EDGE@ | same, tests `reconf_steady_*` |
+| Same, four rate kernels that together exceed the rename rate | at least 80% | 67.1% in the park of the sixth round of `reconf_share_park_weight` and 65.7% after the weight apply of `reconf_share_park_steps`, where one thread is left in the sum and slows in its own last phase (missed); every other `reconf_share_*` test passes, @SHARE_MAIN@ or more | not run (main-only tests) | same, tests `reconf_share_*` |
+| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | @RAND_MAIN@ or more, every `reconf_rand_*` test passes | apply, interrupt and FP fence pass, @RAND_EDGE@ or more; mode 72.9%, unpark 76.5%, online 73.5% and 76.8%, fence of ALU2 78.7% (missed) | same, tests `reconf_rand_*` |
+| Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.51 | 3.13 (3.27 before the larger edge queues, see the Safi-SMT Known Issues) | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +875 ps | not run | `make synth-iq` at f244f9b |
 | Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +212, +372, +330, +720, +428, +138 ps | +267, +403, +461, +891, +454, +609 ps | the parts of the main engine run and of `make synth-edge` on the RTL of 976d340 |
 | Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +148 ps (456,041 cells), +215 ps as a part (457,288 cells); `sf_dispatch` +290 ps | +383, +410 ps | `make synth-iq` at f244f9b; the parts of the engine runs on the RTL of 976d340 |
@@ -205,7 +205,7 @@ Every rename slot of each rate window is charged to exactly one cause by
 the slot monitor (Safi-SMT Engine Microarchitecture, section 2.18), and the
 causes sum to the slot count in every run. The table below gives the rate
 and the share of the slots by cause in percent (`make test-top-main` and
-`make test-top-edge` at 260f840, tests run with `+slots`). Other holds
+`make test-top-edge` at @REV@, tests run with `+slots`). Other holds
 checkpoints, queue inserts and serialization. No slot went to queue room
 as such, registers, credits, the ROB, recovery or thread state in any of
 these tests, and own limit is almost entirely the thread's issue-queue
@@ -239,12 +239,10 @@ its write to its first issue and from that issue to its free.
 | `mt_rate_mix_edge_b` | edge | 0.791 0.731 0.729 0.259 0.259 0.172 0.000 | INT_A 4.96 / 1.09, INT_B 5.48 / 1.25, MEM 6.39 / 5.00 |
 | `mt_rate_mem_edge` | edge | 0.666 0.578 0.579 0.271 0.271 0.481 0.000 | INT_A 5.78 / 1.12, INT_B 5.94 / 1.21, MEM 5.71 / 4.12 |
 
-The first two sets' class mixes were taken before the thread select change,
-from the logs of the rate tests. The memory set's were taken at 78b6094.
-Over whole traces the memory set meets its rule (`make class-mix-check`),
-but its rate windows cover mostly the kernels' fill phases, so their store
-share is higher, and the one store-address port of the main build allows
-5.49. The timing figures of the units and the stopped runs,
+The class mixes were taken from the same runs. Over whole traces the memory
+set meets its rule (`make class-mix-check`), but its rate windows cover
+mostly the kernels' fill phases, so their store share is higher, and the
+one store-address port of the main build allows 5.56. The timing figures of the units and the stopped runs,
 with their revisions and run times, are in the Safi-SMT Engine
 Implementation Data Sheet.
 
@@ -276,8 +274,7 @@ engine miss 400 MHz inside `sf_rob`, the unnamed threads keep under 80%
 after some changes on the rate kernels and under random traffic on the edge
 build, and the layout covers two units. The proofs of retire order and of
 one reissue per cancel are bounded. Every miss, failing test and weakness
-is listed in the Safi-SMT Known Issues, among them a starvation order of
-thread select that breaks a `STARVE_BOUND` below 6 with four busy threads.
+is listed in the Safi-SMT Known Issues.
 
 ## Known Issues
 
