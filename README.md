@@ -207,8 +207,8 @@ causes sum to the slot count in every run. The table below gives the rate
 and the share of the slots by cause in percent (`make test-top-main` and
 `make test-top-edge` at @REV@, tests run with `+slots`). Other holds
 checkpoints, queue inserts and serialization. No slot went to queue room
-as such, registers, credits, the ROB, recovery or thread state in any of
-these tests, and own limit is almost entirely the thread's issue-queue
+as such, registers, the ROB, recovery or thread state in any of these
+tests, and 6 slots of `mt_rate_mem_edge` went to store credits, and own limit is almost entirely the thread's issue-queue
 headroom.
 
 | Test | Build | Rate | Filled | No op staged | Packing | Guard band | Own limit | Lanes | Fit timing | Other |
