@@ -204,8 +204,6 @@ class sf_tb_reconfig;
   int              park_thread = 1;
   int              park_bound  = 400;
   longint          kill_seen_at;
-  int              fill_target;
-  int              fill_peak;
   int              sweep_order [NUM_THREADS];
   bit              pool_short;
   int              stop_delay [2];
@@ -235,7 +233,6 @@ class sf_tb_reconfig;
     void'($value$plusargs("mix_exact_min=%d", mix_exact_min));
     void'($value$plusargs("park_thread=%d", park_thread));
     void'($value$plusargs("park_bound=%d", park_bound));
-    void'($value$plusargs("fill_target=%d", fill_target));
     foreach (worst[k]) begin
       worst[k]       = -1;
       worst_share[k] = 1.0e9;
@@ -266,7 +263,6 @@ class sf_tb_reconfig;
     mode_stops  = '0;
     kill_seen_at  = -1;
     flush_seen_at = -1;
-    fill_peak    = 0;
     pool_short   = 1'b0;
     stop_delay   = '{-1, -1};
     stop_waiting = 1'b0;
@@ -1476,42 +1472,61 @@ class sf_tb_reconfig;
   // Every thread runs reg_hold, whose prologue gives each of its 31 integer
   // registers a register of its own, so the free list holds exactly the
   // speculative pool less the occupancies. Thread 3 parks with its
-  // registers. Thread 0 fills a wide integer limit behind held refills, and
-  // an apply then lowers it to the floor while thread 0 still holds the
-  // registers, and gives threads 1 and 2 the rest as limit and reserve.
-  // Their own refills are held as well, so they take registers that nothing
-  // frees until the free list is empty. Every hold ends within 1,600 cycles
-  // of the first, inside the replay checker's bound of 2,048 cycles for the
-  // reissue of a cancelled op.
+  // registers. Thread 0 fills a wide limit behind held refills while threads
+  // 1 and 2 drop to their floors, and their refills are then held as well,
+  // so no active thread frees a register. Thread 0 is held above a lowered
+  // limit, and once the counts read through APB stand still, threads 1 and
+  // 2 get limits whose summed headroom is exactly FREE_IREG. The partition
+  // then offers them the whole shared part, and they take the last register.
+  // Every hold ends within 1,600 cycles of the first, inside the replay
+  // checker's bound of 2,048 cycles for the reissue of a cancelled op.
   //
-  // The free count is the engine's register counter at the testbench's port
-  // bundle, sampled every cycle, because the register map does not hold it.
+  // The edge build cannot run it. Thread 0 is its only active thread and
+  // holds at most the widest limit that an apply allows beside the parked
+  // thread's floor, six registers short of the pool.
+  localparam logic [11:0] FREE_IREG_ADDR = 12'h04C;
+  localparam logic [11:0] COUNTER_BASE   = 12'h800;
+
   localparam int POOL_PARKED     = 3;
-  localparam int POOL_PROLOGUE   = 64;
-  localparam int POOL_FILL       = 80;
+  localparam int POOL_PROLOGUE   = 200;
+  localparam int POOL_STEADY     = 4;
   localparam int POOL_FILL_BOUND = 800;
   localparam int POOL_HOLD_BOUND = 1600;
-  localparam int POOL_EMPTY_MIN  = 64;
+  localparam int POOL_EMPTY_MIN  = 256;
+  localparam int POOL_STALL_LAG  = 2;
   localparam int POOL_RESUME     = 200;
-  localparam int COUNTER_BASE    = 12'h800;
   localparam int STALL_BASE      = 16;
   localparam int STALL_REASONS   = 12;
   localparam int STALL_INT_REGS  = 3;
 
+  // One round reads the occupancies and then FREE_IREG
+  localparam int COUNT_FREE = NUM_THREADS;
+
+  sf_tb_apb_xfer   count_read    [COUNT_FREE+1];
+  int              count_last    [COUNT_FREE+1];
+  longint          count_retired [NUM_THREADS];
+  int              count_same;
+
   longint          pool_hold_from;
-  longint          pool_first_empty;
-  longint          pool_empty_cycles;
-  longint          pool_empty_parked;
+  int              pool_donor_occ;
+  int              pool_free_taken;
+  int              pool_taker_limit [NUM_THREADS];
+  sf_tb_apb_xfer   free_poll;
+  longint          free_read_at;
+  longint          free_wanted_after;
   int              pool_free_min;
+  int              pool_zero_reads;
+  longint          pool_first_empty;
+  longint          pool_last_empty;
   longint          pool_resume_from;
   longint          pool_retired_at [NUM_THREADS];
   bit              pool_resumed    [NUM_THREADS];
   int              parked_preg     [64];
   longint          parked_value    [64];
-  int              parked_mismatch;
   sf_tb_apb_xfer   stall_before [NUM_THREADS][STALL_REASONS+1];
   sf_tb_apb_xfer   stall_after  [NUM_THREADS][STALL_REASONS+1];
   int              stall_delta  [NUM_THREADS][STALL_REASONS+1];
+  longint          stall_window [NUM_THREADS];
 
   function void read_stalls(ref sf_tb_apb_xfer reads [NUM_THREADS][STALL_REASONS+1]);
     for (int t = 1; t <= 2; t++)
@@ -1522,63 +1537,145 @@ class sf_tb_reconfig;
   function bit stalls_read(sf_tb_apb_xfer reads [NUM_THREADS][STALL_REASONS+1]);
     for (int t = 1; t <= 2; t++)
       for (int s = 1; s <= STALL_REASONS; s++)
-        if (!reads[t][s].done) return 1'b0;
+        if (reads[t][s] == null || !reads[t][s].done) return 1'b0;
     return 1'b1;
   endfunction
 
-  function void pool_watch();
-    int free = int'(vif.int_free);
-    if (free < pool_free_min) pool_free_min = free;
-    if (free != 0) return;
-    if (pool_first_empty < 0) begin
-      pool_first_empty = tb_cycle;
-      $display("[tb] cycle %0d: integer free list empty, THREAD_STATE park_ack %b", tb_cycle,
-               vif.park_ack);
+  // Steady counts
+  function void restart_counts();
+    count_same = 0;
+    foreach (count_read[i]) begin
+      count_read[i] = null;
+      count_last[i] = -1;
     end
-    pool_empty_cycles++;
-    if (vif.park_ack[POOL_PARKED]) pool_empty_parked++;
   endfunction
 
-  function void set_pool_share(int r, int donor, int takers_reserve);
-    int left   = pool(r) - 2 * FLOOR[r];
-    int takers = 2;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (t == 0 || t == POOL_PARKED) begin
-        write_limit(t, r, (t == 0) ? donor : FLOOR[r]);
-        write_reserve(t, r, FLOOR[r]);
-      end else begin
-        write_limit(t, r, left / takers);
-        write_reserve(t, r, takers_reserve < 0 ? left / takers : takers_reserve);
-        left   -= left / takers;
-        takers -= 1;
+  function void read_counts();
+    for (int t = 0; t < NUM_THREADS; t++)
+      count_read[t] = apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * RES_IREG);
+    count_read[COUNT_FREE] = apb.read(FREE_IREG_ADDR);
+    foreach (count_retired[t]) count_retired[t] = state.retired[t];
+  endfunction
+
+  // Returns 1 once POOL_STEADY rounds in a row read the counts of the round
+  // before and no retire came in between. A thread that retires and renames
+  // at one pace keeps its occupancy, which is why the retires are watched.
+  function bit counts_steady();
+    bit same = 1'b1;
+
+    if (count_read[COUNT_FREE] == null) begin
+      read_counts();
+      return 1'b0;
+    end
+    if (!count_read[COUNT_FREE].done) return 1'b0;
+
+    if (count_read[POOL_PARKED].rdata != '0)
+      tb_error($sformatf("parked thread %0d holds %0d speculative integer registers", POOL_PARKED,
+                         count_read[POOL_PARKED].rdata));
+    foreach (count_read[i]) begin
+      if (int'(count_read[i].rdata) != count_last[i]) same = 1'b0;
+      count_last[i] = int'(count_read[i].rdata);
+    end
+    foreach (count_retired[t])
+      if (state.retired[t] != count_retired[t]) same = 1'b0;
+    count_same = same ? count_same + 1 : 0;
+    if (count_same >= POOL_STEADY) return 1'b1;
+    read_counts();
+    return 1'b0;
+  endfunction
+
+  function int held_sum();
+    int sum = 0;
+    for (int t = 0; t < NUM_THREADS; t++) sum += count_last[t];
+    return sum;
+  endfunction
+
+  // FREE_IREG polled one read at a time
+  function void watch_free();
+    int free;
+
+    if (free_poll != null && !free_poll.done) return;
+    if (free_poll != null) begin
+      free         = int'(free_poll.rdata);
+      free_read_at = free_poll.done_cycle;
+      if (free < pool_free_min) pool_free_min = free;
+      if (free == 0) begin
+        if (pool_first_empty < 0)
+          $display("[tb] cycle %0d: FREE_IREG reads zero with thread %0d parked", tb_cycle,
+                   POOL_PARKED);
+        if (pool_first_empty < 0) pool_first_empty = free_read_at;
+        pool_last_empty = free_read_at;
+        pool_zero_reads++;
+      end else if (pool_first_empty >= 0) begin
+        tb_error($sformatf("FREE_IREG read %0d at cycle %0d after it read zero, with every refill held",
+                           free, free_read_at));
       end
     end
+    free_poll = apb.read(FREE_IREG_ADDR);
+  endfunction
+
+  // The holds end and the limits go back to the shares of the mode, so that
+  // no later rename wait is judged against a floor. The parked thread's
+  // committed map and values must be as it left them, and it is unparked.
+  function void end_pool_hold();
+    for (int t = 0; t < NUM_THREADS; t++) state.refill_hold[t] = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      write_limit(t, RES_ROB, pool(RES_ROB) / cfg.mode);
+      write_limit(t, RES_IREG, pool(RES_IREG) / cfg.mode);
+    end
+    apply_and_check();
+
+    for (int a = 0; a < 64; a++)
+      if (sfm_committed_preg(POOL_PARKED, a) != parked_preg[a] ||
+          sfm_committed_value(POOL_PARKED, a) != parked_value[a])
+        tb_error($sformatf("parked thread %0d %s%0d: register %0d value 0x%016h, parked with register %0d value 0x%016h",
+                           POOL_PARKED, a >= 32 ? "f" : "x", a % 32,
+                           sfm_committed_preg(POOL_PARKED, a), sfm_committed_value(POOL_PARKED, a),
+                           parked_preg[a], parked_value[a]));
+
+    request_unpark(POOL_PARKED);
+    current = begin_change(CH_UNPARK, NUM_THREADS'(1) << POOL_PARKED);
+    pool_resume_from = tb_cycle;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pool_retired_at[t] = state.retired[t];
+      pool_resumed[t]    = 1'b0;
+    end
+    free_poll = null;
+    phase     = 9;
   endfunction
 
   function void run_pool_empty();
-    if (phase >= 2 && phase <= 4) pool_watch();
-    if (phase >= 1 && phase <= 6 && vif.in_ready[POOL_PARKED] && vif.park_ack[POOL_PARKED])
+    if (phase >= 1 && phase <= 8 && vif.in_ready[POOL_PARKED] && vif.park_ack[POOL_PARKED])
       tb_error("in_ready of the parked thread is high");
+    if (phase >= 6 && phase <= 8) watch_free();
 
     case (phase)
       0: begin
-        pool_first_empty  = -1;
-        pool_empty_cycles = 0;
-        pool_empty_parked = 0;
+        pool_donor_occ    = -1;
+        pool_free_taken   = -1;
         pool_free_min     = INT_PREGS;
+        pool_zero_reads   = 0;
+        pool_first_empty  = -1;
+        pool_last_empty   = -1;
         pool_resume_from  = -1;
-        parked_mismatch   = 0;
+        free_poll         = null;
+        free_read_at      = -1;
+        free_wanted_after = -1;
         if (NUM_THREADS < 4 || cfg.mode < 4) begin
           tb_error("the pool scenario needs four threads");
           finished = 1'b1;
           return;
         end
-        for (int t = 1; t < NUM_THREADS; t++)
+
+        // Past the prologue and the first loop branches, which mispredict
+        for (int t = 0; t < NUM_THREADS; t++)
           if (state.retired[t] < POOL_PROLOGUE) return;
         request_park(POOL_PARKED);
         phase = 1;
       end
 
+      // Thread 0 fills a wide limit behind held refills, and threads 1 and 2
+      // drop to their floors
       1: begin
         if (!vif.park_ack[POOL_PARKED]) return;
         end_change(current);
@@ -1586,103 +1683,152 @@ class sf_tb_reconfig;
           parked_preg[a]  = sfm_committed_preg(POOL_PARKED, a);
           parked_value[a] = sfm_committed_value(POOL_PARKED, a);
         end
-        $display("[tb] cycle %0d: thread %0d parked with %0d integer registers committed, free count %0d",
-                 tb_cycle, POOL_PARKED, sfm_committed_regs(POOL_PARKED, 0), vif.int_free);
+        $display("[tb] cycle %0d: thread %0d parked with %0d integer registers committed", tb_cycle,
+                 POOL_PARKED, sfm_committed_regs(POOL_PARKED, 0));
 
-        // Thread 0 takes a wide integer limit and ROB share behind held refills
         for (int t = 0; t < NUM_THREADS; t++) begin
-          write_limit(t, RES_IREG, (t == 0) ? pool(RES_IREG) - 3 * FLOOR[RES_IREG] : FLOOR[RES_IREG]);
+          write_limit(t, RES_IREG, (t == 0) ? 2 * pool(RES_IREG) / 3 : FLOOR[RES_IREG]);
           write_limit(t, RES_ROB, (t == 0) ? pool(RES_ROB) - 3 * FLOOR[RES_ROB] : FLOOR[RES_ROB]);
         end
         apply_and_check();
         state.refill_hold[0] = 1'b1;
         pool_hold_from = tb_cycle;
-        if (fill_target == 0) fill_target = POOL_FILL;
+        restart_counts();
         phase = 2;
       end
 
+      // Threads 1 and 2 are held once they are back within their floors
       2: begin
-        if (poll == null) begin
-          if (!apb.idle()) return;
-          poll = apb.read(OCC_BASE + 4 * RES_IREG);
+        if (count_read[COUNT_FREE] != null && !count_read[COUNT_FREE].done) return;
+        if (count_read[COUNT_FREE] == null || count_read[1].rdata > FLOOR[RES_IREG] ||
+            count_read[2].rdata > FLOOR[RES_IREG]) begin
+          if (tb_cycle - pool_hold_from < POOL_FILL_BOUND) begin
+            read_counts();
+            return;
+          end
+          tb_error($sformatf("threads 1 and 2 still hold %0d and %0d integer registers %0d cycles after the apply",
+                             count_read[1].rdata, count_read[2].rdata, POOL_FILL_BOUND));
+          end_pool_hold();
           return;
         end
-        if (!poll.done) return;
-        if (int'(poll.rdata) > fill_peak) fill_peak = int'(poll.rdata);
-        poll = null;
-        if (fill_peak < fill_target) begin
-          if (tb_cycle - pool_hold_from < POOL_FILL_BOUND) return;
-          tb_error($sformatf("thread 0 held at most %0d integer registers, %0d needed", fill_peak,
-                             fill_target));
-          for (int t = 0; t < NUM_THREADS; t++) state.refill_hold[t] = 1'b0;
-          phase = 5;
-          read_stalls(stall_before);
-          read_stalls(stall_after);
-          return;
-        end
-
-        // Threads 1 and 2 get the rest as limit and reserve, thread 0 keeps
-        // what it holds above its lowered limit
-        set_pool_share(RES_IREG, FLOOR[RES_IREG], -1);
-        set_pool_share(RES_ROB, FLOOR[RES_ROB], 12);
-        apply_and_check();
-        pool_short = 1'b1;
         state.refill_hold[1] = 1'b1;
         state.refill_hold[2] = 1'b1;
-        read_stalls(stall_before);
-        $display("[tb] cycle %0d: thread 0 holds %0d integer registers, threads 1 and 2 take the rest",
-                 tb_cycle, fill_peak);
+        restart_counts();
         phase = 3;
       end
 
+      // Thread 0 lowered to its floor once nothing moves
       3: begin
-        if (tb_cycle - pool_hold_from < POOL_HOLD_BOUND &&
-            (pool_first_empty < 0 || tb_cycle - pool_first_empty < POOL_EMPTY_MIN)) return;
-        read_stalls(stall_after);
+        if (!counts_steady()) begin
+          if (tb_cycle - pool_hold_from < POOL_FILL_BOUND) return;
+          tb_error($sformatf("the integer counts did not stand still within %0d cycles of the holds",
+                             POOL_FILL_BOUND));
+          end_pool_hold();
+          return;
+        end
+        pool_donor_occ = count_last[0];
+        write_limit(0, RES_IREG, FLOOR[RES_IREG]);
+        apply_and_check();
+        pool_short = 1'b1;
+        restart_counts();
         phase = 4;
       end
 
+      // Summed headroom of threads 1 and 2 set to the free count. With every
+      // thread holding 31 committed registers of its own, the free count and
+      // the occupancies sum to the speculative pool.
       4: begin
-        if (!stalls_read(stall_after)) return;
-        for (int t = 0; t < NUM_THREADS; t++) state.refill_hold[t] = 1'b0;
+        int left;
+
+        if (!last.done || !counts_steady()) begin
+          if (tb_cycle - pool_hold_from < POOL_FILL_BOUND) return;
+          tb_error($sformatf("the integer counts did not stand still within %0d cycles of the holds",
+                             POOL_FILL_BOUND));
+          end_pool_hold();
+          return;
+        end
+        pool_free_taken = count_last[COUNT_FREE];
+        if (pool_free_taken + held_sum() != pool(RES_IREG)) begin
+          tb_error($sformatf("FREE_IREG %0d and the occupancies %0d do not sum to the pool of %0d",
+                             pool_free_taken, held_sum(), pool(RES_IREG)));
+          for (int t = 0; t < NUM_THREADS; t++)
+            $display("[tb] thread %0d holds %0d integer registers committed", t,
+                     sfm_committed_regs(t, 0));
+        end
+
+        left = pool_free_taken;
+        for (int t = 1; t <= 2; t++) begin
+          int share = (t == 1) ? left - left / 2 : left;
+          pool_taker_limit[t] = count_last[t] + share;
+          left -= share;
+          write_limit(t, RES_IREG, pool_taker_limit[t]);
+          write_limit(t, RES_ROB, (pool(RES_ROB) - 2 * FLOOR[RES_ROB]) / 2);
+        end
+        write_limit(0, RES_ROB, FLOOR[RES_ROB]);
+        if (apply_errors() != '0 || pool_taker_limit[1] < FLOOR[RES_IREG] ||
+            pool_taker_limit[2] < FLOOR[RES_IREG]) begin
+          tb_error($sformatf("thread 0 holds %0d integer registers, too few for taker limits of %0d and %0d",
+                             count_last[0], pool_taker_limit[1], pool_taker_limit[2]));
+          end_pool_hold();
+          return;
+        end
+        apply_and_check();
+        $display("[tb] cycle %0d: threads 0 to 2 hold %0d, %0d and %0d, FREE_IREG %0d, limits of threads 1 and 2 set to %0d and %0d",
+                 tb_cycle, count_last[0], count_last[1], count_last[2], pool_free_taken,
+                 pool_taker_limit[1], pool_taker_limit[2]);
         phase = 5;
       end
 
       5: begin
-        if (!stalls_read(stall_before) || !stalls_read(stall_after)) return;
-        for (int t = 1; t <= 2; t++)
-          for (int s = 1; s <= STALL_REASONS; s++)
-            stall_delta[t][s] = int'(stall_after[t][s].rdata - stall_before[t][s].rdata);
-
-        // The parked thread's committed map and values are as it left them
-        for (int a = 0; a < 64; a++)
-          if (sfm_committed_preg(POOL_PARKED, a) != parked_preg[a] ||
-              sfm_committed_value(POOL_PARKED, a) != parked_value[a]) begin
-            parked_mismatch++;
-            tb_error($sformatf("parked thread %0d %s%0d: register %0d value 0x%016h, parked with register %0d value 0x%016h",
-                               POOL_PARKED, a >= 32 ? "f" : "x", a % 32,
-                               sfm_committed_preg(POOL_PARKED, a),
-                               sfm_committed_value(POOL_PARKED, a), parked_preg[a],
-                               parked_value[a]));
-          end
-        request_unpark(POOL_PARKED);
-        current = begin_change(CH_UNPARK, NUM_THREADS'(1) << POOL_PARKED);
-        pool_resume_from = tb_cycle;
-        for (int t = 0; t < NUM_THREADS; t++) begin
-          pool_retired_at[t] = state.retired[t];
-          pool_resumed[t]    = 1'b0;
-        end
+        if (!last.done) return;
         phase = 6;
       end
 
+      // Stall counts of the takers over a span in which every FREE_IREG
+      // read, one before it and one after it included, is zero
       6: begin
-        if (vif.park_ack[POOL_PARKED]) return;
-        end_change(current);
-        pool_short = 1'b0;
-        phase      = 7;
+        if (pool_first_empty < 0) begin
+          if (tb_cycle - pool_hold_from < POOL_HOLD_BOUND) return;
+          end_pool_hold();
+          return;
+        end
+        read_stalls(stall_before);
+        expect_read(OCC_BASE + THREAD_STRIDE * POOL_PARKED + 4 * RES_IREG, '0);
+        phase = 7;
       end
 
       7: begin
+        if (!stalls_read(stall_before) || tb_cycle - pool_first_empty < POOL_EMPTY_MIN) return;
+        read_stalls(stall_after);
+        phase = 8;
+      end
+
+      8: begin
+        if (!stalls_read(stall_after)) return;
+        if (free_wanted_after < 0) free_wanted_after = tb_cycle;
+        if (free_read_at <= free_wanted_after) return;
+
+        for (int t = 1; t <= 2; t++) begin
+          for (int s = 1; s <= STALL_REASONS; s++)
+            stall_delta[t][s] = int'(stall_after[t][s].rdata - stall_before[t][s].rdata);
+          stall_window[t] = stall_after[t][STALL_INT_REGS].done_cycle -
+                            stall_before[t][STALL_INT_REGS].done_cycle;
+          if (stall_delta[t][STALL_INT_REGS] < stall_window[t] - POOL_STALL_LAG)
+            tb_error($sformatf("thread %0d counted %0d integer register stalls in %0d cycles of an empty free list",
+                               t, stall_delta[t][STALL_INT_REGS], stall_window[t]));
+        end
+        end_pool_hold();
+      end
+
+      9: begin
+        if (vif.park_ack[POOL_PARKED]) return;
+        end_change(current);
+        phase = 10;
+      end
+
+      // Every thread retires again, each past what it held, before the
+      // integer room is judged again by the rename wait
+      10: begin
         bit all = 1'b1;
         for (int t = 0; t < NUM_THREADS; t++) begin
           if (state.retired[t] - pool_retired_at[t] >= POOL_RESUME || sfm_done(t))
@@ -1695,8 +1841,9 @@ class sf_tb_reconfig;
             tb_error($sformatf("thread %0d retired %0d ops in the %0d cycles after the refills and the unpark, %0d needed",
                                t, state.retired[t] - pool_retired_at[t], tb_cycle - pool_resume_from,
                                POOL_RESUME));
-        finished = 1'b1;
-        phase    = 9;
+        pool_short = 1'b0;
+        finished   = 1'b1;
+        phase      = 11;
       end
 
       default: ;
@@ -2302,22 +2449,21 @@ class sf_tb_reconfig;
       $display("MEASURE %s %s active_int_occupancy_max %0d of %0d", cfg.test_name, build,
                occ_max_sum, pool(RES_IREG));
     if (scenario == "pool_empty") begin
-      string line = "";
-      $display("MEASURE %s %s donor_int_occupancy_max %0d int_free_min %0d empty_cycles %0d parked %0d first_empty %0d",
-               cfg.test_name, build, fill_peak, pool_free_min, pool_empty_cycles,
-               pool_empty_parked, pool_first_empty);
+      $display("MEASURE %s %s seed %0d donor_int_occupancy %0d free_at_taker_apply %0d taker_int_limits %0d %0d",
+               cfg.test_name, build, cfg.seed, pool_donor_occ, pool_free_taken,
+               pool_taker_limit[1], pool_taker_limit[2]);
+      $display("MEASURE %s %s free_ireg_read_min %0d zero_reads %0d empty_from %0d to %0d",
+               cfg.test_name, build, pool_free_min, pool_zero_reads, pool_first_empty,
+               pool_last_empty);
       for (int t = 1; t <= 2; t++) begin
-        line = "";
+        string line = "";
         for (int s = 1; s <= STALL_REASONS; s++) line = {line, $sformatf(" %0d", stall_delta[t][s])};
-        $display("MEASURE %s %s thread%0d_stall_cycles_while_held%s", cfg.test_name, build, t, line);
+        $display("MEASURE %s %s thread%0d_stall_cycles_while_empty%s in %0d cycles", cfg.test_name,
+                 build, t, line, stall_window[t]);
       end
-      if (pool_empty_parked == 0)
-        tb_error($sformatf("the integer free count never reached zero while thread %0d was parked (lowest %0d)",
+      if (pool_zero_reads == 0)
+        tb_error($sformatf("FREE_IREG never read zero while thread %0d was parked, the lowest read was %0d",
                            POOL_PARKED, pool_free_min));
-      for (int t = 1; t <= 2; t++)
-        if (pool_empty_parked > 0 && stall_delta[t][STALL_INT_REGS] == 0)
-          tb_error($sformatf("thread %0d counted no integer register stall while the free list was empty",
-                             t));
     end
     if (scenario == "kill_cancel")
       $display("MEASURE %s %s stop_to_flush_kill min %0d max %0d aimed_stops %0d",
