@@ -94,8 +94,4 @@ interface sf_tb_if
   logic                                 pslverr;
   logic                                 cfg_irq;
 
-  // Free counts of the register files, which the register map does not hold
-  cnt_t                                 int_free;
-  cnt_t                                 fp_free;
-
 endinterface

@@ -87,9 +87,6 @@ module tb_top;
     .cfg_irq       (bus.cfg_irq)
   );
 
-  assign bus.int_free = dut.regcnt.int_free;
-  assign bus.fp_free  = dut.regcnt.fp_free;
-
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
