@@ -47,13 +47,6 @@ groups the listed tests by cause.
      - Under random traffic the one unnamed thread keeps under 80% after an
        unpark, an online or a MODE write that brings the other thread back
        (section 2).
-   * - ``reconf_pool_empty``
-     - main
-     - With thread 3 parked and the integer room moved from thread 0 to
-       threads 1 and 2, the integer occupancy of the active threads sums
-       to at most 77 of the 163 registers at seed 318, so the free list
-       never runs empty. Thread 0's ops fill the integer queues, and the
-       takers' reserves stay at the floor (section 3).
    * - ``mt_reserve_edge``
      - edge
      - Thread 0 reaches 79 of its 117 integer registers, where the test
@@ -319,10 +312,9 @@ verified at the top level, or not measured:
   ``make formal-freelist-heads_pdr``. The unbounded proofs of the free
   totals and of the counts without that assumption (``make formal-full``)
   were undecided after 1,200 s;
-* two cover points are not hit by a passing test: the integer free list
-  empty while a thread is parked and a kill meeting a cancel in the replay
-  unit. ``mt_kill_cancel`` lands
-  exception kills and park and offline flush kills in the cycle in which a
+* one cover point is not hit by a passing test, a kill meeting a cancel in
+  the replay unit. ``mt_kill_cancel`` lands exception kills and park and
+  offline flush kills in the cycle in which a
   load of the same thread has its miss or bank-conflict cancel, on both
   builds, and checks the retire stream and that no killed op issues again.
   The point counts only an op that left its port in an earlier cycle and
@@ -335,21 +327,14 @@ verified at the top level, or not measured:
 * the limits in force always fit the pools and a parked thread holds no
   speculative register, so the integer free list can run empty beside a
   parked thread only after an apply lowers the limit of a thread that holds
-  more. Even then the shared part of a pool is offered less the guard band
-  of one group's take (six integer registers) while the free registers
-  fall short of the active threads' headroom, and only a thread's own unmet
-  reserve is offered in full. The free list therefore runs empty only when
-  the takers' unmet reserves sum to exactly the registers that the donor
-  leaves free. The scenario ``pool_empty`` lowers the limits of thread 0,
-  which then settles at 69 registers (seed 318) with its refills held, and
-  leaves the takers' reserves at the floor, so at best it stops six
-  registers short. At this revision it stops much earlier. Thread 0's ops
-  that wait on the held refills keep 28 and 26 of the 32 INT_A and INT_B
-  entries, far above its lowered queue limits, so the takers find at most
-  one entry and hold 0 to 5 registers each, and the sweeps reach 77 of the
-  163 registers. A trial that set the takers' reserves from the settled
-  count, 47 each, gave the same 77. Its test, ``reconf_pool_empty``, fails
-  for these reasons and is listed in section 1;
+  more, and only when the takers' summed headroom is exactly the free
+  count. With more headroom the shared part is offered less the guard band
+  of one group's take, and the list stops six registers above the unmet
+  reserves. ``reconf_pool_empty`` sets the headroom from the counts read
+  through APB on the main build. The edge build cannot reach the case,
+  because its one active thread holds at most the 123 registers that an
+  apply allows beside the parked thread's floor of 6, six short of the
+  pool of 129;
 * a divider that rejects only a divide arriving while it holds an accepted
   one never rejects, because the engine holds the divide class from a
   divide's packet until its latency has run out, also after a kill. ``mt_div_reject`` and ``mt_div_reject_kill`` let
@@ -361,7 +346,7 @@ verified at the top level, or not measured:
   checked by value for offline and parked threads and at the end of a test,
   but not across a mode change;
 * raised and lowered reserves are not shown by their effect, and
-  ``reconf_pool`` does not run the free list empty, for the reason above;
+  ``reconf_pool`` fills its limits without running the free list empty;
 * a load killed in the cycle of its response is answered only as a miss
   (``mt_kill_response``). Its check is that the engine replays nothing and
   every retired op matches the model;

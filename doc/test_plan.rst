@@ -240,10 +240,9 @@ progress bound of 3,000 cycles, because the walker's release of killed ops
 cannot be seen at the ports. Two cycles later the free count of each file
 must satisfy the drained identity of the Safi-SMT Engine Interface
 Specification, section 5.15, with ``N(t)`` taken from the committed maps of
-the reference model over the threads that keep their registers. The
-register map holds no free count, so the testbench takes it from the
-engine's register counter at its port bundle. Each test reports the count
-in a ``register_count`` line.
+the reference model over the threads that keep their registers. The free
+counts are read at ``FREE_IREG`` and ``FREE_FREG``. Each test reports the
+count in a ``register_count`` line.
 
 4.2 Tests
 ---------
@@ -261,14 +260,35 @@ Test                   Build  Stimulus and checks
                               throughout and must be zero
 ``reconf_pool_empty``  main   every thread runs ``reg_hold``, which gives each integer
                               register a register of its own and then runs ALU ops behind
-                              loads; thread 3 parks, thread 0 fills a wide integer limit
-                              behind held refills, and an apply lowers it and gives threads
-                              1 and 2 the rest as limit and reserve while their refills are
-                              held; the free count must reach zero while thread 3 is
-                              parked, threads 1 and 2 must count integer-register stalls,
-                              the parked thread's committed registers and values must be
-                              unchanged at its unpark, and every thread must retire again
+                              loads; thread 3 parks, and the limits of threads 1 and 2 are set
+                              from the counts read through APB so that the free list runs
+                              empty; ``FREE_IREG`` must read zero and stay zero while the
+                              refills are held, threads 1 and 2 must count stall reason 3 in
+                              every cycle of the empty list, the parked thread's occupancy
+                              must read zero and its committed map and values must be
+                              unchanged, and every thread must retire again after the holds
 =====================  =====  ==================================================================
+
+``reconf_pool_empty`` builds the case of the Safi-SMT Engine
+Microarchitecture, section 2.4, in which the takers' summed headroom is
+exactly the free count. Thread 0 fills two thirds of the pool behind held
+refills while threads 1 and 2 drop to their floors, and their refills are
+then held as well. An apply lowers thread 0's limit to its floor. Once the
+integer occupancies and ``FREE_IREG`` read the same in four rounds with no
+retire in between, the free count is split between threads 1 and 2, and
+each gets its occupancy plus its share as its limit. The stall counts are
+read over a span of at least 256 cycles that starts and ends with a zero
+read of ``FREE_IREG``. After the holds the limits are set back to the
+shares of mode 4, so the rename wait is not judged against a limit of six
+registers, and no integer room is judged until every thread has retired
+200 ops. At seed 318 (``make test-top-main`` at f7e515e) thread 0 holds
+108 registers, threads 1 and 2 hold 6 each, and 43 are free. The list reads zero for 306 cycles, and both takers
+count stall reason 3 in each of 254 counted cycles.
+
+The edge build cannot reach the case. Its one active thread holds at most
+the 123 registers that an apply allows beside the parked thread's floor of
+6, which leaves 6 of the pool of 129 free, so the test runs on the main
+build only.
 
 5 Coincidence and Limit Tests
 =============================
