@@ -290,7 +290,26 @@ at the excepting load, and no op of the thread from the kill point may be
 issued again before the front end sends it again. The test fails when a kind
 of kill meets no cancel, or fewer than its line in the test list asks.
 
-5.2 One Thread at Its Register Limit
+5.2 Mode Write at a Mispredict and an Exception Kill
+----------------------------------------------------
+
+``reconf_mix`` switches the SMT mode while the testbench steers a
+mispredict kill of one thread and an exception kill of another into one
+cycle. The write and the mispredict kill act a fixed three cycles after they
+are sent, but the exception kill follows its released refill by a delay
+that the interface does not fix. Each aimed round therefore assumes one
+delay, swept from 1 to 7 cycles on every other round and taken as the delay
+seen most often at the ports on the others, and sends the write in the cycle
+in which the steered branch is picked. A swept delay whose aim finds no
+branch within 1,000 cycles is replaced by the delay seen most often. The
+kill bus in the cycle in which the write acts judges the round. The test
+runs 16 rounds on the main build and 32 on the edge build, where only the
+writes in mode 2 can be aimed, and goes on two rounds at a time up to three
+times that count until 6 rounds have met. It fails with fewer. Every retired
+op is checked against the reference model as in the other reconfiguration
+tests.
+
+5.3 One Thread at Its Register Limit
 ------------------------------------
 
 The reserve tests set a partition in which thread 0 may take nearly all

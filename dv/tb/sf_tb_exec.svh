@@ -93,6 +93,8 @@ class sf_tb_exec;
   longint          pick_at;
   bit              pick_all;
   bit              aim_released [NUM_THREADS];
+  int              aim_mispredicts;
+  int              requested_offset;
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_lsq lsq);
     this.vif = vif;
@@ -132,6 +134,8 @@ class sf_tb_exec;
     aim_kill_at        = -1;
     pick_at            = -1;
     pick_all           = 1'b0;
+    aim_mispredicts    = 0;
+    requested_offset   = -1;
     steered_holds      = 0;
     steered_releases   = 0;
     forced_mispredicts = 0;
@@ -409,7 +413,8 @@ class sf_tb_exec;
     if (aim_count % 2 == 0 || offset == sweep_next)
       sweep_next = (sweep_next >= TRAP_DELAY_MAX) ? TRAP_DELAY_MIN : sweep_next + 1;
     aim_count++;
-    aim_offset  = offset;
+    aim_offset      = offset;
+    aim_mispredicts = 0;
     offset_aims[offset]++;
   endfunction
 
@@ -441,8 +446,9 @@ class sf_tb_exec;
       end
     if (held_count == 0) return;
 
-    // Refills first, branches picked later
-    offset = next_offset();
+    // Refills first, branches picked later. A caller that times its own
+    // event to the aim may ask for the assumed delay.
+    offset = (requested_offset >= 0) ? requested_offset : next_offset();
     if (offset > BRANCH_TO_KILL) begin
       int lanes = NUM_LD_PORTS;
       take_offset(offset);
@@ -478,8 +484,10 @@ class sf_tb_exec;
 
     // Kills on every thread need the two refill lanes and the two branch
     // lanes in the four-thread build. Short of that, a pair is taken now
-    // and then.
-    if (held_count + pick_count < threads && mix_cycles > 0 && !chance(100)) return;
+    // and then, or at once for a caller waiting on an aim.
+    if (held_count + pick_count < threads && mix_cycles > 0 && requested_offset < 0 &&
+        !chance(100))
+      return;
     take_offset(offset);
     foreach (pick[t])
       if (pick[t] != null) force_mispredict(pick[t]);
@@ -550,8 +558,15 @@ class sf_tb_exec;
     cfg.state.steer_kill_at = aim_kill_at;
   endfunction
 
+  // The model refuses a jump and a branch on a wrong path, so an aim can
+  // end with no mispredict
   function void force_mispredict(sf_tb_op b);
-    if (!sfm_rec_mispredict(b.id) && sfm_force_mispredict(b.id)) forced_mispredicts++;
+    if (sfm_rec_mispredict(b.id)) begin
+      aim_mispredicts++;
+    end else if (sfm_force_mispredict(b.id)) begin
+      forced_mispredicts++;
+      aim_mispredicts++;
+    end
   endfunction
 
   function int steered_count_at(longint cycle);

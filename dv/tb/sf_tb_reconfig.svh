@@ -64,6 +64,10 @@ class sf_tb_reconfig;
   localparam int BEFORE_MIN   = 64;
   localparam int MIX_LEAD     = 3;
   localparam int MIX_AIM_WAIT = 4000;
+  localparam int SWEEP_WAIT   = 1000;
+  localparam int MIX_BOUND    = 3;
+  localparam int DELAY_MIN    = sf_tb_exec::TRAP_DELAY_MIN;
+  localparam int DELAY_MAX    = sf_tb_exec::TRAP_DELAY_MAX;
 
   localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
   localparam int POOL_EDGE [10] = '{24, 129, 95, 16, 32, 24, 24, 32, 24, 16};
@@ -162,6 +166,11 @@ class sf_tb_reconfig;
   int              mix_exact;
   int              mix_exact_min;
   int              mix_aimed;
+  int              mix_offset;
+  int              mix_sweep_next = DELAY_MIN;
+  bit              mix_round_aimed;
+  longint          mix_offset_aims [DELAY_MAX+1];
+  longint          mix_offset_met  [DELAY_MAX+1];
   int              return_weight;
   int              return_steps = 1;
   int              step_left;
@@ -271,6 +280,8 @@ class sf_tb_reconfig;
     stop_delay   = '{-1, -1};
     stop_waiting = 1'b0;
     stop_aims    = 0;
+    mix_offset      = -1;
+    mix_round_aimed = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       park_level[t]    = 1'b0;
       offline_level[t] = 1'b0;
@@ -1261,6 +1272,40 @@ class sf_tb_reconfig;
   // Mode switches under mispredicts and exceptions of the other threads. A
   // cycle counts when a mispredict kill of one thread, an exception kill of
   // another and the state change of a mode switch fall in it.
+  //
+  // The write and the steered mispredict kill both act three cycles after
+  // they are sent, but the exception kill comes an unfixed delay after its
+  // released refill. An aimed round therefore asks the steering for one
+  // assumed delay, swept from DELAY_MIN to DELAY_MAX on every other round and
+  // the delay seen most often at the ports on the rest, and writes in the
+  // pick cycle of such an aim once its mispredict is forced. The kill bus in
+  // the cycle the write acts judges the round. A swept delay above three
+  // releases its refills before a branch is found and often finds none, so
+  // it is given up after SWEEP_WAIT cycles for the delay seen most often.
+  // Rounds go on past the listed count, two at a time so that the run ends
+  // in the listed mode, until enough have met or MIX_BOUND times the count.
+  function int mix_next_offset(bit sweep);
+    longint most = 0;
+    int     best = -1;
+    for (int d = DELAY_MIN; d <= DELAY_MAX; d++)
+      if (units.trap_delays[d] > most) begin
+        most = units.trap_delays[d];
+        best = d;
+      end
+    if ((!sweep || tb_cycle - wait_until >= SWEEP_WAIT) && best >= 0) return best;
+    return mix_sweep_next;
+  endfunction
+
+  function bit mix_aim_ready();
+    return apb.idle() && state.steer_kill_at == tb_cycle + MIX_LEAD &&
+           units.aim_offset == mix_offset && units.aim_mispredicts > 0;
+  endfunction
+
+  function bit mix_more_rounds(int rounds);
+    if (round < rounds || (round - rounds) % 2 == 1) return 1'b1;
+    return mix_exact < mix_exact_min && round < MIX_BOUND * rounds;
+  endfunction
+
   function void run_mix(int rounds);
     int mispredict_kills = 0;
     int exception_kills  = 0;
@@ -1271,23 +1316,38 @@ class sf_tb_reconfig;
     end
     if (mispredict_kills > 0 && exception_kills > 0 && mispredict_kills + exception_kills >= 2)
       if (phase == 1) mix_cycles++;
-    if (mode_effect == tb_cycle && state.mix_at == tb_cycle) mix_exact++;
+
+    // Round verdict
+    if (mode_effect == tb_cycle && state.mix_at == tb_cycle) begin
+      mix_exact++;
+      if (mix_round_aimed) mix_offset_met[mix_offset]++;
+    end
+
     case (phase)
       0: begin
         if (tb_cycle < wait_until) return;
-        if (round >= rounds) begin
+        if (!mix_more_rounds(rounds)) begin
+          units.requested_offset = -1;
           finished = 1'b1;
           phase    = 9;
           return;
         end
 
-        // Aim the write at steered kills due in MIX_LEAD cycles, which is when
-        // a write whose setup phase starts now acts. A mode with one thread
-        // has no pair to steer, and a long wait gives up the aim.
-        if (state.mode > 1 && tb_cycle - wait_until < MIX_AIM_WAIT &&
-            (!apb.idle() || state.steer_kill_at != tb_cycle + MIX_LEAD))
-          return;
-        if (state.mode > 1 && state.steer_kill_at == tb_cycle + MIX_LEAD) mix_aimed++;
+        // A mode with one thread has no pair to steer, and a long wait
+        // gives up the aim
+        mix_round_aimed = 1'b0;
+        if (state.mode > 1 && tb_cycle - wait_until < MIX_AIM_WAIT) begin
+          bit sweep = (mix_aimed % 2 == 0);
+          mix_offset             = mix_next_offset(sweep);
+          units.requested_offset = mix_offset;
+          if (!mix_aim_ready()) return;
+          mix_round_aimed = 1'b1;
+          mix_aimed++;
+          mix_offset_aims[mix_offset]++;
+          if (sweep)
+            mix_sweep_next = (mix_sweep_next >= DELAY_MAX) ? DELAY_MIN : mix_sweep_next + 1;
+        end
+        units.requested_offset = -1;
         write_mode((mode == NUM_THREADS) ? NUM_THREADS / 2 : NUM_THREADS);
         phase = 1;
       end
@@ -2226,6 +2286,10 @@ class sf_tb_reconfig;
       first_ready[t] = 1'b0;
       if (tb_cycle - state.last_retire[t] < 200) quiet = 1'b0;
     end
+
+    // A steered refill can be held longer than the quiet interval, and its
+    // load keeps every younger op of its thread counted
+    foreach (units.ops[i]) if (units.ops[i].held) quiet = 1'b0;
     if (quiet)
       for (int t = 0; t < NUM_THREADS; t++) state.running[t] = 1'b0;
   endfunction
@@ -2285,8 +2349,13 @@ class sf_tb_reconfig;
       $display("MEASURE %s %s stops_with_divide_in_flight %0d", cfg.test_name, build,
                div_requests);
     if (scenario == "mix") begin
-      $display("MEASURE %s %s mix_cycles_during_mode_change %0d exact %0d aimed_writes %0d",
-               cfg.test_name, build, mix_cycles, mix_exact, mix_aimed);
+      string offsets = "";
+      for (int d = DELAY_MIN; d <= DELAY_MAX; d++)
+        offsets = {offsets, $sformatf(" %0d:%0d/%0d/%0d", d, mix_offset_aims[d], mix_offset_met[d],
+                                      units.trap_delays[d])};
+      $display("MEASURE %s %s mix_cycles_during_mode_change %0d exact %0d aimed_writes %0d rounds %0d",
+               cfg.test_name, build, mix_cycles, mix_exact, mix_aimed, round);
+      $display("MEASURE %s %s mix_offsets_aimed_met_seen%s", cfg.test_name, build, offsets);
       if (mix_cycles == 0)
         tb_error("no cycle met a mispredict kill, an exception kill and a mode change");
       if (mix_exact < mix_exact_min)
