@@ -1437,10 +1437,11 @@ reports recovery, and one with nothing staged reports no ops staged. A thread
 that took every staged op reports none. Otherwise the reason is that of the
 first op not taken. It is the reason of the op that ended the fit, the
 resource of the shared room that cut it at the pick, or slots where the
-rank 0 thread left too little room, and a thread that was eligible but got
-no rank reports slots. A thread whose fit was not kept reports slots, and
-recovery in the two cycles after its kill or hold. The reason is formed in
-RN1 from registers and is valid in the same cycle as the group. The checks
+threads ranked ahead of it left too little room, and a thread that was
+eligible but got no rank reports slots. A thread whose fit was not kept
+reports slots, and recovery in the two cycles after its kill or hold. The
+reason is formed in RN1 from registers and is valid in the same cycle as the
+group. The checks
 of an op are ordered as in the table below, and the first that fails gives
 the reason.
 

@@ -446,13 +446,16 @@ below are applied in order:
 * a thread that took every op it had staged counts nothing;
 * otherwise the reason is that of the first staged op not taken: the check
   that ended the thread's fit, the resource of the shared room that cut it
-  at the pick, or reason 11 where the thread of rank 0 left too little room;
-  a thread that could take slots but was given no rank, or whose fit was not
-  kept, counts reason 11, and reason 9 in the two cycles after its kill or
-  hold.
+  at the pick, or reason 11 where the threads ranked ahead of it left too
+  little room; a thread that could take slots but was given no rank, or
+  whose fit was not kept, counts reason 11, and reason 9 in the two cycles
+  after its kill or hold.
 
 The checks of one op are made in the order below, and the first that fails
-gives the reason.
+gives the reason. A group takes at most four inserts into each issue queue,
+and the STD queue counts its inserts apart from MEM. An op whose queue entry
+would be the fifth insert of its thread's fit into that queue fails the
+issue queue check, whatever room the queue has.
 
 =====  ======  ===================  ==============================================
 Order  Reason  Name                 The op fails when

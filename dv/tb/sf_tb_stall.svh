@@ -10,7 +10,8 @@
 //
 //   idle thread      nothing staged, so no reason from 2 to 12
 //   held thread      held at its own limit of one resource, so that reason
-//                    counts and no other resource reason does
+//                    counts and no other resource reason does, except the
+//                    issue queue within the bound of the insert rule below
 //   grant cut        no load or store credit reaches the engine, so a
 //                    thread with a memory op next counts a credit reason in
 //                    every cycle
@@ -29,6 +30,7 @@ class sf_tb_stall;
   // Reasons
   localparam int          R_EMPTY       = 1;
   localparam int          R_ROB         = 2;
+  localparam int          R_QUEUE       = 5;
   localparam int          R_LD_CREDIT   = 6;
   localparam int          R_ST_CREDIT   = 7;
   localparam int          R_RECOVERY    = 9;
@@ -40,6 +42,10 @@ class sf_tb_stall;
 
   // A held thread must count its reason in this share of the cycles
   localparam int          HELD_MIN_PERMILLE = 50;
+
+  // Inserts of one issue queue a group takes, and the staging depth
+  localparam int          QUEUE_INSERTS = 4;
+  localparam int          STAGED_MAX    = 2 * WIDTH;
 
   // The credit pool drains within this many cycles of a grant cut
   localparam int          CUT_SETTLE    = 400;
@@ -61,6 +67,7 @@ class sf_tb_stall;
   int              expect_reason [NUM_THREADS];
   longint          first_at;
   longint          second_at;
+  longint          first_sent_at;
   bit              first_sent;
   bit              second_sent;
   sf_tb_apb_xfer   first  [NUM_THREADS][REASONS+1];
@@ -123,6 +130,7 @@ class sf_tb_stall;
     if (!first_sent && tb_cycle >= first_at && apb.idle()) begin
       read_all(first);
       first_sent     = 1'b1;
+      first_sent_at  = tb_cycle;
       kills_at_first = cfg.state.total_kills();
       accepted_first = cfg.state.accepted;
     end
@@ -256,6 +264,7 @@ class sf_tb_stall;
 
     for (int r = R_ROB; r <= R_ST_CREDIT; r++) begin
       if (same_group(reason, r)) held += count[r];
+      else if (r == R_QUEUE) check_inserts(t, count[r]);
       else if (count[r] != 0)
         tb_error($sformatf("thread %0d held at reason %0d counted %0d cycles of resource reason %0d",
                            t, reason, count[r], r));
@@ -263,6 +272,25 @@ class sf_tb_stall;
     if (held * 1000 < span * HELD_MIN_PERMILLE)
       tb_error($sformatf("thread %0d held at reason %0d counted it in %0d of %0d cycles", t,
                          reason, held, span));
+  endfunction
+
+  // The four inserts a group takes of each queue end a fit whatever the
+  // queue's room, so a held thread can count the issue-queue reason. Each
+  // such count ends a fit that renamed four ops of one queue, which bounds
+  // the count by the ops renamed in the window of its counter. That window
+  // starts later than the accepted counts by the offset of its read, in
+  // which the thread renames at most a group a cycle. A build whose groups
+  // hold no more ops than four never meets the rule.
+  function void check_inserts(int t, longint queue_count);
+    longint offset  = first[t][R_QUEUE].done_cycle - first_sent_at;
+    longint renamed = accepted_second[t] - accepted_first[t] + STAGED_MAX + offset * WIDTH;
+
+    if (WIDTH <= QUEUE_INSERTS) renamed = 0;
+    $display("MEASURE %s %s thread%0d_queue_stalls %0d renamed_bound %0d", cfg.test_name,
+             EDGE_BUILD ? "edge" : "main", t, queue_count, renamed);
+    if (queue_count * QUEUE_INSERTS > renamed)
+      tb_error($sformatf("thread %0d counted %0d issue-queue stalls, more than the four inserts a fit of %0d renamed ops allow",
+                         t, queue_count, renamed));
   endfunction
 
   // A thread blocked for the whole span on a credit counts it every cycle.

@@ -680,6 +680,7 @@ module tb_thread_sel;
         end
       end
     end
+    if (test_name == "stall_inserts") check_inserts(thread_n);
 
     // threads of the group, at most four
     begin
@@ -1758,6 +1759,63 @@ module tb_thread_sel;
   int   stop_mark  [16];
   int   stop_seen  [STOPS][16];
 
+  // one thread renames ops of one queue, a class per phase
+  localparam int        INSERT_PHASE = 700;
+  localparam int        INSERT_BURST = 60;
+  localparam int        INSERT_MIN   = 20;
+  localparam op_class_e INSERT_CLASS [4] = '{OC_MUL, OC_LOAD, OC_FPU, OC_STORE};
+  int   insert_hits [4];
+
+  // queues the op must insert into, none for an ALU op, which has two
+  function automatic bit bound_to(op_class_e c, int q);
+    if (splits(c) && q == Q_STD) return 1'b1;
+    case (c)
+      OC_MUL, OC_DIV, OC_SYS: return q == Q_INT_A;
+      OC_BRANCH:              return q == Q_INT_B;
+      OC_LOAD, OC_AMO:        return q == Q_MEM;
+      OC_FPU, OC_FDIV:        return q == Q_FP;
+      default:                return is_store(c) && q == Q_MEM;
+    endcase
+  endfunction
+
+  // The thread that filled slot 0 took four ops of a queue and had a fifth
+  // staged, which fails on the group's four inserts of that queue.
+  task automatic check_inserts(int thread_n [NT]);
+    int     t;
+    int     ph;
+    int     ins [NUM_QUEUES];
+    bit     full;
+    Op      next;
+    stall_e want;
+    stall_e got;
+
+    if (rn1[0] == null) return;
+    t = rn1[0].tid;
+    if (thread_n[t] != INS_MAX || s_staged[t] <= INS_MAX || staged[t].size() == 0) return;
+    if (!s_active[t] || s_hold[t] || s_kill[t] || s_after[t]) return;
+    next = staged[t][0];
+    if (uop_is_serial(next.uop) || uop_is_zero_idiom(next.uop)) return;
+
+    for (int q = 0; q < NUM_QUEUES; q++) ins[q] = 0;
+    for (int i = 0; i < W; i++) begin
+      if (rn1[i] != null && rn1[i].tid == t) begin
+        for (int q = 0; q < NUM_QUEUES; q++) ins[q] += rn1[i].takes[RES_Q0+q];
+      end
+    end
+    full = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) if (bound_to(next.uop.cls, q) && ins[q] >= INS_MAX) full = 1'b1;
+    if (!full) return;
+
+    want = STALL_IQ;
+    got  = stat_i.stall[t];
+    ph   = ((cyc - 1) / INSERT_PHASE) % 4;
+    insert_hits[ph]++;
+    if (got != want) begin
+      tb_error($sformatf("thread %0d took four ops of its next op's queue (class %0d) but stall reason %0d, expected %0d",
+                         t, next.uop.cls, got, want));
+    end
+  endtask
+
   task automatic scenario();
     case (test_name)
       "random_shared": begin
@@ -1880,6 +1938,24 @@ module tb_thread_sel;
           end
           if (stall_hits < 300 * NT) begin
             tb_error($sformatf("setup: only %0d cycles checked the stall reason", stall_hits));
+          end
+        end
+      end
+
+      // The front end comes in bursts, so that the queue drains in between
+      // and its room does not end the fit first.
+      "stall_inserts": begin
+        if ((cyc - 1) % INSERT_PHASE == 0 && cyc <= 4 * INSERT_PHASE) begin
+          for (int k = 0; k < MIX_N; k++) mix[0][k] = 0;
+          mix[0][INSERT_CLASS[((cyc - 1) / INSERT_PHASE) % 4]] = 1;
+        end
+        fe_full[0] = (cyc - 1) % INSERT_BURST < INSERT_BURST / 3;
+        if (cyc == run_cycles) begin
+          for (int p = 0; p < 4; p++) begin
+            $display("insert rule checks, class %0d: %0d", INSERT_CLASS[p], insert_hits[p]);
+            if (insert_hits[p] < INSERT_MIN)
+              tb_error($sformatf("setup: only %0d groups of class %0d met the insert rule", insert_hits[p],
+                                 INSERT_CLASS[p]));
           end
         end
       end
@@ -2102,6 +2178,26 @@ module tb_thread_sel;
         mispredict_pm = 0;
         hold_pm       = 0;
         run_cycles    = (STALL_CASES + 1) * STALL_PHASE + 10;
+      end
+
+      // Thread 0 runs alone with every pool open, so that only the slots and
+      // the four inserts of a queue can end its fit.
+      "stall_inserts": begin
+        if (W <= INS_MAX) tb_error("setup: a group of this build holds no more ops than one queue's inserts");
+        for (int t = 1; t < NT; t++) begin
+          c_state[t] = TS_OFFLINE;
+          fe_pm[t]   = 0;
+        end
+        fe_pm[0]   = 0;
+        lat_lo[0]  = 1;
+        lat_hi[0]  = 4;
+        for (int q = 0; q < NUM_QUEUES; q++) issue_pm[q] = 1000;
+        for (int p = 0; p < 4; p++) insert_hits[p] = 0;
+        kill_pm       = 0;
+        kill_young_pm = 0;
+        mispredict_pm = 0;
+        hold_pm       = 0;
+        run_cycles    = 4 * INSERT_PHASE + 10;
       end
 
       // The stopped thread holds one ROB segment of slow multiplies, so its
