@@ -23,12 +23,14 @@ THREAD_SEL_TESTS := random_fair random_shared case1_new_reserve case2_move_pin \
                     branch_cap serial_ops starve_bound starve_low group_ranks stall_reasons stall_stop \
                     rename_rate
 
+# A group of the edge build holds four ops, so the four inserts of a queue
+# never end a fit there.
+THREAD_SEL_TESTS_main := $(THREAD_SEL_TESTS) stall_inserts
+THREAD_SEL_TESTS_edge := $(THREAD_SEL_TESTS)
+
 # Failing tests with their causes, as build:test. A listed test that fails
 # is reported as KNOWN and does not fail the run.
-# main:rename_rate  5.34 ops per cycle against 5.4, from fits formed a cycle
-#                   ahead (5.43 with the second pass in the pick cycle); the
-#                   thread's own issue-queue room binds, 5.41 with +open_iq
-THREAD_SEL_KNOWN := main:rename_rate
+THREAD_SEL_KNOWN :=
 
 .PHONY: test-thread_sel test-thread_sel-main test-thread_sel-edge
 test-thread_sel: test-thread_sel-main test-thread_sel-edge
@@ -42,7 +44,7 @@ test-thread_sel-main test-thread_sel-edge: test-thread_sel-%:
 	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/thread_sel/$* -f Vtb_thread_sel.mk $(THREAD_SEL_OPT) \
 	  $(call VL_LOG,$(BUILD_DIR)/unit/thread_sel/$*/build.log)
 	@failed=""; known=""; \
-	for t in $(THREAD_SEL_TESTS); do \
+	for t in $(THREAD_SEL_TESTS_$*); do \
 	  if $(BUILD_DIR)/unit/thread_sel/$*/Vtb_thread_sel +test=$$t +seed=1 \
 	       > $(BUILD_DIR)/unit/thread_sel/$*/$$t.log 2>&1; then \
 	    grep -h "^test \|^rename rate" $(BUILD_DIR)/unit/thread_sel/$*/$$t.log; \
