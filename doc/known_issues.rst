@@ -23,12 +23,6 @@ groups the listed tests by cause.
      - main, edge
      - The rename rate misses its target on all three kernel sets
        (section 2).
-   * - ``rename_rate`` of ``make test-thread_sel``
-     - main
-     - Thread select forms each thread's fit a cycle ahead of the pick, and
-       the unit renames 5.34 ops a cycle against 5.4 (5.43 before the
-       change). The change, which lets the unit meet 400 MHz, and its cost
-       are described in section 2.
    * - ``reconf_share_park_weight``, ``reconf_share_park_steps``
      - main
      - In the sixth round of parks, threads 0 and 1 have finished their
@@ -49,6 +43,19 @@ groups the listed tests by cause.
      - While ALU2 is fenced, the two threads keep 78.7% of their summed
        ops, because one of the three ALU ports is gone and the open INT_B
        port saturates (``make test-top-edge`` at @REV@, section 2).
+   * - ``mt_starve_b32``
+     - main
+     - The longest judged rename wait is 12 cycles, under half the bound of
+       32, so the test does not show that it reached the bound. The waiting
+       thread's queue limits of 5 entries fill behind its held loads, and
+       15,014 of its 15,385 candidate cycles are left out as limit-bound.
+   * - ``mt_starve_b2_edge``
+     - edge
+     - The monitor measures a wait of 4 cycles against the bound of 2, but
+       the rename groups inside that run of low ``in_ready`` hold ops of
+       the waiting thread, and the starvation assertion of thread select,
+       which sees the slots, holds in every cycle. The monitor's waits are
+       upper bounds (section 4).
 
 2 Missed Targets
 ================
@@ -476,6 +483,13 @@ are not yet removed:
 * a stream of APPLY writes, or park closes of other threads, could hold the
   picks of thread select without a bound (Design Review case U7). No test
   streams applies;
+* when two shared-room checks cut the same op at the pick, thread select
+  reports the resource with the lowest index, which differs from the order
+  of the stall-reason table of the Safi-SMT Engine Configuration Registers
+  in two cases: a load credit and a queue together give reason 6 where the
+  table gives 5, and a register and a checkpoint together give reason 3 or
+  4 where the table gives 11. The priority was not changed because it lies
+  in the pick cycle, whose timing margin is 30.1 ps in the engine;
 * the top-level starvation monitor reads a wait from ``in_ready``, which
   stays low while a thread renames fewer ops than its staging holds, so a
   thread that is given a slot every cycle but fewer than it offers can
