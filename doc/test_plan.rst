@@ -355,7 +355,7 @@ Knob              Effect
 The hold must stay below the 2,048 cycles within which the replay checker
 requires a cancelled op to be issued again.
 
-5.3 A Thread Parked With Ops Staged
+5.4 A Thread Parked With Ops Staged
 -----------------------------------
 
 ``mt_stall_park`` parks thread 1 in drain mode while its staging buffer
