@@ -181,6 +181,14 @@ own-limit slots moved from INT_B and MEM to MEM alone, which kept its 24
 entries, and its fit timing rose from 7.4% to 9.8% (Safi-SMT Engine
 Microarchitecture, section 2.17). Every rate test with two threads rose.
 
+Every change still completes within 1,500 cycles, but two worst
+completions grew. A MODE write on the edge build now takes up to 311
+cycles in ``reconf_mode_pool`` (143 before), where the threads it stops
+drain behind refills held for 150 to 300 cycles, so the completion follows
+the last of those refills. A park on the main build takes up to 99 cycles
+in the rewritten ``reconf_pool_empty`` (36 before), whose thread parks
+while its refills are held. Neither cause was traced further.
+
 The memory set (Safi-SMT Engine Test Plan, section 2) meets its class-mix
 rule over whole traces, but it does not raise the rate. ``mt_rate_mem``
 renames 4.47 ops a cycle and ``mt_rate_mem_edge`` 2.87, against ALU-port
