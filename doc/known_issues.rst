@@ -29,20 +29,20 @@ groups the listed tests by cause.
        programs and the sum holds thread 3 alone. Thread 3 enters the slow
        last phase of its program within 200 cycles of the park or the
        weight apply, so the windows keep 67.1% and 65.7%
-       (``make test-top-main`` at @REV@, section 2).
+       (``make test-top-main`` at 77f1c4e, section 2).
    * - ``reconf_rand_park``, ``reconf_rand_off_flush``,
        ``reconf_rand_off_drain``, ``reconf_rand_mode``
      - edge
      - Under random traffic the one unnamed thread keeps 72.9% to 76.8%
        after an unpark, an online or a MODE write that brings the other
        thread back, because the returning thread competes again for rename
-       slots and ALU ports (``make test-top-edge`` at @REV@,
+       slots and ALU ports (``make test-top-edge`` at 77f1c4e,
        section 2).
    * - ``reconf_rand_fence``
      - edge
      - While ALU2 is fenced, the two threads keep 78.7% of their summed
        ops, because one of the three ALU ports is gone and the open INT_B
-       port saturates (``make test-top-edge`` at @REV@, section 2).
+       port saturates (``make test-top-edge`` at 77f1c4e, section 2).
    * - ``mt_starve_b32``
      - main
      - The longest judged rename wait is 12 cycles, under half the bound of
@@ -77,20 +77,20 @@ Engine Implementation Data Sheet with their revisions.
      - at least 5.4
      - 4.98 (rate kernels), 4.97 (second set), 4.47 (memory set)
      - ``make test-top-main``, tests ``mt_rate``, ``mt_rate_mix`` and
-       ``mt_rate_mem`` (at @REV@), a 21,000-cycle window; the ALU ports
+       ``mt_rate_mem`` (at 77f1c4e), a 21,000-cycle window; the ALU ports
        allow 5.18, 5.43 and 6.30, and the store port 5.56 on the memory set
    * - Micro-ops renamed per cycle, two threads, edge build
      - at least 3.6
      - 3.26 (rate kernels), 3.19 and 3.26 (second set), 2.87 (memory set)
      - ``make test-top-edge``, tests ``mt_rate_edge``, ``mt_rate_mix_edge``,
-       ``mt_rate_mix_edge_b`` and ``mt_rate_mem_edge`` (at @REV@); the ALU
+       ``mt_rate_mix_edge_b`` and ``mt_rate_mem_edge`` (at 77f1c4e); the ALU
        ports allow 3.61, 3.97, 3.90 and 4.68
    * - Throughput kept by threads a change does not name, rate kernels
      - at least 80%
      - 67.1% (park of the sixth round, one thread left in the sum), 65.7%
        (weight apply after the park of the sixth round, weight raised again
        in two steps)
-     - ``make test-top-main`` at @REV@, tests
+     - ``make test-top-main`` at 77f1c4e, tests
        ``reconf_share_park_weight`` and ``reconf_share_park_steps``, lowest
        summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3);
        every other ``reconf_share_*`` and every ``reconf_steady_*`` test
@@ -99,7 +99,7 @@ Engine Implementation Data Sheet with their revisions.
      - at least 80%
      - edge 72.9% (mode), 76.5% (unpark), 73.5% and 76.8% (online in drain
        and flush policy), 78.7% (fence of ALU2)
-     - ``make test-top-edge`` at @REV@, tests ``reconf_rand_*``,
+     - ``make test-top-edge`` at 77f1c4e, tests ``reconf_rand_*``,
        lowest summed 4,096-cycle window; every ``reconf_rand_*`` test passes
        on the main build, and apply, interrupt and FP fence on the edge
        build
@@ -185,9 +185,11 @@ Every change still completes within 1,500 cycles, but two worst
 completions grew. A MODE write on the edge build now takes up to 311
 cycles in ``reconf_mode_pool`` (143 before), where the threads it stops
 drain behind refills held for 150 to 300 cycles, so the completion follows
-the last of those refills. A park on the main build takes up to 99 cycles
-in the rewritten ``reconf_pool_empty`` (36 before), whose thread parks
-while its refills are held. Neither cause was traced further.
+the last of those refills. This cause was not traced further. A park in
+``mt_stall_park`` takes 409 cycles, because the test parks a thread with
+ops staged while its refills are held, so the stop runs to its drain bound
+of 400 cycles before the flush. The ``reconf_*`` tests park within 47
+cycles.
 
 The memory set (Safi-SMT Engine Test Plan, section 2) meets its class-mix
 rule over whole traces, but it does not raise the rate. ``mt_rate_mem``
@@ -244,7 +246,7 @@ summed windows stay at 92.3% or more on both builds, where the former
 share test of the main build passes except the two weighted park tests, and
 on the edge build the steady tests and the random apply, interrupt and FP
 fence tests pass. The figures below come from ``make test-top-main`` and
-``make test-top-edge`` at @REV@. The ops of single threads come
+``make test-top-edge`` at 77f1c4e. The ops of single threads come
 from reruns of the failing tests with
 ``TOP_ARGS='+verbose +share_log=8 +max_errors=50'``, which log every
 thread's accepted ops every eight cycles and measure every window. Without
@@ -306,7 +308,7 @@ is that thread, and the random control's single-thread windows reach 81.9%
 on the edge build with no change at all (Safi-SMT Engine Test Plan,
 section 3.2). The interrupt window of ``reconf_rand_irq`` on the edge build
 was of this kind (78.5% at 78b6094, where the unnamed thread left a faster
-phase of its program), and it keeps 86.6% at @REV@.
+phase of its program), and it keeps 86.6% at 77f1c4e.
 
 ``sf_rob`` now counts its load and store frees from registers, writes a
 dispatch group into its banks a cycle late from held copies, forms every

@@ -170,60 +170,61 @@ the edge build's random control.
 
 The table below gives the lowest summed window of every share test for each
 kind of change, with the number of windows measured in parentheses, from
-``make test-top-main`` and ``make test-top-edge`` at 78b6094. The
-``reconf_share_*`` tests run on the main build only. The misses are listed
-with their causes in the Safi-SMT Known Issues.
+``make regress`` at 77f1c4e. A test stops at its first window under 80%, so
+a failing test counts only the windows up to it. The ``reconf_share_*``
+tests run on the main build only. The misses are listed with their causes
+in the Safi-SMT Known Issues.
 
-===============================  =======  ==========  ==========
-Test                             Change   Main        Edge
-===============================  =======  ==========  ==========
-``reconf_share_control``         irq      98.4% (16)  main only
-``reconf_share_fence``           fence    85.0% (4)   main only
-``reconf_share_fence``           unfence  100.8% (4)  main only
-``reconf_share_irq``             irq      95.0% (6)   main only
-``reconf_share_offline``         offline  97.4% (3)   main only
-``reconf_share_offline``         online   87.1% (3)   main only
-``reconf_share_offline_steps``   apply    89.2% (9)   main only
-``reconf_share_offline_steps``   offline  105.0% (3)  main only
-``reconf_share_offline_steps``   online   93.2% (3)   main only
-``reconf_share_offline_weight``  apply    86.1% (6)   main only
-``reconf_share_offline_weight``  offline  107.4% (3)  main only
-``reconf_share_offline_weight``  online   98.7% (3)   main only
-``reconf_share_park``            park     96.6% (6)   main only
-``reconf_share_park``            unpark   91.6% (6)   main only
-``reconf_share_park_steps``      apply    80.2% (11)  main only
-``reconf_share_park_steps``      park     88.2% (4)   main only
-``reconf_share_park_steps``      unpark   87.7% (4)   main only
-``reconf_share_park_weight``     apply    84.6% (9)   main only
-``reconf_share_park_weight``     park     88.3% (5)   main only
-``reconf_share_park_weight``     unpark   77.5% (5)   main only
-``reconf_steady_apply``          apply    98.0% (2)   96.3% (2)
-``reconf_steady_control``        irq      99.4% (16)  99.5% (16)
-``reconf_steady_fence``          fence    89.0% (4)   93.1% (3)
-``reconf_steady_fence``          unfence  99.9% (4)   99.8% (3)
-``reconf_steady_irq``            irq      98.7% (6)   95.0% (6)
-``reconf_steady_mode``           mode     91.8% (4)   96.3% (2)
-``reconf_steady_off_drain``      offline  104.3% (6)  101.8% (6)
-``reconf_steady_off_drain``      online   94.8% (6)   94.4% (6)
-``reconf_steady_off_flush``      offline  105.0% (6)  103.7% (6)
-``reconf_steady_off_flush``      online   94.1% (6)   95.2% (6)
-``reconf_steady_park``           park     103.9% (6)  104.5% (6)
-``reconf_steady_park``           unpark   94.4% (6)   94.0% (6)
-``reconf_rand_apply``            apply    100.8% (2)  99.3% (2)
-``reconf_rand_control``          irq      99.0% (16)  92.9% (16)
-``reconf_rand_fence``            fence    83.4% (4)   82.9% (3)
-``reconf_rand_fence``            unfence  98.8% (4)   101.6% (3)
-``reconf_rand_fence_fp``         fence    92.3% (4)   85.9% (3)
-``reconf_rand_fence_fp``         unfence  98.8% (4)   99.9% (3)
-``reconf_rand_irq``              irq      95.4% (6)   78.5% (5)
-``reconf_rand_mode``             mode     88.2% (4)   73.0% (2)
-``reconf_rand_off_drain``        offline  97.3% (6)   136.9% (1)
-``reconf_rand_off_drain``        online   90.5% (6)   75.3% (1)
-``reconf_rand_off_flush``        offline  100.9% (6)  137.7% (1)
-``reconf_rand_off_flush``        online   89.9% (6)   75.5% (1)
-``reconf_rand_park``             park     103.9% (6)  137.7% (1)
-``reconf_rand_park``             unpark   89.6% (6)   74.4% (1)
-===============================  =======  ==========  ==========
+===============================  =======  ============  ============
+Test                             Change   Main          Edge
+===============================  =======  ============  ============
+``reconf_share_control``         irq      100.1% (16)   main only
+``reconf_share_fence``           fence    82.8% (4)     main only
+``reconf_share_fence``           unfence  101.4% (4)    main only
+``reconf_share_irq``             irq      93.2% (6)     main only
+``reconf_share_offline``         offline  91.0% (3)     main only
+``reconf_share_offline``         online   92.1% (3)     main only
+``reconf_share_offline_steps``   apply    88.6% (9)     main only
+``reconf_share_offline_steps``   offline  101.0% (3)    main only
+``reconf_share_offline_steps``   online   93.7% (3)     main only
+``reconf_share_offline_weight``  apply    88.0% (6)     main only
+``reconf_share_offline_weight``  offline  102.7% (3)    main only
+``reconf_share_offline_weight``  online   96.2% (3)     main only
+``reconf_share_park``            park     91.1% (6)     main only
+``reconf_share_park``            unpark   96.3% (6)     main only
+``reconf_share_park_steps``      apply    65.7% (10)    main only
+``reconf_share_park_steps``      park     97.2% (3)     main only
+``reconf_share_park_steps``      unpark   95.5% (3)     main only
+``reconf_share_park_weight``     apply    84.3% (8)     main only
+``reconf_share_park_weight``     park     67.1% (5)     main only
+``reconf_share_park_weight``     unpark   93.4% (4)     main only
+``reconf_steady_apply``          apply    98.4% (2)     94.1% (2)
+``reconf_steady_control``        irq      98.9% (16)    98.7% (16)
+``reconf_steady_fence``          fence    89.6% (4)     91.3% (3)
+``reconf_steady_fence``          unfence  100.0% (4)    99.7% (3)
+``reconf_steady_irq``            irq      99.5% (6)     99.1% (6)
+``reconf_steady_mode``           mode     92.7% (4)     94.8% (2)
+``reconf_steady_off_drain``      offline  103.8% (6)    105.5% (6)
+``reconf_steady_off_drain``      online   94.5% (6)     93.9% (6)
+``reconf_steady_off_flush``      offline  104.2% (6)    105.6% (6)
+``reconf_steady_off_flush``      online   94.4% (6)     94.1% (6)
+``reconf_steady_park``           park     104.0% (6)    106.7% (6)
+``reconf_steady_park``           unpark   94.4% (6)     92.4% (6)
+``reconf_rand_apply``            apply    98.8% (2)     94.3% (2)
+``reconf_rand_control``          irq      98.4% (16)    93.9% (16)
+``reconf_rand_fence``            fence    80.3% (4)     78.7% (2)
+``reconf_rand_fence``            unfence  99.7% (4)     119.5% (1)
+``reconf_rand_fence_fp``         fence    92.4% (4)     83.7% (3)
+``reconf_rand_fence_fp``         unfence  99.1% (4)     100.5% (3)
+``reconf_rand_irq``              irq      93.3% (6)     86.6% (6)
+``reconf_rand_mode``             mode     92.9% (4)     72.9% (2)
+``reconf_rand_off_drain``        offline  97.5% (6)     127.9% (1)
+``reconf_rand_off_drain``        online   93.1% (6)     73.5% (1)
+``reconf_rand_off_flush``        offline  98.8% (6)     125.0% (1)
+``reconf_rand_off_flush``        online   91.7% (6)     76.8% (1)
+``reconf_rand_park``             park     101.0% (6)    126.7% (1)
+``reconf_rand_park``             unpark   91.5% (6)     76.5% (1)
+===============================  =======  ============  ============
 
 4 Register Accounting
 =====================

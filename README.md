@@ -167,15 +167,15 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 
 | Figure | Target | Main | Edge | Make target |
 |--------|--------|------|------|-------------|
-| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions: rate kernels | at least 5.4 (edge 3.6) | 4.98 (missed) | 3.26 (missed) | `make test-top-main`, `make test-top-edge` at @REV@ (tests `mt_rate`, `mt_rate_edge`) |
+| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions: rate kernels | at least 5.4 (edge 3.6) | 4.98 (missed) | 3.26 (missed) | `make test-top-main`, `make test-top-edge` at 77f1c4e (tests `mt_rate`, `mt_rate_edge`) |
 | Same, second kernel set (copy and compare, matrix and histogram, table-driven tokenizer, tree and list walks) | at least 5.4 (edge 3.6) | 4.97 (missed) | 3.19 and 3.26 (missed) | same (tests `mt_rate_mix`, `mt_rate_mix_edge`, `mt_rate_mix_edge_b`) |
 | Same, memory set (hash table, LRU cache, library copies and compares, radix sort), held to the class-mix rule of the Safi-SMT Engine Test Plan | at least 5.4 (edge 3.6) | 4.47 (missed) | 2.87 (missed) | same (tests `mt_rate_mem`, `mt_rate_mem_edge`) |
-| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | @REPLAY_MAIN@ | @REPLAY_EDGE@ | same, test `mt_miss10` |
-| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | @WAIT_MAIN@ | @WAIT_EDGE@ | same, MEASURE `rename_wait_max` of the `mt_*` tests |
-| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | @CH_MAIN@ | @CH_EDGE@ | same, MEASURE `change_*` of the `reconf_*` tests |
-| Throughput kept by unnamed threads during a change, steady loop, lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3): interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | @STEADY_MAIN@ | @STEADY_EDGE@ | same, tests `reconf_steady_*` |
-| Same, four rate kernels that together exceed the rename rate | at least 80% | 67.1% in the park of the sixth round of `reconf_share_park_weight` and 65.7% after the weight apply of `reconf_share_park_steps`, where one thread is left in the sum and slows in its own last phase (missed); every other `reconf_share_*` test passes, @SHARE_MAIN@ or more | not run (main-only tests) | same, tests `reconf_share_*` |
-| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | @RAND_MAIN@ or more, every `reconf_rand_*` test passes | apply, interrupt and FP fence pass, @RAND_EDGE@ or more; mode 72.9%, unpark 76.5%, online 73.5% and 76.8%, fence of ALU2 78.7% (missed) | same, tests `reconf_rand_*` |
+| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.45% (9.6% of loads missed) | 0.67% (9.7% of loads missed) | same, test `mt_miss10` |
+| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 19 (`mt_reserve_fill`) | 23 (`mt_starve_b32_edge`) | same, MEASURE `rename_wait_max` of the `mt_*` tests |
+| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 163, 466, 47, 27, 11 | 311, 74, 52, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
+| Throughput kept by unnamed threads during a change, steady loop, lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3): interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 89.6% or more, every `reconf_steady_*` test passes | 91.3% or more, every `reconf_steady_*` test passes | same, tests `reconf_steady_*` |
+| Same, four rate kernels that together exceed the rename rate | at least 80% | 67.1% in the park of the sixth round of `reconf_share_park_weight` and 65.7% after the weight apply of `reconf_share_park_steps`, where one thread is left in the sum and slows in its own last phase (missed); every other `reconf_share_*` test passes, 82.8% or more | not run (main-only tests) | same, tests `reconf_share_*` |
+| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 80.3% or more, every `reconf_rand_*` test passes | apply, interrupt and FP fence pass, 83.7% or more; mode 72.9%, unpark 76.5%, online 73.5% and 76.8%, fence of ALU2 78.7% (missed) | same, tests `reconf_rand_*` |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.51 | 3.13 (3.27 before the larger edge queues, see the Safi-SMT Known Issues) | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +875 ps | not run | `make synth-iq` at f244f9b |
 | Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +212, +372, +330, +720, +428, +138 ps | +267, +403, +461, +891, +454, +609 ps | the parts of the main engine run and of `make synth-edge` on the RTL of 976d340 |
@@ -193,19 +193,19 @@ rate that the ALU ports allow are given below (`make class-mix-window`).
 
 | Set | Build | Test | ALU | Branch | Mul | Div | Load | Store | Moves | Zero idioms | Need an ALU port | Ceiling |
 |-----|-------|------|-----|--------|-----|-----|------|-------|-------|-------------|------------------|---------|
-| rate kernels | main | `mt_rate` | 58.4 | 17.3 | 1.7 | 0.0 | 9.4 | 8.8 | 4.4 | 0.0 | 77.4 | 5.17 |
-| rate kernels | edge | `mt_rate_edge` | 64.0 | 18.5 | 0.6 | 0.0 | 10.2 | 6.7 | 0.0 | 0.0 | 83.1 | 3.61 |
-| second set | main | `mt_rate_mix` | 51.1 | 19.2 | 3.4 | 0.0 | 17.1 | 6.2 | 2.1 | 0.9 | 73.7 | 5.43 |
-| second set | edge | `mt_rate_mix_edge` | 55.0 | 15.3 | 5.1 | 0.0 | 17.6 | 6.5 | 0.0 | 0.5 | 75.4 | 3.98 |
-| second set | edge | `mt_rate_mix_edge_b` | 50.4 | 23.9 | 1.4 | 0.0 | 17.0 | 5.8 | 0.0 | 1.5 | 75.7 | 3.96 |
-| memory set | main | `mt_rate_mem` | 46.9 | 14.6 | 2.2 | 0.0 | 16.3 | 18.2 | 1.8 | 0.0 | 63.7 | 6.28 |
+| rate kernels | main | `mt_rate` | 58.1 | 17.5 | 1.6 | 0.0 | 9.6 | 8.8 | 4.4 | 0.0 | 77.2 | 5.18 |
+| rate kernels | edge | `mt_rate_edge` | 64.3 | 18.4 | 0.3 | 0.0 | 10.5 | 6.4 | 0.0 | 0.0 | 83.1 | 3.61 |
+| second set | main | `mt_rate_mix` | 51.1 | 19.0 | 3.6 | 0.0 | 17.2 | 6.1 | 2.1 | 0.9 | 73.7 | 5.43 |
+| second set | edge | `mt_rate_mix_edge` | 55.1 | 15.2 | 5.2 | 0.0 | 17.5 | 6.4 | 0.0 | 0.5 | 75.6 | 3.97 |
+| second set | edge | `mt_rate_mix_edge_b` | 51.6 | 23.8 | 1.5 | 0.0 | 15.8 | 5.8 | 0.0 | 1.6 | 76.9 | 3.90 |
+| memory set | main | `mt_rate_mem` | 46.7 | 14.7 | 2.1 | 0.0 | 16.6 | 18.0 | 1.9 | 0.0 | 63.5 | 6.30 |
 | memory set | edge | `mt_rate_mem_edge` | 46.7 | 16.2 | 1.2 | 0.0 | 19.0 | 16.9 | 0.0 | 0.0 | 64.1 | 4.68 |
 
 Every rename slot of each rate window is charged to exactly one cause by
 the slot monitor (Safi-SMT Engine Microarchitecture, section 2.18), and the
 causes sum to the slot count in every run. The table below gives the rate
 and the share of the slots by cause in percent (`make test-top-main` and
-`make test-top-edge` at @REV@, tests run with `+slots`). Other holds
+`make test-top-edge` at 77f1c4e, tests run with `+slots`). Other holds
 checkpoints, queue inserts and serialization. No slot went to queue room
 as such, registers, the ROB, recovery or thread state in any of these
 tests, and 6 slots of `mt_rate_mem_edge` went to store credits, and own limit is almost entirely the thread's issue-queue
@@ -213,15 +213,15 @@ headroom.
 
 | Test | Build | Rate | Filled | No op staged | Packing | Guard band | Own limit | Lanes | Fit timing | Other |
 |------|------|------|------|------|------|------|------|------|------|------|
-| `int_rate` | main | 4.310 | 71.8 | 12.8 | 0.0 | 0.5 | 0.0 | 12.3 | 2.3 | 0.1 |
-| `mt_rate` | main | 4.804 | 80.1 | 0.0 | 12.3 | 0.0 | 0.5 | 6.2 | 0.9 | 0.2 |
-| `mt_rate_mix` | main | 4.781 | 79.7 | 0.0 | 13.8 | 0.0 | 0.9 | 3.8 | 1.6 | 0.1 |
-| `mt_rate_mem` | main | 4.321 | 72.0 | 0.0 | 8.0 | 1.3 | 4.3 | 10.5 | 3.8 | 0.1 |
-| `int_rate` | edge | 3.273 | 81.8 | 3.5 | 0.0 | 1.6 | 5.7 | 0.0 | 7.4 | 0.1 |
-| `mt_rate_edge` | edge | 3.206 | 80.2 | 0.0 | 3.7 | 0.0 | 3.7 | 0.0 | 12.4 | 0.1 |
-| `mt_rate_mix_edge` | edge | 3.115 | 77.9 | 0.0 | 5.6 | 0.0 | 4.8 | 0.0 | 11.6 | 0.1 |
-| `mt_rate_mix_edge_b` | edge | 2.985 | 74.6 | 0.0 | 3.9 | 0.0 | 7.3 | 0.0 | 14.1 | 0.0 |
-| `mt_rate_mem_edge` | edge | 2.847 | 71.2 | 0.0 | 3.0 | 4.8 | 11.1 | 0.0 | 9.8 | 0.0 |
+| `int_rate` | main | 4.513 | 75.2 | 6.5 | 0.0 | 4.7 | 0.4 | 0.0 | 13.0 | 0.1 |
+| `mt_rate` | main | 4.981 | 83.0 | 0.0 | 1.1 | 0.0 | 5.2 | 0.0 | 10.4 | 0.3 |
+| `mt_rate_mix` | main | 4.968 | 82.8 | 0.0 | 1.5 | 0.0 | 5.3 | 0.0 | 10.1 | 0.3 |
+| `mt_rate_mem` | main | 4.474 | 74.6 | 0.0 | 2.7 | 3.3 | 10.1 | 0.0 | 9.1 | 0.2 |
+| `int_rate` | edge | 3.134 | 78.3 | 3.5 | 0.0 | 2.7 | 5.6 | 0.0 | 9.8 | 0.1 |
+| `mt_rate_edge` | edge | 3.256 | 81.4 | 0.0 | 4.5 | 0.0 | 3.9 | 0.0 | 10.0 | 0.2 |
+| `mt_rate_mix_edge` | edge | 3.192 | 79.8 | 0.0 | 6.4 | 0.3 | 4.2 | 0.0 | 9.2 | 0.1 |
+| `mt_rate_mix_edge_b` | edge | 3.261 | 81.5 | 0.0 | 4.9 | 0.0 | 3.9 | 0.0 | 9.6 | 0.1 |
+| `mt_rate_mem_edge` | edge | 2.866 | 71.6 | 0.0 | 2.7 | 6.6 | 11.4 | 0.0 | 7.5 | 0.0 |
 
 The table below gives, for the same runs, the packets per cycle of each
 issue port over the window and the mean cycles a queue entry is held from
@@ -229,15 +229,15 @@ its write to its first issue and from that issue to its free.
 
 | Test | Build | Packets per cycle, port 0 up | Queue hold, waiting / after issue (cycles) |
 |------|-------|------|------|
-| `int_rate` | main | 0.663 0.663 0.719 0.719 0.378 0.378 0.760 0.760 0.000 0.000 | INT_A 4.99 / 1.24, INT_B 4.86 / 1.17, MEM 2.82 / 4.00, STD 7.59 / 1.00 |
-| `mt_rate` | main | 0.892 0.943 0.958 0.959 0.218 0.218 0.424 0.424 0.000 0.000 | INT_A 4.68 / 1.03, INT_B 5.05 / 1.05, MEM 2.84 / 4.03, STD 5.15 / 1.30 |
-| `mt_rate_mix` | main | 0.828 0.862 0.917 0.917 0.408 0.408 0.297 0.297 0.000 0.000 | INT_A 4.76 / 1.09, INT_B 5.30 / 1.14, MEM 2.63 / 4.93, STD 5.55 / 1.17 |
-| `mt_rate_mem` | main | 0.658 0.652 0.719 0.718 0.354 0.352 0.790 0.790 0.000 0.000 | INT_A 4.08 / 1.14, INT_B 4.12 / 1.17, MEM 3.16 / 3.89, STD 4.38 / 1.06 |
-| `int_rate` | edge | 0.761 0.679 0.677 0.287 0.287 0.577 0.000 | INT_A 6.99 / 1.11, INT_B 6.09 / 1.16, MEM 6.35 / 4.00 |
-| `mt_rate_edge` | edge | 0.942 0.861 0.860 0.167 0.167 0.207 0.000 | INT_A 5.82 / 1.04, INT_B 4.29 / 1.07, MEM 4.49 / 4.47 |
-| `mt_rate_mix_edge` | edge | 0.838 0.762 0.760 0.272 0.272 0.195 0.000 | INT_A 7.52 / 1.12, INT_B 5.67 / 1.06, MEM 4.94 / 4.95 |
-| `mt_rate_mix_edge_b` | edge | 0.791 0.731 0.729 0.259 0.259 0.172 0.000 | INT_A 4.96 / 1.09, INT_B 5.48 / 1.25, MEM 6.39 / 5.00 |
-| `mt_rate_mem_edge` | edge | 0.666 0.578 0.579 0.271 0.271 0.481 0.000 | INT_A 5.78 / 1.12, INT_B 5.94 / 1.21, MEM 5.71 / 4.12 |
+| `int_rate` | main | 0.700 0.697 0.748 0.750 0.396 0.396 0.796 0.796 0.000 0.000 | INT_A 6.59 / 1.17, INT_B 6.46 / 1.12, MEM 3.96 / 4.00, STD 9.35 / 1.00 |
+| `mt_rate` | main | 0.914 0.974 0.984 0.984 0.241 0.240 0.436 0.436 0.000 0.000 | INT_A 5.69 / 1.02, INT_B 6.08 / 1.05, MEM 3.41 / 4.10, STD 6.14 / 1.33 |
+| `mt_rate_mix` | main | 0.850 0.901 0.953 0.955 0.428 0.428 0.302 0.302 0.000 0.000 | INT_A 5.30 / 1.09, INT_B 5.80 / 1.12, MEM 2.86 / 4.96, STD 6.17 / 1.17 |
+| `mt_rate_mem` | main | 0.682 0.678 0.738 0.740 0.372 0.374 0.804 0.804 0.000 0.000 | INT_A 4.23 / 1.14, INT_B 4.35 / 1.18, MEM 3.36 / 3.92, STD 4.57 / 1.06 |
+| `int_rate` | edge | 0.733 0.648 0.646 0.275 0.275 0.552 0.000 | INT_A 8.77 / 1.09, INT_B 7.71 / 1.15, MEM 7.69 / 4.00 |
+| `mt_rate_edge` | edge | 0.958 0.873 0.874 0.171 0.171 0.208 0.000 | INT_A 11.31 / 1.02, INT_B 8.01 / 1.06, MEM 7.94 / 4.49 |
+| `mt_rate_mix_edge` | edge | 0.862 0.776 0.775 0.281 0.280 0.202 0.000 | INT_A 12.50 / 1.11, INT_B 9.38 / 1.06, MEM 7.98 / 4.94 |
+| `mt_rate_mix_edge_b` | edge | 0.877 0.816 0.814 0.258 0.258 0.186 0.000 | INT_A 6.38 / 1.06, INT_B 6.45 / 1.22, MEM 7.35 / 4.94 |
+| `mt_rate_mem_edge` | edge | 0.679 0.579 0.579 0.274 0.273 0.483 0.000 | INT_A 6.31 / 1.11, INT_B 6.54 / 1.22, MEM 6.17 / 4.12 |
 
 The class mixes were taken from the same runs. Over whole traces the memory
 set meets its rule (`make class-mix-check`), but its rate windows cover
