@@ -1770,27 +1770,27 @@ gives the report. Every exclusion is listed with its reason in
 report is listed with its cause in ``dv/cov/known_shortfalls.list``.
 
 The table below gives the figures of the coverage report of
-``make regress`` at revision f17f8c4, over both builds.
+``make regress`` at revision 77f1c4e, over both builds.
 
 =================  ================  ==================  ========
 Unit               Lines             Branches            Excluded
 =================  ================  ==================  ========
 ``sf_busy``        103/108, 95.4%    89/90, 98.9%        0+0
-``sf_cfg``         203/222, 91.4%    112/114, 98.2%      0+0
+``sf_cfg``         205/224, 91.5%    114/116, 98.3%      0+0
 ``sf_ckpt``        63/66, 95.5%      34/34, 100%         0+0
-``sf_dispatch``    271/271, 100%     67/70, 95.7%        2+6
+``sf_dispatch``    262/262, 100%     63/66, 95.5%        2+6
 ``sf_engine``      5/5, 100%         none                0+0
 ``sf_freelist``    114/114, 100%     26/26, 100%         0+0
-``sf_iq``          328/339, 96.8%    99/102, 97.1%       29+24
+``sf_iq``          363/374, 97.1%    102/104, 98.1%      29+24
 ``sf_rat``         239/239, 100%     57/58, 98.3%        0+0
 ``sf_replay``      47/47, 100%       32/34, 94.1%        0+0
-``sf_rob``         735/735, 100%     225/226, 99.6%      0+0
-``sf_thread_sel``  542/546, 99.3%    156/164, 95.1%      0+0
-Overall            2,650/2,692,      897/918, 97.7%      31+30
-                   98.4%
+``sf_rob``         737/737, 100%     232/232, 100%       0+0
+``sf_thread_sel``  575/579, 99.3%    160/170, 94.1%      0+0
+Overall            2,713/2,755,      909/930, 97.7%      31+30
+                   98.5%
 =================  ================  ==================  ========
 
 The excluded lines and branches are constant functions that run only at
 elaboration and one guard against a class code that dispatch never writes.
-61 of the 63 cover points were hit. The two others are listed with their
-causes in the Safi-SMT Known Issues.
+62 of the 63 cover points were hit. The other, a kill meeting a cancel in
+the replay unit, is listed with its cause in the Safi-SMT Known Issues.

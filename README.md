@@ -185,7 +185,7 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Whole engine, linked unit netlists | 0 ps or more, in three hours | -924.8 ps (missed, inside `sf_rob`, from the walker's backward flag through the clear of an entry into a bank flag), 2,080,385 cells; every path leaving a unit meets, the closest +131.8 ps from `sf_thread_sel`; move-elimination count path +637.5 ps; 7,491 s from start to report, with the part of `sf_thread_sel` stopped once and run again | +297.2 ps, 947,778 cells | `make synth` and `make synth-edge` on the RTL of 976d340, the part of `sf_thread_sel` at 4ce3f23 (Safi-SMT Engine Implementation Data Sheet, section 7.4) |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
 | Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` and `sf_freelist` stopped twice each (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
-| Line and branch coverage of the RTL, both builds merged | 90% each | 98.4% of lines, 97.7% of branches, every unit 91.4% or more of lines and 94.1% or more of branches; 61 of 63 cover points hit, the other 2 listed | both builds merged | `make regress` at f17f8c4 |
+| Line and branch coverage of the RTL, both builds merged | 90% each | 98.5% of lines, 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches; 62 of 63 cover points hit, the other listed | both builds merged | `make regress` at 77f1c4e |
 | Mutants killed | every row, at most two waived | 42 rows: 40 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make regress` (`make mutants-ci`) at f17f8c4 |
 
 The class mix of the ops renamed in each rate window, in percent, and the
