@@ -151,8 +151,8 @@ Engine Implementation Data Sheet with their revisions.
        cores, 7,200 s limit, router at 10.0 GB)
    * - Coverage cover points
      - every point hit
-     - 61 of 63 hit
-     - ``make regress`` at f17f8c4, listed in
+     - 62 of 63 hit
+     - ``make regress`` at 77f1c4e, listed in
        ``dv/cov/known_shortfalls.list`` (section 3)
    * - Time of ``bash .ci/run`` on a clean clone
      - about 30 minutes
