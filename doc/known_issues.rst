@@ -189,7 +189,8 @@ the last of those refills. This cause was not traced further. A park in
 ``mt_stall_park`` takes 409 cycles, because the test parks a thread with
 ops staged while its refills are held, so the stop runs to its drain bound
 of 400 cycles before the flush. The ``reconf_*`` tests park within 47
-cycles.
+cycles. The replayed issues of ``mt_miss10`` on the edge build rose from
+0.60% to 0.67%, because 9.7% of its loads missed against 8.4% before.
 
 The memory set (Safi-SMT Engine Test Plan, section 2) meets its class-mix
 rule over whole traces, but it does not raise the rate. ``mt_rate_mem``
