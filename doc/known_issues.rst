@@ -156,11 +156,12 @@ Engine Implementation Data Sheet with their revisions.
        ``dv/cov/known_shortfalls.list`` (section 3)
    * - Time of ``bash .ci/run`` on a clean clone
      - about 30 minutes
-     - 31 minutes 14 seconds on two processors (``taskset -c 0,1``) with a
+     - 33 minutes 42 seconds on two processors (``taskset -c 0,1``) with a
        cold compiler cache and the packages already installed
-     - ``bash .ci/run`` at f17f8c4; the full suites, the coverage report and
-       the mutants now run in ``make regress`` (35 minutes 17 seconds on
-       six processors)
+     - ``bash .ci/run`` at 4307c99 (31 minutes 14 seconds at f17f8c4); the
+       full suites, the coverage report and the mutants run in
+       ``make regress`` (27 minutes 53 seconds on eight processors at
+       77f1c4e)
 
 The rename rate is bounded by the four ALU ports of the main build (three on
 the edge build). In the rate windows of ``mt_rate`` 77.2% of the renamed ops

@@ -133,17 +133,18 @@ The targets in the table below run outside both `make ci` and
 | `make gl-reset`, `make gl-reset-unit`, `make gl-top UNIT=<module>` | Simulations with unit netlists |
 | `make class-mix-window` | The class mix of the ops renamed in each rate window |
 
-The run times below were measured on an 8-core machine. The two-processor
+The run times below were measured on an 8-core machine. Each two-processor
 run of `.ci/run` was held to processors 0 and 1 with `taskset -c 0,1`, in a
-clean clone with an empty HOME and a cold compiler cache, while
-`make regress` ran on the other six processors. Its packages were already
-installed, so a new machine adds their download and installation (about
-260 MB).
+clean clone with an empty HOME and a cold compiler cache; the run at
+f17f8c4 had `make regress` on the other six processors, and the run at
+4307c99 had the machine to itself. The packages were already installed, so
+a new machine adds their download and installation (about 260 MB).
 
 | Run | Revision | Processors | Wall time | CPU time | Result |
 |-----|----------|------------|-----------|----------|--------|
 | `bash .ci/run` | f17f8c4 | 2 | 31 min 14 s | 61.6 min (3,393 s user, 303 s system) | passed: every proof, every unit test, main 51 tests (50 passed, 1 known), edge 49 tests (48 passed, 1 known) |
 | `bash .ci/run` | 09d8192 (the code of f17f8c4) | 8, no other jobs, cold compiler cache | 10 min 8 s | 66.0 min (3,638 s user, 319 s system) | passed, the same verdicts |
+| `bash .ci/run` | 4307c99 | 2, no other jobs | 33 min 42 s | not measured | passed: every proof, every unit test, main 60 tests (58 passed, 2 known), edge 56 tests (54 passed, 2 known) |
 | `bash .ci/run` | 4307c99 | 8, no other jobs, cold compiler cache, empty HOME | 8 min 35 s | not measured | passed: every proof, every unit test, main 60 tests (58 passed, 2 known), edge 56 tests (54 passed, 2 known) |
 | `make regress` | f17f8c4 | 6 (`taskset -c 2-7`), compiler cache shared with earlier builds | 35 min 17 s | 157.5 min (8,796 s user, 656 s system) | passed: main 123 tests (116 passed, 7 known), edge 113 tests (104 passed, 9 known); coverage 98.4% of lines and 97.7% of branches, every unit 91.4% or more of lines and 94.1% or more of branches, 61 of 63 cover points with the other 2 listed; mutants 42 rows, 40 killed, 2 waived as proved equivalent |
 | `make regress` | 77f1c4e | 8, shared with the last runs of other work | 27 min 53 s | not measured | passed: main 130 tests (124 passed, 6 known), edge 120 tests (110 passed, 10 known); coverage 98.5% of lines and 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches, 62 of 63 cover points with the other listed; mutants 56 rows, 54 killed, 2 waived as proved equivalent |
