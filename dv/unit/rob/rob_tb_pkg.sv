@@ -116,7 +116,7 @@ package rob_tb_pkg;
   endclass
 
   function automatic int map_index(areg_t a);
-    return {a.fp, a.idx};
+    return int'({a.fp, a.idx});
   endfunction
 
 endpackage

@@ -291,7 +291,7 @@ module tb_rob;
   endfunction
 
   function automatic int tag_key(ptag_t t);
-    return {t.fp, t.preg};
+    return int'({t.fp, t.preg});
   endfunction
 
   function automatic bit seq_ge(seq_t a, seq_t b);
@@ -636,7 +636,7 @@ module tb_rob;
     wb_cause      = '0;
     wb_fflags     = '0;
     ld_resp_valid = '0;
-    ld_resp_kind  = LR_HIT;
+    ld_resp_kind  = {NL{LR_HIT}};
     ld_resp_tid   = '0;
     ld_resp_rob   = '0;
     ld_resp_exc   = '0;
@@ -740,7 +740,7 @@ module tb_rob;
               placed               = 1'b1;
               br_valid[n]          = 1'b1;
               br_tid[n]            = tid_t'(op.tid);
-              br_seq[n]            = (ev.kind == EV_BAD_SEQ_BR) ? op.seq + 3'd5 : op.seq;
+              br_seq[n]            = (ev.kind == EV_BAD_SEQ_BR) ? op.seq + seq_t'(5) : op.seq;
               br_rob[n]            = op.rob;
               br_ckpt_valid[n]     = op.ckpt_valid;
               br_ckpt[n]           = ckpt_id_t'(op.ckpt_valid ? op.ckpt : 0);
@@ -1160,14 +1160,14 @@ module tb_rob;
       end
       if (flush_t[t]) begin
         trap_v[t] = h_report[hi(m)][t];
-        trap_k[t] = TRAP_PARK;
+        trap_k[t] = int'(TRAP_PARK);
       end else if (exc_t) begin
         trap_v[t] = head.cause != CAUSE_REFETCH;
-        trap_k[t] = TRAP_EXC;
+        trap_k[t] = int'(TRAP_EXC);
         trap_c[t] = head.cause;
       end else if (irq_t[t]) begin
         trap_v[t] = 1'b1;
-        trap_k[t] = TRAP_INTR;
+        trap_k[t] = int'(TRAP_INTR);
       end
       if (!ev_v[t]) begin
         for (int p = 0; p < NB; p++) begin
@@ -2005,7 +2005,7 @@ module tb_rob;
     end
     if (kinds.size() != 2)
       fail($sformatf("exception and interrupt: %0d trap reports", kinds.size()));
-    else if (kinds[0] != TRAP_EXC || kinds[1] != TRAP_INTR)
+    else if (kinds[0] != int'(TRAP_EXC) || kinds[1] != int'(TRAP_INTR))
       fail($sformatf("exception and interrupt: trap kinds %0d then %0d", kinds[0], kinds[1]));
     run(100);
   endtask
@@ -2084,7 +2084,7 @@ module tb_rob;
     for (int i = 0; i < MAP_ENTRIES; i++) begin
       if (cmt[0][i] != '0) begin
         int key;
-        key = {i >= NUM_AREGS, cmt[0][i]};
+        key = int'({i >= NUM_AREGS, cmt[0][i]});
         if (!owe_rel.exists(key)) owe_rel[key] = 0;
         owe_rel[key]++;
         committed[key] = 1'b1;
@@ -2285,7 +2285,7 @@ module tb_rob;
     for (int i = 0; i < MAP_ENTRIES; i++) begin
       if (cmt[t][i] != '0) begin
         int key;
-        key = {i >= NUM_AREGS, cmt[t][i]};
+        key = int'({i >= NUM_AREGS, cmt[t][i]});
         if (!owe_rel.exists(key)) owe_rel[key] = 0;
         owe_rel[key]++;
       end
@@ -2667,7 +2667,7 @@ module tb_rob;
       for (int i = 0; i < MAP_ENTRIES; i++) begin
         if (cmt[t][i] != '0) begin
           int key;
-          key = {i >= NUM_AREGS, cmt[t][i]};
+          key = int'({i >= NUM_AREGS, cmt[t][i]});
           if (!owe_rel.exists(key)) owe_rel[key] = 0;
           owe_rel[key]++;
         end

@@ -4,7 +4,8 @@
 
 UNIT_TESTS += test-rob
 
-ROB_UNIT_SRC := rtl/if/*.sv \
+ROB_UNIT_SRC := dv/tb/sf_tb.vlt \
+                rtl/if/*.sv \
                 rtl/units/sf_rob_read.sv \
                 rtl/units/sf_rob_bank.sv \
                 rtl/units/sf_rob_entries.sv \
@@ -26,7 +27,7 @@ ROB_UNIT_SRC := rtl/if/*.sv \
                 dv/unit/rob/tb_rob.sv
 
 # The runs take seconds, so the simulator is built with light optimization.
-ROB_VFLAGS := $(VL_SIM) --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style
+ROB_VFLAGS := $(VL_SIM) --assert --timescale 1ns/1ps
 ROB_OPT    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # test:seed:cycles
@@ -55,7 +56,7 @@ test-rob-main test-rob-edge: test-rob-%:
 	    tail -30 $$log; echo "test-rob-$*: $$name seed $$seed FAILED"; fails=$$((fails + 1)); \
 	  fi; \
 	done; test $$fails -eq 0
-	$(VERILATOR) --binary --assert -j 2 -Wno-fatal -Wno-lint -Wno-style --top-module tb_rob_tags \
+	$(VERILATOR) --binary --assert -j 2 --top-module tb_rob_tags \
 	  -Mdir $(BUILD_DIR)/unit/rob/$*/tags -o Vtb_rob_tags \
 	  rtl/pkg/sf_build_$*_pkg.sv rtl/pkg/sf_pkg.sv rtl/units/sf_rob_tags.sv dv/unit/rob/tb_rob_tags.sv \
 	  > $(BUILD_DIR)/unit/rob/$*/tags.build.log 2>&1 \

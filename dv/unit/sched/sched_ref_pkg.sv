@@ -268,7 +268,7 @@ package sched_ref_pkg;
           // a throttled load wakes the cycle after its confirmed hit
           if (o.thr && now == o.t1 + 4 && clear[o.own] && !killed(in, o.tid, o.seq))
             confirmed.push_back('{o.dst.tag, o.tid, o.seq, now + 1, 1'b1});
-        end else if (o.alive && now == o.t1 + class_lat(o.cls) - 2) begin
+        end else if (o.alive && now == o.t1 + 64'(class_lat(o.cls)) - 2) begin
           add_wake(out, o.dst.tag, o.mask);
         end
       end
@@ -295,16 +295,16 @@ package sched_ref_pkg;
       // reservations made by this cycle's packets and reports, then blocks
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (in.iss_valid[p] && class_lat(in.iss_pkt[p].cls) > 0)
-          held[p][now-1+class_lat(in.iss_pkt[p].cls)] = 1'b1;
+          held[p][now-1+64'(class_lat(in.iss_pkt[p].cls))] = 1'b1;
       end
       for (int d = 0; d < 2; d++) begin
-        if (rep_acc[d]) held[div_port(d)][now-3+eff_lat(d)] = 1'b1;
+        if (rep_acc[d]) held[div_port(d)][now-3+64'(eff_lat(d))] = 1'b1;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           int lat;
           lat = class_lat(op_class_e'(c));
-          out.block[p][c] = PORT_CLASSES[p][c] && lat > 0 && held[p].exists(now + lat);
+          out.block[p][c] = PORT_CLASSES[p][c] && lat > 0 && held[p].exists(now + 64'(lat));
         end
       end
       for (int d = 0; d < 2; d++) begin
@@ -409,7 +409,7 @@ package sched_ref_pkg;
         if (mem_read(ops[i].cls)) begin
           if (ops[i].dropped_at < 0 ? now >= ops[i].t1 + 4 : now >= ops[i].dropped_at + 1)
             ops.delete(i);
-        end else if (now >= ops[i].t1 + class_lat(ops[i].cls) - 2) begin
+        end else if (now >= ops[i].t1 + 64'(class_lat(ops[i].cls)) - 2) begin
           ops.delete(i);
         end
       end
@@ -417,16 +417,16 @@ package sched_ref_pkg;
       // divides: reports visible now, sent divides, new packets
       for (int d = 0; d < 2; d++) begin
         if (rep_acc[d]) begin
-          div_free_at[d] = max(div_free_at[d], now - 3 + eff_lat(d));
+          div_free_at[d] = max(div_free_at[d], now - 3 + 64'(eff_lat(d)));
           if (out.iq_acc[d]) begin
             foreach (sent[d][i]) begin
               if (sent[d][i].t1 == now - 2 && sent[d][i].dst.valid)
                 dwake.push_back('{sent[d][i].dst.tag, sent[d][i].tid, sent[d][i].seq,
-                                now - 4 + eff_lat(d), 1'b1});
+                                now - 4 + 64'(eff_lat(d)), 1'b1});
             end
           end
         end else if (rep_rej[d]) begin
-          div_free_at[d] = max(div_free_at[d], now + lat_min(d));
+          div_free_at[d] = max(div_free_at[d], now + 64'(lat_min(d)));
         end
         foreach (sent[d][i]) begin
           if (killed(in, sent[d][i].tid, sent[d][i].seq) || (sent[d][i].mask & cancel) != '0)
@@ -458,7 +458,7 @@ package sched_ref_pkg;
         o.t1         = now;
         o.alive      = live;
         o.thr        = throttle[pkt.tid];
-        o.own        = (ld_rank(p) < 0) ? 0 : ld_rank(p) * SLOTS + int'((now + SLOTS - 1) % SLOTS);
+        o.own        = (ld_rank(p) < 0) ? 0 : ld_rank(p) * SLOTS + int'((now + 64'(SLOTS) - 1) % 64'(SLOTS));
         o.dropped_at = live ? -1 : now;
         o.resp_valid = 1'b0;
         o.resp_kind  = LR_HIT;
@@ -466,7 +466,7 @@ package sched_ref_pkg;
         if ((pkt.cls == OC_MUL || pkt.cls == OC_FPU) && pkt.dst.valid && live) ops.push_back(o);
         for (int d = 0; d < 2; d++) begin
           if (p == div_port(d) && pkt.cls == div_class(d)) begin
-            div_free_at[d] = max(div_free_at[d], now + lat_min(d) - 1);
+            div_free_at[d] = max(div_free_at[d], now + 64'(lat_min(d)) - 1);
             o.mask = pkt.shadow & ~clear;
             if (live) sent[d].push_back(o);
           end
@@ -491,7 +491,7 @@ package sched_ref_pkg;
         int total;
         total = acc[t] + replayed_prev[t];
         if (total > 255) total = 255;
-        if (now % WINDOW == WINDOW - 1) begin
+        if (now % 64'(WINDOW) == 64'(WINDOW) - 1) begin
           throttle[t] = total > int'(in.thresh);
           acc[t]      = 0;
         end else begin

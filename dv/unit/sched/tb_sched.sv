@@ -316,7 +316,7 @@ module tb_sched;
 
   // shadow bit of a load whose packet is on the port in cycle t1
   function automatic int own_bit(int port, longint t1);
-    return sched_ref::ld_rank(port) * SHADOW_SLOTS + int'((t1 - 1) % SHADOW_SLOTS);
+    return sched_ref::ld_rank(port) * SHADOW_SLOTS + int'((t1 - 1) % 64'(SHADOW_SLOTS));
   endfunction
 
   function automatic shadow_t bit_mask(int b);

@@ -46,8 +46,8 @@ task automatic test_wake_timing();
   expect_wake_once(itag(13), c0 + 2, c0 - 1, cyc - 1, "load in S+3");
   void'(wakes(itag(13), c0 + 2, c0 + 2, s));
   expect_that(s == bit_mask(own_bit(ld, c0)), "speculative load wakeup carries the load's own bit");
-  expect_wake_once(itag(14), c1 - 1 + lat_div - 1, c1, cyc - 1, "divide in S+L-1");
-  expect_wake_once(ftag(15), c1 - 1 + lat_fdiv - 1, c1, cyc - 1, "FP divide in S+L-1");
+  expect_wake_once(itag(14), c1 - 1 + 64'(lat_div) - 1, c1, cyc - 1, "divide in S+L-1");
+  expect_wake_once(ftag(15), c1 - 1 + 64'(lat_fdiv) - 1, c1, cyc - 1, "FP divide in S+L-1");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -223,10 +223,10 @@ task automatic test_divider_accept();
 
   // S = c0 - 1
   expect_that(hist[c0+2].iq_acc[0] && !hist[c0+2].iq_rej[0], "accept reaches the queue in S+3");
-  for (longint c = c0; c < c0 - 1 + lat; c++)
+  for (longint c = c0; c < c0 - 1 + 64'(lat); c++)
     expect_that(hist[c].block[P_DIV][OC_DIV], $sformatf("divide class held in cycle %0d", c));
-  expect_that(!hist[c0-1+lat].block[P_DIV][OC_DIV], "divide class free from S+L");
-  expect_wake_once(itag(40), c0 - 2 + lat, c0, cyc - 1, "accepted divide");
+  expect_that(!hist[c0-1+64'(lat)].block[P_DIV][OC_DIV], "divide class free from S+L");
+  expect_wake_once(itag(40), c0 - 2 + 64'(lat), c0, cyc - 1, "accepted divide");
 
   // the next divide, picked in S+L
   c2 = cyc;
@@ -235,7 +235,7 @@ task automatic test_divider_accept();
   cur.dv_acc[0] = 1'b1;
   cur.dv_lat[0] = lat_t'(DIV_LAT_MIN);
   run(DIV_LAT_MIN + 2);
-  expect_wake_once(itag(41), c2 - 2 + DIV_LAT_MIN, c2, cyc - 1, "second divide");
+  expect_wake_once(itag(41), c2 - 2 + 64'(DIV_LAT_MIN), c2, cyc - 1, "second divide");
 endtask
 
 task automatic test_divider_reject();
@@ -253,7 +253,7 @@ task automatic test_divider_reject();
   expect_that(hist[c0+2].iq_rej[0] && !hist[c0+2].iq_acc[0], "reject reaches the queue in S+3");
 
   // held for one shortest divide after the reject
-  free_at = c0 + 2 + DIV_LAT_MIN;
+  free_at = c0 + 2 + 64'(DIV_LAT_MIN);
   while (cyc <= free_at) tick();
   for (longint c = c0; c < free_at; c++)
     expect_that(hist[c].block[P_DIV][OC_DIV], $sformatf(
@@ -269,7 +269,7 @@ task automatic test_divider_reject();
   cur.dv_lat[0] = lat_t'(DIV_LAT_MIN);
   run(DIV_LAT_MIN + 2);
   expect_that(hist[c1+2].iq_acc[0], "retry accepted");
-  expect_wake_once(itag(42), c1 - 2 + DIV_LAT_MIN, c1, cyc - 1, "retried divide");
+  expect_wake_once(itag(42), c1 - 2 + 64'(DIV_LAT_MIN), c1, cyc - 1, "retried divide");
 endtask
 
 task automatic test_fdivider();
@@ -286,8 +286,8 @@ task automatic test_fdivider();
   cur.dv_lat[1] = lat_t'(lat);
   run(lat + 2);
   expect_that(hist[c0+2].iq_acc[1], "FP accept reaches the queue in S+3");
-  expect_wake_once(ftag(43), c0 - 2 + lat, c0, cyc - 1, "FP divide");
-  for (longint c = c0; c < c0 - 1 + lat; c++)
+  expect_wake_once(ftag(43), c0 - 2 + 64'(lat), c0, cyc - 1, "FP divide");
+  for (longint c = c0; c < c0 - 1 + 64'(lat); c++)
     expect_that(hist[c].block[P_FDIV][OC_FDIV], "FP divide class held");
 endtask
 
@@ -322,7 +322,7 @@ task automatic slot_case(int port, op_class_e dcls, int d, int lat, string what)
 
   // pick the fixed class in every cycle the block allows
   seq = 2;
-  while (cyc < c0 + lat + 2) begin
+  while (cyc < c0 + 64'(lat) + 2) begin
     if (!hist[cyc-1].block[port][fixed]) begin
       issue(port, op(fixed, 1, seq, (fixed == OC_FPU) ? ftag(50 + seq) : itag(50 + seq), '0));
       seq++;
@@ -332,7 +332,7 @@ task automatic slot_case(int port, op_class_e dcls, int d, int lat, string what)
   run(6);
 
   // S = c0 - 1, the divide writes back in S+L+1, a pick in X writes back in X+Lf+1
-  collide = c0 - 1 + lat - lat_fixed;
+  collide = c0 - 1 + 64'(lat) - 64'(lat_fixed);
   expect_that(hist[collide].block[port][fixed], $sformatf("%s: pick in S+L-Lf is blocked", what));
   expect_that(!hist[collide-1].block[port][fixed], $sformatf(
               "%s: pick before the colliding cycle is free", what));
@@ -499,7 +499,7 @@ task automatic test_cex_kill_first();
   run(6);
   expect_that(hist[c5].cancel[b] && !hist[c5].clear[b] && !hist[c5].done[b],
               "kill turns the hit into a cancel");
-  expect_that(hist[c5+1].cancel[b2] && !hist[c5+1].replayed[0],
+  expect_that(hist[c5+1].cancel[b2] && hist[c5+1].replayed[0] == '0,
               "killed dependent is dropped, not replayed");
   expect_no_wake(itag(61), c5, cyc - 1, "killed dependent load");
 endtask
@@ -548,7 +548,7 @@ task automatic test_cex_div_confirmed_at_pick();
   cur.dv_lat[0] = lat_t'(DIV_LAT_MIN);
   run(DIV_LAT_MIN + 2);
   expect_that(hist[c6+2].iq_acc[0], "accept still reported in S+3");
-  expect_wake_once(itag(64), c6 - 2 + DIV_LAT_MIN, c6, cyc - 1, "divide");
+  expect_wake_once(itag(64), c6 - 2 + 64'(DIV_LAT_MIN), c6, cyc - 1, "divide");
 endtask
 
 task automatic test_cex_div_report_gate();
@@ -567,7 +567,7 @@ task automatic test_cex_div_report_gate();
   run(lat + 2);
   expect_that(!hist[c0+2].iq_acc[0] && !hist[c0+2].iq_rej[0], "no report for a killed divide");
   expect_no_wake(itag(65), c0, cyc - 1, "killed divide");
-  expect_that(hist[c0-2+lat].block[P_DIV][OC_DIV],
+  expect_that(hist[c0-2+64'(lat)].block[P_DIV][OC_DIV],
               "divider still held until the killed divide ends");
 endtask
 
@@ -592,7 +592,7 @@ task automatic test_cex_div_cancelled_in_flight();
   expect_that(!model.div_due[0], "divider owes no report");
   run(DIV_LAT_MIN + 2);
   expect_that(!hist[c5+2].iq_acc[0] && !hist[c5+2].iq_rej[0], "no report for a dropped divide");
-  expect_that(!hist[c5-1+DIV_LAT_MIN].block[P_DIV][OC_DIV], "class free after the shortest divide");
+  expect_that(!hist[c5-1+64'(DIV_LAT_MIN)].block[P_DIV][OC_DIV], "class free after the shortest divide");
 endtask
 
 task automatic test_cex_packet_strip();

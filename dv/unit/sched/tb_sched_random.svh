@@ -95,7 +95,7 @@ function automatic void random_pick();
     if (file >= 0 && alloc_q[tid][file].size() > 0 && chance(90)) begin
       pkt.dst.valid = 1'b1;
       pkt.dst.tag = alloc_q[tid][file].pop_front();
-      tag_busy[pkt.dst.tag] = cyc + DIV_LAT_MAX + 30;
+      tag_busy[pkt.dst.tag] = cyc + 64'(DIV_LAT_MAX) + 30;
       recent[tid].push_back(pkt.dst.tag);
       if (recent[tid].size() > RECENT) void'(recent[tid].pop_front());
     end
@@ -166,7 +166,7 @@ function automatic void random_inputs();
         lat = sched_ref::lat_min(d) + int'($urandom % (DIV_LAT_MAX - sched_ref::lat_min(d) + 1));
         cur.dv_acc[d] = 1'b1;
         cur.dv_lat[d] = lat_t'(lat);
-        env_div[d] = cyc - 2 + lat + 1;
+        env_div[d] = cyc - 2 + 64'(lat) + 1;
       end else begin
         cur.dv_rej[d] = 1'b1;
       end
@@ -179,7 +179,7 @@ function automatic void random_inputs();
     m = model.missed[taken_missed];
     taken_missed++;
     if (m.dst.valid)
-      refill_q.push_back('{m.dst.tag, m.tid, m.seq, cyc + 2 + longint'($urandom % 14)});
+      refill_q.push_back('{m.dst.tag, m.tid, m.seq, cyc + 2 + longint'(int'($urandom % 14))});
   end
   for (int k = 0; k < NUM_LD_PORTS; k++) begin
     foreach (refill_q[i]) begin
