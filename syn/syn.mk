@@ -366,11 +366,12 @@ gl-reset:
 # gives it the unit's own interface ports, and every checker bound to the unit
 # that reads only its ports is kept. Every flop of the netlist and of the rest
 # of the engine starts from a random value, with a fixed seed (GL_SEED) so
-# that a run can be repeated.
+# that a run can be repeated. The generated netlist raises lint warnings of
+# its own, so warnings do not stop this build.
 GL_TOP_DIR     = $(abspath $(BUILD_DIR)/gl-top/$(SYN_BUILD)/$(UNIT))
 GL_TOP_SIM     = $(GL_TOP_DIR)/obj/Vtb_top
 GL_TOP_RTL     = $(filter-out rtl/units/$(UNIT).sv,$(shell grep -v '^//' rtl/sf_$(SYN_BUILD).f))
-GL_TOP_VFLAGS  = $(TB_VFLAGS) --x-initial unique --x-assign unique
+GL_TOP_VFLAGS  = $(TB_VFLAGS) -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique
 GL_SEED       ?= 1
 
 # A gate-level test runs several times slower than on the RTL, so it gets a

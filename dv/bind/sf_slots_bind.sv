@@ -321,11 +321,11 @@ module sf_slots_mon
         for (int t = 0; t < NUM_THREADS; t++) begin
           if (cause[t] == C_PACKING) charged = C_PACKING;
         end
-        if (charged == C_PACKING) behind[ranked] += WIDTH - filled;
-        slots[charged] += WIDTH - filled;
-        if (charged == C_OWN) own_by_res[own_res[owner]] += WIDTH - filled;
+        if (charged == C_PACKING) behind[ranked] += 64'(WIDTH) - 64'(filled);
+        slots[charged] += 64'(WIDTH) - 64'(filled);
+        if (charged == C_OWN) own_by_res[own_res[owner]] += 64'(WIDTH) - 64'(filled);
       end
-      slots[C_FILLED] += filled;
+      slots[C_FILLED] += 64'(filled);
       cycles++;
     end
 

@@ -114,7 +114,7 @@ class sf_tb_acct;
   endfunction
 
   function bit drain_expired();
-    return draining && tb_cycle - drain_from > DRAIN_BOUND;
+    return draining && tb_cycle - drain_from > 64'(DRAIN_BOUND);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -132,7 +132,7 @@ class sf_tb_acct;
     if (idle_from < 0) idle_from = tb_cycle;
     if (end_zero_at >= 0) begin
       if (end_free[0] == null) begin
-        if (tb_cycle < end_zero_at + FREE_LAG || !apb.idle()) return;
+        if (tb_cycle < end_zero_at + 64'(FREE_LAG) || !apb.idle()) return;
         end_free[0] = apb.read(FREE_IREG_ADDR);
         end_free[1] = apb.read(FREE_FREG_ADDR);
         return;
@@ -141,13 +141,13 @@ class sf_tb_acct;
       return;
     end
     if (end_reads_at < 0) begin
-      if (tb_cycle - idle_from < SETTLE_CYCLES || !apb.idle()) return;
+      if (tb_cycle - idle_from < 64'(SETTLE_CYCLES) || !apb.idle()) return;
       end_reads_at = tb_cycle;
       end_rounds++;
       end_state    = apb.read(THREAD_STATE_ADDR);
       for (int t = 0; t < NUM_THREADS; t++) begin
-        end_occ[t][0] = apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * RES_IREG);
-        end_occ[t][1] = apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * RES_FREG);
+        end_occ[t][0] = apb.read(OCC_BASE + 12'(THREAD_STRIDE * t + 4 * RES_IREG));
+        end_occ[t][1] = apb.read(OCC_BASE + 12'(THREAD_STRIDE * t + 4 * RES_FREG));
       end
       return;
     end
@@ -156,7 +156,7 @@ class sf_tb_acct;
 
     // Read again until the walker has released every killed op
     foreach (end_occ[t, f])
-      if (end_occ[t][f].rdata != 0 && tb_cycle - idle_from < PROGRESS_BOUND) begin
+      if (end_occ[t][f].rdata != 0 && tb_cycle - idle_from < 64'(PROGRESS_BOUND)) begin
         end_reads_at = -1;
         return;
       end
@@ -188,7 +188,7 @@ class sf_tb_acct;
       for (int f = 0; f < 2; f++)
         if (end_occ[t][f].rdata != 0)
           tb_error($sformatf("thread %0d holds %0d %s registers %0d cycles after its last op left (THREAD_STATE 0x%08h, read at cycle %0d)",
-                             t, end_occ[t][f].rdata, f ? "FP" : "integer",
+                             t, end_occ[t][f].rdata, f != 0 ? "FP" : "integer",
                              end_occ[t][f].done_cycle - idle_from, end_state.rdata,
                              end_occ[t][f].done_cycle));
     end
@@ -198,7 +198,7 @@ class sf_tb_acct;
     for (int f = 0; f < 2; f++)
       if (free[f] + 1 + held[f] != size[f])
         tb_error($sformatf("%s registers: %0d free and %0d committed, with register 0 %0d of %0d",
-                           f ? "FP" : "integer", free[f], held[f], free[f] + 1 + held[f],
+                           f != 0 ? "FP" : "integer", free[f], held[f], free[f] + 1 + held[f],
                            size[f]));
   endfunction
 
@@ -220,7 +220,7 @@ class sf_tb_acct;
     if (sfm_in_flight(t) != 0) return 1'b0;
     return vif.park_ack[t] || vif.offline_ack[t] ||
            (state.kills[t] == kills_base[t] && idle_since[t] >= 0 &&
-            tb_cycle - idle_since[t] >= IDLE_CYCLES);
+            tb_cycle - idle_since[t] >= 64'(IDLE_CYCLES));
   endfunction
 
   function void step();
@@ -255,8 +255,8 @@ class sf_tb_acct;
       int t = (watch_next + k) % (2 * NUM_THREADS);
       if (!stopped(t / 2) || !apb.idle()) continue;
       watch_tid   = t / 2;
-      watch_res   = (t % 2) ? RES_FREG : RES_IREG;
-      watch_read  = apb.read(OCC_BASE + THREAD_STRIDE * watch_tid + 4 * watch_res);
+      watch_res   = (t % 2 != 0) ? RES_FREG : RES_IREG;
+      watch_read  = apb.read(OCC_BASE + 12'(THREAD_STRIDE * watch_tid + 4 * watch_res));
       watch_state = apb.read(THREAD_STATE_ADDR);
       watch_next  = (t + 1) % (2 * NUM_THREADS);
       return;

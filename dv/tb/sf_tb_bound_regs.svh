@@ -80,7 +80,7 @@ class sf_tb_bound_regs;
     if (finished || !cfg.state.config_done) return;
     if (last != null && !last.done) return;
     if (wait_until < 0 && last != null) begin
-      wait_until = tb_cycle + SETTLE_CYCLES;
+      wait_until = tb_cycle + 64'(SETTLE_CYCLES);
       return;
     end
     if (tb_cycle < wait_until) return;

@@ -137,7 +137,7 @@ class sf_tb_env;
   // ---------------------------------------------------------------------------
   function void setup();
     process::self().srandom(cfg.seed);
-    if (sfm_init(NUM_THREADS, WIDTH, SEQ_W, INT_PREGS, FP_PREGS, MOVE_ELIM, EDGE_BUILD,
+    if (sfm_init(NUM_THREADS, WIDTH, SEQ_W, INT_PREGS, FP_PREGS, int'(MOVE_ELIM), int'(EDGE_BUILD),
                  cfg.seed) != 0)
       $fatal(1, "reference model rejected the build sizes");
     sfm_set_knobs(cfg.mispredict, cfg.exceptions, cfg.refetches);
@@ -323,7 +323,7 @@ class sf_tb_env;
   endfunction
 
   function void push_occ_read(int t);
-    occ_reads.push_back(apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * cfg.watch_res));
+    occ_reads.push_back(apb.read(OCC_BASE + 12'(THREAD_STRIDE * t + 4 * cfg.watch_res)));
     occ_thread.push_back(t);
   endfunction
 
@@ -343,18 +343,18 @@ class sf_tb_env;
         if (partition_written()) begin
           for (int t = 0; t < NUM_THREADS; t++)
             for (int r = 0; r < NUM_RES; r++) begin
-              apb.push(1'b1, LIMIT_BASE + THREAD_STRIDE * t + 4 * r, 32'(limit[t][r]));
-              apb.push(1'b1, RESERVE_BASE + THREAD_STRIDE * t + 4 * r, 32'(reserve[t][r]));
+              apb.push(1'b1, LIMIT_BASE + 12'(THREAD_STRIDE * t + 4 * r), 32'(limit[t][r]));
+              apb.push(1'b1, RESERVE_BASE + 12'(THREAD_STRIDE * t + 4 * r), 32'(reserve[t][r]));
             end
           if (cfg.weights != "") apb.push(1'b1, WEIGHT_ADDR, weight_word());
           if (cfg.starve_bound != 0) apb.push(1'b1, STARVE_BOUND_ADDR, 32'(cfg.starve_bound));
           setup_last = apb.write(APPLY_ADDR, 32'h1);
           for (int t = 0; t < NUM_THREADS; t++) begin
-            apb.push(1'b0, LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * 1, '0, 1'b1,
+            apb.push(1'b0, LIMIT_LIVE_BASE + 12'(THREAD_STRIDE * t + 4 * 1), '0, 1'b1,
                      32'(limit[t][1]));
-            apb.push(1'b0, RESERVE_LIVE_BASE + THREAD_STRIDE * t + 4 * 1, '0, 1'b1,
+            apb.push(1'b0, RESERVE_LIVE_BASE + 12'(THREAD_STRIDE * t + 4 * 1), '0, 1'b1,
                      32'(reserve[t][1]));
-            apb.push(1'b0, LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * CKPT_RES, '0, 1'b1,
+            apb.push(1'b0, LIMIT_LIVE_BASE + 12'(THREAD_STRIDE * t + 4 * CKPT_RES), '0, 1'b1,
                      32'(limit[t][CKPT_RES]));
           end
           if (cfg.weights != "") apb.push(1'b0, WEIGHT_LIVE_ADDR, '0, 1'b1, weight_word());
@@ -397,7 +397,7 @@ class sf_tb_env;
           setup_done();
           return;
         end
-        if (tb_cycle - mode_write_cycle > CHANGE_BOUND) begin
+        if (tb_cycle - mode_write_cycle > 64'(CHANGE_BOUND)) begin
           tb_error($sformatf("mode change to %0d still in progress after %0d cycles", cfg.mode,
                              CHANGE_BOUND));
           setup_done();
@@ -424,8 +424,8 @@ class sf_tb_env;
         lsq.set_limits(t, limit[t][LD_CREDIT_RES], limit[t][ST_CREDIT_RES]);
 
     if (cfg.grant_cut_length > 0) begin
-      lsq.cut_from = tb_cycle + cfg.grant_cut_start;
-      lsq.cut_to   = lsq.cut_from + cfg.grant_cut_length;
+      lsq.cut_from = tb_cycle + 64'(cfg.grant_cut_start);
+      lsq.cut_to   = lsq.cut_from + 64'(cfg.grant_cut_length);
     end
     stall.plan(tb_cycle);
   endfunction
@@ -447,7 +447,7 @@ class sf_tb_env;
       sfm_set_cycle(tb_cycle);
 
       // Reset in mid-traffic
-      if (cfg.reset_at != 0 && tb_cycle == cfg.reset_at && resets_done == 0) begin
+      if (cfg.reset_at != 0 && tb_cycle == 64'(cfg.reset_at) && resets_done == 0) begin
         reset_left  = cfg.reset_length;
         reset_first = 1'b1;
         resets_done++;
@@ -532,7 +532,7 @@ class sf_tb_env;
         finish("");
       end
       if (done_at < 0) watchdog();
-      if (tb_cycle >= cfg.max_cycles) begin
+      if (tb_cycle >= 64'(cfg.max_cycles)) begin
         tb_error("cycle limit reached");
         finish("cycle limit");
       end
@@ -541,15 +541,15 @@ class sf_tb_env;
 
   function bit programs_done();
     for (int t = 0; t < NUM_THREADS; t++)
-      if (state.running[t] && !sfm_done(t)) return 1'b0;
+      if (state.running[t] && !(sfm_done(t) != 0)) return 1'b0;
     return 1'b1;
   endfunction
 
   // A thread that is fed and has not finished must keep retiring
   function void watchdog();
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (!state.running[t] || state.hold[t] || sfm_done(t)) continue;
-      if (tb_cycle - state.last_retire[t] > cfg.watchdog) begin
+      if (!state.running[t] || state.hold[t] || (sfm_done(t) != 0)) continue;
+      if (tb_cycle - state.last_retire[t] > 64'(cfg.watchdog)) begin
         tb_error($sformatf("watchdog: thread %0d retired nothing for %0d cycles (%0d of its program retired)",
                            t, cfg.watchdog, sfm_retired(t)));
         sfm_describe_oldest(t);
@@ -567,21 +567,21 @@ class sf_tb_env;
   // returned to their pools.
   function void read_counters();
     for (int t = 0; t < NUM_THREADS; t++) begin
-      logic [11:0] base = COUNTER_BASE + THREAD_STRIDE * t;
-      apb.push(1'b0, base + 4 * COUNT_RETIRED, '0, 1'b1, 32'(state.retired[t]));
+      logic [11:0] base = COUNTER_BASE + 12'(THREAD_STRIDE * t);
+      apb.push(1'b0, base + 12'(4 * COUNT_RETIRED), '0, 1'b1, 32'(state.retired[t]));
       if (state.kills[t] == 0)
-        apb.push(1'b0, base + 4 * COUNT_RENAMED, '0, 1'b1, 32'(state.accepted[t]));
+        apb.push(1'b0, base + 12'(4 * COUNT_RENAMED), '0, 1'b1, 32'(state.accepted[t]));
 
       // Every renamed op of a thread without kills issued, so each replayed
       // issue and each branch packet without a checkpoint was seen
       if (cfg.count_exact && state.kills[t] == 0) begin
-        apb.push(1'b0, base + 4 * COUNT_REPLAYED, '0, 1'b1, 32'(units.replays_of[t]));
-        apb.push(1'b0, base + 4 * COUNT_FALLBACK, '0, 1'b1, 32'(sfm_fallbacks(t)));
+        apb.push(1'b0, base + 12'(4 * COUNT_REPLAYED), '0, 1'b1, 32'(units.replays_of[t]));
+        apb.push(1'b0, base + 12'(4 * COUNT_FALLBACK), '0, 1'b1, 32'(sfm_fallbacks(t)));
         $display("MEASURE %s %s thread%0d_expected_replayed %0d fallbacks %0d", cfg.test_name,
                  EDGE_BUILD ? "edge" : "main", t, units.replays_of[t], sfm_fallbacks(t));
       end
       for (int r = 0; r < NUM_RES; r++)
-        if (r != ROB_RES) apb.push(1'b0, OCC_BASE + THREAD_STRIDE * t + 4 * r, '0, 1'b1, '0);
+        if (r != ROB_RES) apb.push(1'b0, OCC_BASE + 12'(THREAD_STRIDE * t + 4 * r), '0, 1'b1, '0);
     end
   endfunction
 
@@ -601,15 +601,15 @@ class sf_tb_env;
     if (window_start < 0 || window_end >= 0) return;
     for (int t = 0; t < NUM_THREADS; t++)
       if (state.running[t] && (sfm_fe_remaining(t) == 0 ||
-          (cfg.window_stop && tb_cycle - window_start >= cfg.window_min))) begin
+          (cfg.window_stop && tb_cycle - window_start >= 64'(cfg.window_min)))) begin
         window_end            = tb_cycle;
         window_accepted_end   = state.total_accepted();
         foreach (window_thread_end[u]) window_thread_end[u] = state.accepted[u];
         if (cfg.read_stalls)
           for (int u = 0; u < cfg.mode; u++)
             for (int reason = 1; reason <= STALL_REASONS; reason++)
-              stall_reads[u][reason] = apb.read(COUNTER_BASE + THREAD_STRIDE * u +
-                                                4 * (COUNT_STALL + reason));
+              stall_reads[u][reason] = apb.read(COUNTER_BASE + 12'(THREAD_STRIDE * u +
+                                                4 * (COUNT_STALL + reason)));
         return;
       end
   endfunction
@@ -704,14 +704,14 @@ class sf_tb_env;
              units.kill_responses);
     $display("MEASURE %s %s divider_rejects int %0d fp %0d reissued %0d", cfg.test_name, build,
              units.rejects_of[0], units.rejects_of[1], units.div_reissues);
-    if (units.kill_responses < cfg.expect_resp_in_kill)
+    if (units.kill_responses < 64'(cfg.expect_resp_in_kill))
       tb_error($sformatf("a load was answered in the cycle of its kill %0d times, %0d needed",
                          units.kill_responses, cfg.expect_resp_in_kill));
     for (int k = 0; k < 2; k++)
-      if (units.rejects_of[k] < cfg.expect_div_rejects)
-        tb_error($sformatf("the %s divider rejected %0d divides, %0d needed", k ? "FP" : "integer",
+      if (units.rejects_of[k] < 64'(cfg.expect_div_rejects))
+        tb_error($sformatf("the %s divider rejected %0d divides, %0d needed", k != 0 ? "FP" : "integer",
                            units.rejects_of[k], cfg.expect_div_rejects));
-    if (units.miss_flush_cycles < cfg.expect_miss_flush)
+    if (units.miss_flush_cycles < 64'(cfg.expect_miss_flush))
       tb_error($sformatf("a load miss met its own flush %0d times, %0d needed",
                          units.miss_flush_cycles, cfg.expect_miss_flush));
     if (moves < cfg.expect_move_ckpt)
@@ -732,10 +732,10 @@ class sf_tb_env;
       $display("MEASURE %s %s steered_offsets %0d..%0d aims%s landed%s traps_seen%s", cfg.test_name,
                build, sf_tb_exec::TRAP_DELAY_MIN, sf_tb_exec::TRAP_DELAY_MAX, aims, hits, seen);
     end
-    if (units.mix_cycles < cfg.expect_mix)
+    if (units.mix_cycles < 64'(cfg.expect_mix))
       tb_error($sformatf("a mispredict kill and an exception kill of another thread met in %0d cycles, %0d needed",
                          units.mix_cycles, cfg.expect_mix));
-    if (units.all_kill_cycles < cfg.expect_all)
+    if (units.all_kill_cycles < 64'(cfg.expect_all))
       tb_error($sformatf("every thread was killed in one cycle %0d times, %0d needed",
                          units.all_kill_cycles, cfg.expect_all));
 
@@ -800,7 +800,7 @@ class sf_tb_env;
     end
 
     // Rename rate target of the requirements
-    if (cfg.rate_min >= 0 && cycles < cfg.window_min)
+    if (cfg.rate_min >= 0 && cycles < 64'(cfg.window_min))
       tb_error($sformatf("rate window of %0d cycles, at least %0d needed", cycles,
                          cfg.window_min));
     if (cfg.rate_min >= 0 && rate * 1000.0 < real'(cfg.rate_min))

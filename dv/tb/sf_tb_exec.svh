@@ -341,13 +341,13 @@ class sf_tb_exec;
       $display("[tb] cycle %0d: port %0d issues thread %0d seq %0d class %s dst %0d shadow %b",
                tb_cycle, p, op.tid, op.seq, op.cls.name(), k.dst.tag.preg, op.shadow);
     op.id = sfm_issue(p, op.tid, int'(k.seq), int'(k.cls), int'(k.func),
-                      k.src1.valid, k.src1.tag.fp, int'(k.src1.tag.preg),
-                      k.src2.valid, k.src2.tag.fp, int'(k.src2.tag.preg),
-                      k.src3.valid, k.src3.tag.fp, int'(k.src3.tag.preg),
-                      k.dst.valid, k.dst.tag.fp, int'(k.dst.tag.preg));
+                      int'(k.src1.valid), int'(k.src1.tag.fp), int'(k.src1.tag.preg),
+                      int'(k.src2.valid), int'(k.src2.tag.fp), int'(k.src2.tag.preg),
+                      int'(k.src3.valid), int'(k.src3.tag.fp), int'(k.src3.tag.preg),
+                      int'(k.dst.valid), int'(k.dst.tag.fp), int'(k.dst.tag.preg));
     if (op.id < 0) return;
     op.exc = sfm_rec_exc(op.id);
-    if (sfm_rec_replay(op.id)) begin
+    if (sfm_rec_replay(op.id) != 0) begin
       replays++;
       replays_of[op.tid]++;
     end
@@ -377,8 +377,8 @@ class sf_tb_exec;
       end
       OC_STA, OC_STD, OC_STORE: op.done_at = op.issued + 1;
       default: begin
-        op.write_at = op.issued + fixed_latency(op.cls) - 1;
-        op.done_at  = op.issued + fixed_latency(op.cls);
+        op.write_at = op.issued + 64'(fixed_latency(op.cls)) - 1;
+        op.done_at  = op.issued + 64'(fixed_latency(op.cls));
       end
     endcase
     ops.push_back(op);
@@ -441,7 +441,7 @@ class sf_tb_exec;
     end
     foreach (ops[i])
       if (ops[i].held && ops[i].refill_at > tb_cycle) begin
-        if (sfm_is_oldest(ops[i].tid, int'(ops[i].seq)) && held[ops[i].tid] == null) begin
+        if (sfm_is_oldest(ops[i].tid, int'(ops[i].seq)) != 0 && held[ops[i].tid] == null) begin
           held[ops[i].tid] = ops[i];
           held_count++;
         end
@@ -461,13 +461,13 @@ class sf_tb_exec;
           lanes--;
         end
       end
-      aim_kill_at = tb_cycle + offset;
-      pick_at     = aim_kill_at - BRANCH_TO_KILL;
+      aim_kill_at = tb_cycle + 64'(offset);
+      pick_at     = aim_kill_at - 64'(BRANCH_TO_KILL);
       pick_all    = cfg.steer_all && mix_cycles > 0;
       return;
     end
 
-    release_at = tb_cycle + BRANCH_TO_KILL - offset;
+    release_at = tb_cycle + 64'(BRANCH_TO_KILL) - 64'(offset);
     if (cfg.steer_all && mix_cycles > 0) begin
       aim_all(held, release_at, offset);
       return;
@@ -496,7 +496,7 @@ class sf_tb_exec;
     foreach (held[t])
       if (held[t] != null && steered_count_at(release_at) < NUM_LD_PORTS)
         release_refill(held[t], release_at);
-    aim_kill_at = tb_cycle + BRANCH_TO_KILL;
+    aim_kill_at = tb_cycle + 64'(BRANCH_TO_KILL);
     cfg.state.steer_kill_at = aim_kill_at;
   endfunction
 
@@ -556,16 +556,16 @@ class sf_tb_exec;
       if (pick[t] != null) force_mispredict(pick[t]);
     foreach (held[t])
       if (released[t]) release_refill(held[t], release_at);
-    aim_kill_at = tb_cycle + BRANCH_TO_KILL;
+    aim_kill_at = tb_cycle + 64'(BRANCH_TO_KILL);
     cfg.state.steer_kill_at = aim_kill_at;
   endfunction
 
   // The model refuses a jump and a branch on a wrong path, so an aim can
   // end with no mispredict
   function void force_mispredict(sf_tb_op b);
-    if (sfm_rec_mispredict(b.id)) begin
+    if (sfm_rec_mispredict(b.id) != 0) begin
       aim_mispredicts++;
-    end else if (sfm_force_mispredict(b.id)) begin
+    end else if (sfm_force_mispredict(b.id) != 0) begin
       forced_mispredicts++;
       aim_mispredicts++;
     end
@@ -595,11 +595,11 @@ class sf_tb_exec;
       int        t = r.tid;
       if (r.at <= tb_cycle && vif.trap_valid[t] && vif.trap_kind[t] == TRAP_EXC &&
           vif.trap_seq[t] == r.seq) begin
-        if (tb_cycle - r.at <= TRAP_DELAY_MAX) trap_delays[tb_cycle - r.at]++;
+        if (tb_cycle - r.at <= 64'(TRAP_DELAY_MAX)) trap_delays[int'(tb_cycle - r.at)]++;
         continue;
       end
       if (vif.kill_valid[t] && seq_at_or_after(r.seq, vif.kill_seq[t])) continue;
-      if (tb_cycle - r.at > RELEASE_FOLLOW) continue;
+      if (tb_cycle - r.at > 64'(RELEASE_FOLLOW)) continue;
       keep.push_back(r);
     end
     releases = keep;
@@ -652,13 +652,13 @@ class sf_tb_exec;
     done = 1'b0;
     if (!busy && cfg.div_reject > 0) begin
       if (div_taken_until[fp] < tb_cycle && chance(cfg.div_reject))
-        div_taken_until[fp] = tb_cycle + $urandom_range(8, 1);
+        div_taken_until[fp] = tb_cycle + 64'($urandom_range(8, 1));
 
       // Every other divide is taken while the test still owes rejects, so
       // that a short program reaches +expect_div_rejects by construction
-      if (div_taken_until[fp] < tb_cycle && rejects_of[fp] < cfg.expect_div_rejects &&
+      if (div_taken_until[fp] < tb_cycle && rejects_of[fp] < 64'(cfg.expect_div_rejects) &&
           !div_forced[fp])
-        div_taken_until[fp] = tb_cycle + $urandom_range(8, 1);
+        div_taken_until[fp] = tb_cycle + 64'($urandom_range(8, 1));
       busy = div_taken_until[fp] >= tb_cycle;
       div_forced[fp] = busy && !div_forced[fp];
     end
@@ -682,16 +682,16 @@ class sf_tb_exec;
       vif.fdiv_acc     = 1'b1;
       vif.fdiv_acc_lat = lat_t'(lat);
       fdiv_busy        = op;
-      fdiv_free_at     = op.issued - 1 + lat;
+      fdiv_free_at     = op.issued - 1 + 64'(lat);
     end else begin
       vif.div_acc      = 1'b1;
       vif.div_acc_lat  = lat_t'(lat);
       div_busy         = op;
-      div_free_at      = op.issued - 1 + lat;
+      div_free_at      = op.issued - 1 + 64'(lat);
     end
     op.div_wait = 1'b0;
-    op.write_at = op.issued - 1 + lat;
-    op.done_at  = op.issued + lat;
+    op.write_at = op.issued - 1 + 64'(lat);
+    op.done_at  = op.issued + 64'(lat);
   endfunction
 
   // A rejected divide is issued again unless a kill removes it
@@ -703,7 +703,7 @@ class sf_tb_exec;
       int   tid = k / 1024;
       seq_t seq = seq_t'(k % 1024);
       if (vif.kill_valid[tid] && seq_at_or_after(seq, vif.kill_seq[tid])) keys.push_back(k);
-      else if (tb_cycle - div_owed[k] > REISSUE_BOUND) begin
+      else if (tb_cycle - div_owed[k] > 64'(REISSUE_BOUND)) begin
         tb_error($sformatf("divide thread %0d seq %0d rejected in cycle %0d was not issued again",
                            tid, seq, div_owed[k]));
         keys.push_back(k);
@@ -748,28 +748,28 @@ class sf_tb_exec;
       vif.ld_resp_kind[lane] = LR_MISS;
       op.missed    = 1'b1;
       op.held      = 1'b1;
-      op.refill_at = tb_cycle + cfg.max_cycles;
+      op.refill_at = tb_cycle + 64'(cfg.max_cycles);
       done = 1'b0;
     end else if ((cfg.steer || cfg.aim_exc == op.tid) && op.exc >= 0 &&
-                 op.exc != CAUSE_REFETCH) begin
+                 op.exc != int'(CAUSE_REFETCH)) begin
       steered_holds++;
       vif.ld_resp_kind[lane] = LR_MISS;
       op.missed    = 1'b1;
       op.held      = 1'b1;
-      op.refill_at = tb_cycle + cfg.steer_max;
+      op.refill_at = tb_cycle + 64'(cfg.steer_max);
       done = 1'b0;
-    end else if (op.force_kind == LR_BANK || (op.force_kind < 0 && roll < cfg.bank_rate)) begin
+    end else if (op.force_kind == int'(LR_BANK) || (op.force_kind < 0 && roll < cfg.bank_rate)) begin
       bank_conflicts++;
       vif.ld_resp_kind[lane] = LR_BANK;
       sfm_cancel(op.id);
-    end else if (op.force_kind == LR_MISS || (op.force_kind < 0 && roll < cfg.bank_rate + cfg.miss_rate) ||
+    end else if (op.force_kind == int'(LR_MISS) || (op.force_kind < 0 && roll < cfg.bank_rate + cfg.miss_rate) ||
                  flush_next(op) || lsq.hold_wanted(op.tid)) begin
       misses++;
       op.miss_cycle = tb_cycle;
       vif.ld_resp_kind[lane] = LR_MISS;
       op.missed    = 1'b1;
       op.refill_at = lsq.hold_wanted(op.tid) ? lsq.hold_load(op.tid, int'(op.seq))
-                                             : tb_cycle + $urandom_range(cfg.refill_max, cfg.refill_min);
+                                             : tb_cycle + 64'($urandom_range(cfg.refill_max, cfg.refill_min));
       done = 1'b0;
     end else begin
       hits++;
@@ -826,7 +826,7 @@ class sf_tb_exec;
       vif.br_ckpt[lane]       = op.ckpt;
       vif.br_mispredict[lane] = mispredict;
       if (mispredict) begin
-        sfm_resolved_mispredict(op.id, op.ckpt_valid);
+        sfm_resolved_mispredict(op.id, int'(op.ckpt_valid));
         mispredict_kill_at[op.tid]  = tb_cycle + 2;
         mispredict_kill_seq[op.tid] = op.seq + 1'b1;
         cfg.state.mispredict_due[op.tid] = tb_cycle + 2;

@@ -63,8 +63,8 @@ class sf_tb_frontend;
 
       if (vif.in_ready[t] && count > 0) begin
         sfm_fe_accept(t, count);
-        accepted += count;
-        cfg.state.accepted[t] += count;
+        accepted += 64'(count);
+        cfg.state.accepted[t] += 64'(count);
         if (cfg.verbose)
           $display("[tb] cycle %0d: thread %0d accepts %0d ops", tb_cycle, t, count);
       end

@@ -144,7 +144,7 @@ class sf_tb_kill_cancel;
     if (!enabled()) return;
     answered_before = answered;
     answered.delete();
-    while (recent.size() > 0 && recent[0].at < tb_cycle - RECENT_CYCLES) void'(recent.pop_front());
+    while (recent.size() > 0 && recent[0].at < tb_cycle - 64'(RECENT_CYCLES)) void'(recent.pop_front());
 
     check_packets();
     for (int p = 0; p < NUM_PORTS; p++)
@@ -172,7 +172,7 @@ class sf_tb_kill_cancel;
       if (!vif.ld_resp_valid[l] || vif.ld_resp_kind[l] == LR_HIT) continue;
       foreach (recent[i])
         if (recent[i].load && recent[i].port == LD_PORT[l] &&
-            recent[i].at == tb_cycle - (LOAD_TO_CANCEL - 1) &&
+            recent[i].at == tb_cycle - (64'(LOAD_TO_CANCEL) - 1) &&
             recent[i].tid == int'(vif.ld_resp_tid[l])) begin
           answer_t a;
           a.tid  = recent[i].tid;
@@ -192,7 +192,7 @@ class sf_tb_kill_cancel;
           (load.seq == exc_seq || !seq_at_or_after(load.seq, exc_seq)))
         continue;
       next_kind ^= 1;
-      load.force_kind = next_kind ? LR_MISS : LR_BANK;
+      load.force_kind = next_kind != 0 ? int'(LR_MISS) : int'(LR_BANK);
       forced++;
     end
   endfunction
@@ -204,7 +204,7 @@ class sf_tb_kill_cancel;
     if (vif.trap_valid[t] && vif.trap_kind[t] == TRAP_EXC) return MEET_EXC;
     if (vif.trap_valid[t] && vif.trap_kind[t] == TRAP_PARK) return MEET_PARK;
     if (!vif.trap_valid[t] && reconfig.offline_level[t] && reconfig.flush_due(t) &&
-        !sfm_ctl_stop_pending(t))
+        !(sfm_ctl_stop_pending(t) != 0))
       return MEET_OFFLINE;
     return MEET_OTHER;
   endfunction
@@ -275,7 +275,7 @@ class sf_tb_kill_cancel;
   // The delay is seen from the trigger to the kill
   function void close(int g, bit seen_kill, bit met);
     longint delay = tb_cycle - trigger_at[g];
-    if (seen_kill && !waiting[g] && delay >= OFFSET_MIN && delay <= OFFSET_MAX) seen[g][delay]++;
+    if (seen_kill && !waiting[g] && delay >= 64'(OFFSET_MIN) && delay <= 64'(OFFSET_MAX)) seen[g][int'(delay)]++;
     if (met && !waiting[g]) offset_met[g][offset[g]]++;
     open[g]    = 1'b0;
     waiting[g] = 1'b0;
@@ -296,7 +296,7 @@ class sf_tb_kill_cancel;
     foreach (watch[i]) begin
       killed_t k = watch[i];
       if (state.restarts[k.tid] != k.restarts || sent_again(k) ||
-          tb_cycle - k.at > FOLLOW_CYCLES)
+          tb_cycle - k.at > 64'(FOLLOW_CYCLES))
         continue;
       for (int p = 0; p < NUM_PORTS; p++)
         if (vif.is_valid[p] && int'(vif.is_pkt[p].tid) == k.tid && vif.is_pkt[p].seq == k.seq)
@@ -350,9 +350,9 @@ class sf_tb_kill_cancel;
   // Cycle of the trigger for the assumed delay, or -1 while the round waits
   // for a load. The earliest trigger is first_trigger cycles from now.
   function longint trigger_cycle(int g, int first_trigger);
-    if (LOAD_TO_CANCEL - offset[g] < first_trigger) return tb_cycle + first_trigger;
-    if (load_on_port(g)) return tb_cycle + LOAD_TO_CANCEL - offset[g];
-    if (tb_cycle - opened_at[g] > AIM_WAIT) return tb_cycle + first_trigger;
+    if (LOAD_TO_CANCEL - offset[g] < first_trigger) return tb_cycle + 64'(first_trigger);
+    if (load_on_port(g)) return tb_cycle + 64'(LOAD_TO_CANCEL) - 64'(offset[g]);
+    if (tb_cycle - opened_at[g] > 64'(AIM_WAIT)) return tb_cycle + 64'(first_trigger);
     return -1;
   endfunction
 
@@ -363,7 +363,7 @@ class sf_tb_kill_cancel;
     foreach (units.ops[i]) begin
       sf_tb_op op = units.ops[i];
       if (op.tid == t && op.held && op.refill_at > tb_cycle && op.exc >= 0 &&
-          sfm_is_oldest(t, int'(op.seq)))
+          sfm_is_oldest(t, int'(op.seq)) != 0)
         return op;
     end
     return null;
@@ -378,7 +378,7 @@ class sf_tb_kill_cancel;
       exc_seq = exc_op.seq;
       begin_round(MEET_EXC, t);
     end
-    if (tb_cycle - opened_at[MEET_EXC] > AIM_BOUND) begin
+    if (tb_cycle - opened_at[MEET_EXC] > 64'(AIM_BOUND)) begin
       tb_error($sformatf("thread %0d: no kill removed the excepting load seq %0d within %0d cycles of its aim",
                          t, exc_seq, AIM_BOUND));
       close(MEET_EXC, 1'b0, 1'b0);
@@ -421,7 +421,7 @@ class sf_tb_kill_cancel;
   // Verdict
   // ---------------------------------------------------------------------------
   function void check_kind(string name, int kind, int least);
-    if (meets[kind] == 0 || meets[kind] < least)
+    if (meets[kind] == 0 || meets[kind] < 64'(least))
       tb_error($sformatf("%s kills met a load cancel of their thread %0d times in %0d rounds, at least %0d needed",
                          name, meets[kind], rounds[kind], least > 1 ? least : 1));
   endfunction

@@ -149,7 +149,7 @@ class sf_tb_lsq;
         tb_error($sformatf("store thread %0d seq %0d retired without a store slot", tid, seq));
       else begin
         st_slot.delete(key(tid, seq));
-        st_commit.push_back(tb_cycle + $urandom_range(8, 1));
+        st_commit.push_back(tb_cycle + 64'($urandom_range(8, 1)));
         st_held[tid]--;
         arm(tid);
       end
@@ -193,13 +193,13 @@ class sf_tb_lsq;
 
   function longint hold_load(int tid, int seq);
     hold_key = key(tid, seq);
-    hold_end = tb_cycle + hold_cycles;
+    hold_end = tb_cycle + 64'(hold_cycles);
     return hold_end;
   endfunction
 
   function void end_hold();
     hold_key  = -1;
-    hold_next = tb_cycle + hold_gap;
+    hold_next = tb_cycle + 64'(hold_gap);
   endfunction
 
   // Cycles left until the held refill of the thread, -1 without one

@@ -370,13 +370,13 @@ class sf_tb_reconfig;
         tb_error($sformatf("park_ack[%0d] and in_ready[%0d] high together", t, t));
       if (vif.offline_ack[t] && vif.in_ready[t])
         tb_error($sformatf("offline_ack[%0d] and in_ready[%0d] high together", t, t));
-      if (vif.park_ack[t] && !park_level[t] && tb_cycle - park_low[t] > ACK_SLACK)
+      if (vif.park_ack[t] && !park_level[t] && tb_cycle - park_low[t] > 64'(ACK_SLACK))
         tb_error($sformatf("park_ack[%0d] high with park_req low", t));
-      if (vif.offline_ack[t] && !offline_level[t] && tb_cycle - offline_low[t] > ACK_SLACK)
+      if (vif.offline_ack[t] && !offline_level[t] && tb_cycle - offline_low[t] > 64'(ACK_SLACK))
         tb_error($sformatf("offline_ack[%0d] high with offline_req low", t));
-      if (vif.irq_ack[t] && !irq_level[t] && tb_cycle - irq_low[t] > ACK_SLACK)
+      if (vif.irq_ack[t] && !irq_level[t] && tb_cycle - irq_low[t] > 64'(ACK_SLACK))
         tb_error($sformatf("irq_ack[%0d] high with irq_req low", t));
-      history[t][tb_cycle % HISTORY] = state.accepted[t];
+      history[t][int'(tb_cycle % 64'(HISTORY))] = state.accepted[t];
       if (first_ready[t] && vif.in_ready[t]) begin
         first_ready[t]       = 1'b0;
         state.hold[t]        = 1'b0;
@@ -416,11 +416,11 @@ class sf_tb_reconfig;
     latency = at - changes[index].start;
     if (cfg.verbose)
       $display("[tb] cycle %0d: %s complete after %0d cycles", tb_cycle, changes[index].kind.name(), latency);
-    changes[index].window = (latency > share_window) ? latency : share_window;
+    changes[index].window = (latency > 64'(share_window)) ? latency : 64'(share_window);
     span_share(index);
     if (latency > worst[changes[index].kind]) worst[changes[index].kind] = latency;
     counted[changes[index].kind]++;
-    if (latency > CHANGE_BOUND)
+    if (latency > 64'(CHANGE_BOUND))
       tb_error($sformatf("%s change took %0d cycles, the bound is %0d",
                          changes[index].kind.name(), latency, CHANGE_BOUND));
   endfunction
@@ -433,7 +433,7 @@ class sf_tb_reconfig;
     longint s    = changes[index].start;
     longint span = changes[index].finish - s;
     change_e kind = changes[index].kind;
-    if (span < 1 || s - span < 0 || tb_cycle - (s - span) >= HISTORY) return;
+    if (span < 1 || s - span < 0 || tb_cycle - (s - span) >= 64'(HISTORY)) return;
     for (int t = 0; t < NUM_THREADS; t++) begin
       longint ops_before, ops_during;
       real    share;
@@ -441,8 +441,8 @@ class sf_tb_reconfig;
       if (last_named[t] >= s - span) continue;
       if (restarted[t] >= s - 2 * share_window) continue;
       if (sfm_fe_remaining(t) == 0) continue;
-      ops_before = history[t][s % HISTORY] - history[t][(s - span) % HISTORY];
-      ops_during = history[t][changes[index].finish % HISTORY] - history[t][s % HISTORY];
+      ops_before = history[t][int'(s % 64'(HISTORY))] - history[t][int'((s - span) % 64'(HISTORY))];
+      ops_during = history[t][int'(changes[index].finish % 64'(HISTORY))] - history[t][int'(s % 64'(HISTORY))];
       if (ops_before == 0) continue;
       share = 100.0 * real'(ops_during) / real'(ops_before);
       if (share < span_worst[kind]) span_worst[kind] = share;
@@ -473,7 +473,7 @@ class sf_tb_reconfig;
         end
       for (int t = 0; t < NUM_THREADS; t++)
         if (changes[i].named[t] && flush_seen_at < 0 && vif.kill_valid[t] &&
-            !sfm_ctl_stop_pending(t))
+            !(sfm_ctl_stop_pending(t) != 0))
           flush_seen_at = tb_cycle;
     end
   endfunction
@@ -495,12 +495,12 @@ class sf_tb_reconfig;
   // Share tests space their changes by a whole window, so the window
   // before a request holds no other change
   function longint pause(int cycles);
-    return tb_cycle + ((share_check && cycles < share_window) ? share_window : cycles);
+    return tb_cycle + 64'((share_check && cycles < share_window) ? share_window : cycles);
   endfunction
 
   function void check_open_changes();
     foreach (changes[i]) begin
-      if (changes[i].open && tb_cycle - changes[i].start > CHANGE_BOUND) begin
+      if (changes[i].open && tb_cycle - changes[i].start > 64'(CHANGE_BOUND)) begin
         tb_error($sformatf("%s change still in progress %0d cycles after its request",
                            changes[i].kind.name(), CHANGE_BOUND));
         changes[i].open   = 1'b0;
@@ -528,7 +528,7 @@ class sf_tb_reconfig;
       change_e kind = changes[i].kind;
       if (w < 0 || tb_cycle < s + w) continue;
       changes[i].window = -1;
-      if (tb_cycle - s + w >= HISTORY || s - w < 0) continue;
+      if (tb_cycle - s + w >= 64'(HISTORY) || s - w < 0) continue;
       for (int t = 0; t < NUM_THREADS; t++) begin
         longint ops_before, ops_during;
         real    share;
@@ -536,9 +536,9 @@ class sf_tb_reconfig;
         if (last_named[t] >= s - w) continue;
         if (restarted[t] >= s - 2 * w) continue;
         if (sfm_fe_remaining(t) == 0) continue;
-        ops_before = history[t][s % HISTORY] - history[t][(s - w) % HISTORY];
-        ops_during = history[t][(s + w) % HISTORY] - history[t][s % HISTORY];
-        if (ops_before < BEFORE_MIN) continue;
+        ops_before = history[t][int'(s % 64'(HISTORY))] - history[t][int'((s - w) % 64'(HISTORY))];
+        ops_during = history[t][int'((s + w) % 64'(HISTORY))] - history[t][int'(s % 64'(HISTORY))];
+        if (ops_before < 64'(BEFORE_MIN)) continue;
         share = 100.0 * real'(ops_during) / real'(ops_before);
         if (cfg.verbose)
           $display("[tb] cycle %0d: thread %0d share %.1f%% over %0d cycles around the %s change of cycle %0d",
@@ -564,7 +564,7 @@ class sf_tb_reconfig;
   // studies of the control runs
   function void log_accepted();
     string line = "";
-    if (share_log <= 0 || tb_cycle % share_log != 0) return;
+    if (share_log <= 0 || tb_cycle % 64'(share_log) != 0) return;
     for (int t = 0; t < NUM_THREADS; t++)
       line = {line, $sformatf(" %0d%s", state.accepted[t],
                               (state.running[t] && state.may_accept[t] && sfm_fe_remaining(t) > 0) ? "" : "x")};
@@ -637,12 +637,12 @@ class sf_tb_reconfig;
 
   function void write_limit(int t, int r, int value);
     shadow_limit[t][r] = value;
-    apb.push(1'b1, LIMIT_BASE + THREAD_STRIDE * t + 4 * r, 32'(value));
+    apb.push(1'b1, LIMIT_BASE + 12'(THREAD_STRIDE * t + 4 * r), 32'(value));
   endfunction
 
   function void write_reserve(int t, int r, int value);
     shadow_reserve[t][r] = value;
-    apb.push(1'b1, RESERVE_BASE + THREAD_STRIDE * t + 4 * r, 32'(value));
+    apb.push(1'b1, RESERVE_BASE + 12'(THREAD_STRIDE * t + 4 * r), 32'(value));
   endfunction
 
   function logic [31:0] weight_word();
@@ -695,8 +695,8 @@ class sf_tb_reconfig;
     end
     for (int t = 0; t < NUM_THREADS; t++)
       for (int r = 0; r < 3; r++) begin
-        expect_read(LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * r, 32'(live_limit[t][r]));
-        expect_read(RESERVE_LIVE_BASE + THREAD_STRIDE * t + 4 * r, 32'(live_reserve[t][r]));
+        expect_read(LIMIT_LIVE_BASE + 12'(THREAD_STRIDE * t + 4 * r), 32'(live_limit[t][r]));
+        expect_read(RESERVE_LIVE_BASE + 12'(THREAD_STRIDE * t + 4 * r), 32'(live_reserve[t][r]));
       end
     expect_read(WEIGHT_LIVE_ADDR, live_word());
   endfunction
@@ -774,12 +774,12 @@ class sf_tb_reconfig;
 
   // Occupancy of every resource of an offline thread is zero
   function void check_released(int t);
-    for (int r = 0; r < NUM_RES; r++) expect_read(OCC_BASE + THREAD_STRIDE * t + 4 * r, '0);
+    for (int r = 0; r < NUM_RES; r++) expect_read(OCC_BASE + 12'(THREAD_STRIDE * t + 4 * r), '0);
   endfunction
 
   // A parked thread may still keep the ROB segment of its last retired op
   function void check_held_none(int t);
-    for (int r = RES_ROB + 1; r < NUM_RES; r++) expect_read(OCC_BASE + THREAD_STRIDE * t + 4 * r, '0);
+    for (int r = RES_ROB + 1; r < NUM_RES; r++) expect_read(OCC_BASE + 12'(THREAD_STRIDE * t + 4 * r), '0);
   endfunction
 
   function void write_mode(int new_mode);
@@ -807,7 +807,7 @@ class sf_tb_reconfig;
     end_change(current, poll_done_cycle());
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (t >= mode && state.running[t]) begin
-        if (sfm_ctl_stop_pending(t))
+        if (sfm_ctl_stop_pending(t) != 0)
           tb_error($sformatf("thread %0d went offline without its flush kill", t));
         thread_gone(t);
         sfm_ctl_stop_cancel(t);
@@ -919,7 +919,7 @@ class sf_tb_reconfig;
       1: begin
         if (!vif.park_ack[target]) return;
         end_change(current);
-        if (sfm_ctl_stop_pending(target))
+        if (sfm_ctl_stop_pending(target) != 0)
           tb_error($sformatf("thread %0d parked without its park trap report", target));
         expect_read(THREAD_STATE_ADDR, thread_state_word(mode) & ~(32'hf << (4 * target)) |
                     (32'(ST_PARKED) << (4 * target)));
@@ -938,7 +938,7 @@ class sf_tb_reconfig;
         if (vif.park_ack[target]) return;
         end_change(current);
         if (return_weight > 0) begin
-          wait_until = changes[current].start + share_window;
+          wait_until = changes[current].start + 64'(share_window);
           phase      = 4;
           return;
         end
@@ -1020,7 +1020,7 @@ class sf_tb_reconfig;
         if (walk_aim && stop_kills == 0)
           tb_error($sformatf("the mispredict kill aimed at the stop of thread %0d missed it", target));
         if (stop_kills_least < 0 || stop_kills < stop_kills_least) stop_kills_least = stop_kills;
-        if (sfm_ctl_stop_pending(target))
+        if (sfm_ctl_stop_pending(target) != 0)
           tb_error($sformatf("thread %0d went offline without its flush kill", target));
         thread_gone(target);
         check_released(target);
@@ -1041,7 +1041,7 @@ class sf_tb_reconfig;
         if (vif.offline_ack[target]) return;
         end_change(current);
         if (return_weight > 0) begin
-          wait_until = changes[current].start + share_window;
+          wait_until = changes[current].start + 64'(share_window);
           phase      = 4;
           return;
         end
@@ -1134,7 +1134,7 @@ class sf_tb_reconfig;
       end
       2: begin
         // A lowered limit stops allocation until occupancy is under it
-        if (poll == null) poll = apb.read(OCC_BASE + 4 * RES_ROB);
+        if (poll == null) poll = apb.read(OCC_BASE + 12'(4 * RES_ROB));
         else if (poll.done) begin
           int occ = int'(poll.rdata);
           occ_samples++;
@@ -1225,7 +1225,7 @@ class sf_tb_reconfig;
       1: begin
         if (!vif.irq_ack[1]) return;
         end_change(current);
-        if (!sfm_ctl_irq_taken(1))
+        if (!(sfm_ctl_irq_taken(1) != 0))
           tb_error("irq_ack[1] rose with no interrupt trap report");
         wait_until = tb_cycle + 20;
         phase      = 2;
@@ -1237,7 +1237,7 @@ class sf_tb_reconfig;
       end
       3: begin
         if (vif.irq_ack[1]) begin
-          if (tb_cycle - irq_low[1] > ACK_SLACK)
+          if (tb_cycle - irq_low[1] > 64'(ACK_SLACK))
             tb_error("irq_ack[1] stays high after irq_req[1] fell");
           return;
         end
@@ -1260,7 +1260,7 @@ class sf_tb_reconfig;
     current = begin_change(CH_IRQ, '0);
     end_change(current);
     round++;
-    wait_until = tb_cycle + 320 + $urandom_range(200, 0);
+    wait_until = tb_cycle + 320 + 64'($urandom_range(200, 0));
   endfunction
 
   // Mode switches under mispredicts and exceptions of the other threads. A
@@ -1286,12 +1286,12 @@ class sf_tb_reconfig;
         most = units.trap_delays[d];
         best = d;
       end
-    if ((!sweep || tb_cycle - wait_until >= SWEEP_WAIT) && best >= 0) return best;
+    if ((!sweep || tb_cycle - wait_until >= 64'(SWEEP_WAIT)) && best >= 0) return best;
     return mix_sweep_next;
   endfunction
 
   function bit mix_aim_ready();
-    return apb.idle() && state.steer_kill_at == tb_cycle + MIX_LEAD &&
+    return apb.idle() && state.steer_kill_at == tb_cycle + 64'(MIX_LEAD) &&
            units.aim_offset == mix_offset && units.aim_mispredicts > 0;
   endfunction
 
@@ -1330,7 +1330,7 @@ class sf_tb_reconfig;
         // A mode with one thread has no pair to steer, and a long wait
         // gives up the aim
         mix_round_aimed = 1'b0;
-        if (state.mode > 1 && tb_cycle - wait_until < MIX_AIM_WAIT) begin
+        if (state.mode > 1 && tb_cycle - wait_until < 64'(MIX_AIM_WAIT)) begin
           bit sweep = (mix_aimed % 2 == 0);
           mix_offset             = mix_next_offset(sweep);
           units.requested_offset = mix_offset;
@@ -1350,7 +1350,7 @@ class sf_tb_reconfig;
         if (!last.done || !wait_settled()) return;
         mode_settled();
         round++;
-        wait_until = tb_cycle + 100 + $urandom_range(100, 0);
+        wait_until = tb_cycle + 100 + 64'($urandom_range(100, 0));
         phase      = 0;
       end
       default: ;
@@ -1400,7 +1400,7 @@ class sf_tb_reconfig;
       end
       4: ;
       6: begin
-        if (tb_cycle < cfg.reset_at - 5) return;
+        if (tb_cycle < 64'(cfg.reset_at) - 5) return;
         write_mode(NUM_THREADS / 2);
         phase = 4;
       end
@@ -1434,7 +1434,7 @@ class sf_tb_reconfig;
 
         // Integer occupancy summed over the active threads, one read each
         if (poll == null) begin
-          poll = apb.read(OCC_BASE + THREAD_STRIDE * occ_prev + 4 * RES_IREG);
+          poll = apb.read(OCC_BASE + 12'(THREAD_STRIDE * occ_prev + 4 * RES_IREG));
         end else if (poll.done) begin
           occ_samples += int'(poll.rdata);
           if (occ_prev == parked && poll.rdata != 0)
@@ -1500,15 +1500,15 @@ class sf_tb_reconfig;
         else if (staged_from < 0) staged_from = tb_cycle;
         if (tb_cycle < wait_until || !apb.idle()) return;
 
-        if (tb_cycle - wait_until > STAGED_BOUND) begin
+        if (tb_cycle - wait_until > 64'(STAGED_BOUND)) begin
           tb_error($sformatf("thread %0d never had in_ready low for %0d cycles inside a held refill in %0d cycles",
                              t, STAGED_RUN, STAGED_BOUND));
           finished = 1'b1;
           phase    = 9;
           return;
         end
-        if (staged_from < 0 || tb_cycle - staged_from + 1 < STAGED_RUN ||
-            units.lsq.hold_left(t) < STAGED_HOLD)
+        if (staged_from < 0 || tb_cycle - staged_from + 1 < 64'(STAGED_RUN) ||
+            units.lsq.hold_left(t) < 64'(STAGED_HOLD))
           return;
         $display("[tb] cycle %0d: park of thread %0d requested, in_ready low since cycle %0d, refill held until cycle %0d",
                  tb_cycle, t, staged_from, tb_cycle + units.lsq.hold_left(t));
@@ -1532,7 +1532,7 @@ class sf_tb_reconfig;
                    vif.kill_seq[t], state.accepted[t] - state.retired[t]);
         if (!vif.park_ack[t]) return;
         end_change(current);
-        if (sfm_ctl_stop_pending(t))
+        if (sfm_ctl_stop_pending(t) != 0)
           tb_error($sformatf("thread %0d parked without its park trap report", t));
         wait_until = tb_cycle + 300;
         phase      = 2;
@@ -1598,7 +1598,7 @@ class sf_tb_reconfig;
   longint          pool_hold_from;
   int              pool_donor_occ;
   int              pool_free_taken;
-  int              pool_taker_limit [NUM_THREADS];
+  int              pool_taker_limit [3];
   sf_tb_apb_xfer   free_poll;
   longint          free_read_at;
   longint          free_wanted_after;
@@ -1619,7 +1619,7 @@ class sf_tb_reconfig;
   function void read_stalls(ref sf_tb_apb_xfer reads [NUM_THREADS][STALL_REASONS+1]);
     for (int t = 1; t <= 2; t++)
       for (int s = 1; s <= STALL_REASONS; s++)
-        reads[t][s] = apb.read(COUNTER_BASE + THREAD_STRIDE * t + 4 * (STALL_BASE + s));
+        reads[t][s] = apb.read(COUNTER_BASE + 12'(THREAD_STRIDE * t + 4 * (STALL_BASE + s)));
   endfunction
 
   function bit stalls_read(sf_tb_apb_xfer reads [NUM_THREADS][STALL_REASONS+1]);
@@ -1640,7 +1640,7 @@ class sf_tb_reconfig;
 
   function void read_counts();
     for (int t = 0; t < NUM_THREADS; t++)
-      count_read[t] = apb.read(OCC_BASE + THREAD_STRIDE * t + 4 * RES_IREG);
+      count_read[t] = apb.read(OCC_BASE + 12'(THREAD_STRIDE * t + 4 * RES_IREG));
     count_read[COUNT_FREE] = apb.read(FREE_IREG_ADDR);
     foreach (count_retired[t]) count_retired[t] = state.retired[t];
   endfunction
@@ -1757,7 +1757,7 @@ class sf_tb_reconfig;
 
         // Past the prologue and the first loop branches, which mispredict
         for (int t = 0; t < NUM_THREADS; t++)
-          if (state.retired[t] < POOL_PROLOGUE) return;
+          if (state.retired[t] < 64'(POOL_PROLOGUE)) return;
         request_park(POOL_PARKED);
         phase = 1;
       end
@@ -1790,7 +1790,7 @@ class sf_tb_reconfig;
         if (count_read[COUNT_FREE] != null && !count_read[COUNT_FREE].done) return;
         if (count_read[COUNT_FREE] == null || count_read[1].rdata > FLOOR[RES_IREG] ||
             count_read[2].rdata > FLOOR[RES_IREG]) begin
-          if (tb_cycle - pool_hold_from < POOL_FILL_BOUND) begin
+          if (tb_cycle - pool_hold_from < 64'(POOL_FILL_BOUND)) begin
             read_counts();
             return;
           end
@@ -1799,8 +1799,7 @@ class sf_tb_reconfig;
           end_pool_hold();
           return;
         end
-        state.refill_hold[1] = 1'b1;
-        state.refill_hold[2] = 1'b1;
+        for (int t = 1; t <= 2; t++) state.refill_hold[t] = 1'b1;
         restart_counts();
         phase = 3;
       end
@@ -1808,7 +1807,7 @@ class sf_tb_reconfig;
       // Thread 0 lowered to its floor once nothing moves
       3: begin
         if (!counts_steady()) begin
-          if (tb_cycle - pool_hold_from < POOL_FILL_BOUND) return;
+          if (tb_cycle - pool_hold_from < 64'(POOL_FILL_BOUND)) return;
           tb_error($sformatf("the integer counts did not stand still within %0d cycles of the holds",
                              POOL_FILL_BOUND));
           end_pool_hold();
@@ -1829,7 +1828,7 @@ class sf_tb_reconfig;
         int left;
 
         if (!last.done || !counts_steady()) begin
-          if (tb_cycle - pool_hold_from < POOL_FILL_BOUND) return;
+          if (tb_cycle - pool_hold_from < 64'(POOL_FILL_BOUND)) return;
           tb_error($sformatf("the integer counts did not stand still within %0d cycles of the holds",
                              POOL_FILL_BOUND));
           end_pool_hold();
@@ -1876,17 +1875,17 @@ class sf_tb_reconfig;
       // read, one before it and one after it included, is zero
       6: begin
         if (pool_first_empty < 0) begin
-          if (tb_cycle - pool_hold_from < POOL_HOLD_BOUND) return;
+          if (tb_cycle - pool_hold_from < 64'(POOL_HOLD_BOUND)) return;
           end_pool_hold();
           return;
         end
         read_stalls(stall_before);
-        expect_read(OCC_BASE + THREAD_STRIDE * POOL_PARKED + 4 * RES_IREG, '0);
+        expect_read(OCC_BASE + 12'(THREAD_STRIDE * POOL_PARKED + 4 * RES_IREG), '0);
         phase = 7;
       end
 
       7: begin
-        if (!stalls_read(stall_before) || tb_cycle - pool_first_empty < POOL_EMPTY_MIN) return;
+        if (!stalls_read(stall_before) || tb_cycle - pool_first_empty < 64'(POOL_EMPTY_MIN)) return;
         read_stalls(stall_after);
         phase = 8;
       end
@@ -1901,7 +1900,7 @@ class sf_tb_reconfig;
             stall_delta[t][s] = int'(stall_after[t][s].rdata - stall_before[t][s].rdata);
           stall_window[t] = stall_after[t][STALL_INT_REGS].done_cycle -
                             stall_before[t][STALL_INT_REGS].done_cycle;
-          if (stall_delta[t][STALL_INT_REGS] < stall_window[t] - POOL_STALL_LAG)
+          if (64'(stall_delta[t][STALL_INT_REGS]) < stall_window[t] - 64'(POOL_STALL_LAG))
             tb_error($sformatf("thread %0d counted %0d integer register stalls in %0d cycles of an empty free list",
                                t, stall_delta[t][STALL_INT_REGS], stall_window[t]));
         end
@@ -1919,7 +1918,7 @@ class sf_tb_reconfig;
       10: begin
         bit all = 1'b1;
         for (int t = 0; t < NUM_THREADS; t++) begin
-          if (state.retired[t] - pool_retired_at[t] >= POOL_RESUME || sfm_done(t))
+          if (state.retired[t] - pool_retired_at[t] >= 64'(POOL_RESUME) || (sfm_done(t) != 0))
             pool_resumed[t] = 1'b1;
           all &= pool_resumed[t];
         end
@@ -1953,7 +1952,7 @@ class sf_tb_reconfig;
   function void run_offline_to_park();
     if (phase inside {1, 2, 5}) begin
       follow_stop(1);
-      if (!stop_killed && vif.kill_valid[1] && !sfm_ctl_stop_pending(1)) begin
+      if (!stop_killed && vif.kill_valid[1] && !(sfm_ctl_stop_pending(1) != 0)) begin
         stop_killed   = 1'b1;
         stop_reported = vif.trap_valid[1] && vif.trap_kind[1] == TRAP_PARK;
       end
@@ -1973,7 +1972,7 @@ class sf_tb_reconfig;
         sfm_ctl_stop(1, REPORT_EITHER);
         stop_accepting(1);
         current       = begin_change(CH_PARK, NUM_THREADS'(2));
-        wait_until    = tb_cycle + 1 + (round / 2) % OFFLINE_PARK_SWEEP;
+        wait_until    = tb_cycle + 1 + (64'(round) / 2) % 64'(OFFLINE_PARK_SWEEP);
         stop_rank     = 0;
         stop_offline  = 1'b0;
         stop_killed   = 1'b0;
@@ -1989,7 +1988,7 @@ class sf_tb_reconfig;
       2: begin
         if (!vif.park_ack[1]) return;
         end_change(current);
-        if (sfm_ctl_stop_pending(1))
+        if (sfm_ctl_stop_pending(1) != 0)
           tb_error("thread 1 parked without its flush kill");
         phase = 5;
       end
@@ -2122,7 +2121,7 @@ class sf_tb_reconfig;
       1: begin
         if (!vif.offline_ack[target]) return;
         end_change(current);
-        if (sfm_ctl_stop_pending(target))
+        if (sfm_ctl_stop_pending(target) != 0)
           tb_error($sformatf("thread %0d went offline without its flush kill", target));
         thread_gone(target);
         check_released(target);
@@ -2134,7 +2133,7 @@ class sf_tb_reconfig;
       end
       2: begin
         if (vif.in_ready[target]) tb_error($sformatf("in_ready[%0d] high while offline", target));
-        if (park_set_at < 0 && tb_cycle >= wait_until - park_lead()) begin
+        if (park_set_at < 0 && tb_cycle >= wait_until - 64'(park_lead())) begin
           set_park(target, 1'b1);
           park_set_at = tb_cycle;
         end
@@ -2359,7 +2358,7 @@ class sf_tb_reconfig;
         phase = 2;
       end
       2: begin
-        if (!vif.kill_valid[target] || sfm_ctl_stop_pending(target)) return;
+        if (!vif.kill_valid[target] || (sfm_ctl_stop_pending(target) != 0)) return;
         note_stop_delay(int'(tb_cycle - stop_request));
         stop_waiting = 1'b0;
         phase        = 3;
@@ -2391,7 +2390,7 @@ class sf_tb_reconfig;
         if (stop_park ? vif.park_ack[target] : vif.offline_ack[target]) return;
         end_change(current);
         round++;
-        wait_until = tb_cycle + 100 + $urandom_range(100, 0);
+        wait_until = tb_cycle + 100 + 64'($urandom_range(100, 0));
         phase      = 0;
       end
       default: ;
@@ -2500,7 +2499,7 @@ class sf_tb_reconfig;
         $display("MEASURE %s %s change_%s_unnamed_span_share_pooled %.1f min %.1f max %.1f spans %0d mean_span_cycles %0d",
                  cfg.test_name, build, kind.name(),
                  100.0 * real'(span_during[k]) / real'(span_before[k]), span_worst[k],
-                 span_best[k], span_count[k], span_cycles[k] / span_count[k]);
+                 span_best[k], span_count[k], span_cycles[k] / 64'(span_count[k]));
     end
     for (int t = 0; t < NUM_THREADS; t++)
       if (sfm_ctl_stops(t) > 0 || sfm_ctl_irqs(t) > 0)

@@ -186,7 +186,7 @@ class sf_tb_regs;
     value.delete();
     live.delete();
     for (int addr = 0; addr < 4096; addr += 4) begin
-      if (!sfr_mapped(addr)) continue;
+      if (!(sfr_mapped(addr) != 0)) continue;
       value[addr] = sfr_reset(addr);
       if (sfr_name(addr) inside {"WEIGHT_LIVE", "STARVE_LIVE", "LIMIT_LIVE", "RESERVE_LIVE"})
         live[addr] = sfr_reset(addr);
@@ -286,7 +286,7 @@ class sf_tb_regs;
     logic [31:0] refused = '0;
     string       name;
 
-    if (!sfr_mapped(addr)) return hdr("ERR_ADDR");
+    if (!(sfr_mapped(addr) != 0)) return hdr("ERR_ADDR");
     if (sfr_access(addr) == ACCESS_RO) return hdr("ERR_READ_ONLY");
     name   = sfr_name(addr);
     merged = (value[addr] & ~m) | (data & m);
@@ -386,7 +386,7 @@ class sf_tb_regs;
     c.xfer = x;
     c.what = describe(addr);
     c.mask = '1;
-    if (!sfr_mapped(addr)) begin
+    if (!(sfr_mapped(addr) != 0)) begin
       x.expect_slverr = 1'b1;
       err |= hdr("ERR_ADDR");
       c.expect_value = '0;
@@ -553,7 +553,7 @@ class sf_tb_regs;
   endfunction
 
   function void step();
-    int slot = int'(tb_cycle % HISTORY);
+    int slot = int'(tb_cycle % 64'(HISTORY));
 
     foreach (retired_at[0][t]) begin
       retired_at[slot][t]  = cfg.state.retired[t];
@@ -605,7 +605,7 @@ class sf_tb_regs;
   // ===========================================================================
   function void next(int cycles = 0);
     phase++;
-    wait_until = tb_cycle + cycles;
+    wait_until = tb_cycle + 64'(cycles);
   endfunction
 
   function void clear_errors();
@@ -641,7 +641,7 @@ class sf_tb_regs;
       end
       2: begin
         for (int addr = 0; addr < 4096; addr += 4)
-          if (!sfr_mapped(addr) || sfr_access(addr) == ACCESS_RO)
+          if (!(sfr_mapped(addr) != 0) || sfr_access(addr) == ACCESS_RO)
             void'(write(addr, $urandom(), random_strobe() | 4'h1));
         for (int k = 1; k < 4; k++) begin
           void'(read(reg_addr("MODE") + k));
@@ -720,7 +720,7 @@ class sf_tb_regs;
   endfunction
 
   function int unmapped_addr();
-    for (int addr = 4092; addr > 0; addr -= 4) if (!sfr_mapped(addr)) return addr;
+    for (int addr = 4092; addr > 0; addr -= 4) if (!(sfr_mapped(addr) != 0)) return addr;
     return 1;
   endfunction
 
@@ -1063,7 +1063,7 @@ class sf_tb_regs;
         write_in_reset_data = 32'h55;
         write_in_reset      = 1'b1;
         void'(apb.write(write_in_reset_addr, write_in_reset_data));
-        cfg.reset_at     = tb_cycle + 1;
+        cfg.reset_at     = int'(tb_cycle + 1);
         cfg.reset_length = 3;
         mid_reset_done   = 1'b1;
         last             = null;
@@ -1116,7 +1116,7 @@ class sf_tb_regs;
 
   function bit programs_done();
     for (int t = 0; t < threads; t++)
-      if (cfg.state.running[t] && !sfm_done(t)) return 1'b0;
+      if (cfg.state.running[t] && !(sfm_done(t) != 0)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -1168,7 +1168,7 @@ class sf_tb_regs;
           partition_changed = 1'b1;
         end
         if (programs_done()) next(30);
-        else wait_until = tb_cycle + $urandom_range(400, 100);
+        else wait_until = tb_cycle + 64'($urandom_range(400, 100));
       end
       2: begin
         threads_idle = 1'b1;
@@ -1192,14 +1192,14 @@ class sf_tb_regs;
   // never renamed.
   function void check_counter(sf_tb_regs_check c);
     longint setup   = c.xfer.done_cycle - 1;
-    longint back    = tb_cycle - (setup - COUNT_LAG);
-    int     slot    = int'((setup - COUNT_LAG) % HISTORY);
-    int     now     = int'(setup % HISTORY);
+    longint back    = tb_cycle - (setup - 64'(COUNT_LAG));
+    int     slot    = int'((setup - 64'(COUNT_LAG)) % 64'(HISTORY));
+    int     now     = int'(setup % 64'(HISTORY));
     int     key     = int'(c.xfer.addr);
     longint v       = longint'(c.xfer.rdata);
     longint elapsed = setup - reset_cycle;
 
-    if (back >= HISTORY) begin
+    if (back >= 64'(HISTORY)) begin
       tb_error($sformatf("read of %s completed too long ago to check", c.what));
       return;
     end

@@ -75,7 +75,7 @@ class sf_tb_retire_walk;
   function sf_tb_op held_oldest(int tid);
     foreach (units.ops[i])
       if (units.ops[i].tid == tid && units.ops[i].held && units.ops[i].refill_at > tb_cycle &&
-          sfm_is_oldest(tid, int'(units.ops[i].seq)))
+          sfm_is_oldest(tid, int'(units.ops[i].seq)) != 0)
         return units.ops[i];
     return null;
   endfunction
@@ -130,7 +130,7 @@ class sf_tb_retire_walk;
       return;
     end
     if (held_since < 0) held_since = tb_cycle;
-    if (tb_cycle - held_since > ROUND_LIMIT) begin
+    if (tb_cycle - held_since > 64'(ROUND_LIMIT)) begin
       tb_error($sformatf("retire walk round %0d never lined up, thread 0 %s, thread 1 %s",
                          rounds, burst_load == null ? "free" : "held",
                          walk_load == null ? "free" : "held"));
@@ -140,8 +140,8 @@ class sf_tb_retire_walk;
       return;
     end
     if (burst_load == null || walk_load == null) return;
-    if (tb_cycle - last_accept[BURST_TID] < SETTLE_CYCLES ||
-        tb_cycle - last_accept[WALK_TID] < SETTLE_CYCLES)
+    if (tb_cycle - last_accept[BURST_TID] < 64'(SETTLE_CYCLES) ||
+        tb_cycle - last_accept[WALK_TID] < 64'(SETTLE_CYCLES))
       return;
 
     // Ops of thread 1 past its load and branch, all renamed by now
@@ -163,13 +163,13 @@ class sf_tb_retire_walk;
       if (b.ckpt_valid)
         tb_error($sformatf("thread 1 branch seq %0d holds checkpoint %0d under a limit of zero",
                            b.seq, b.ckpt));
-      if (!sfm_force_mispredict(b.id))
+      if (!(sfm_force_mispredict(b.id) != 0))
         tb_error($sformatf("thread 1 branch seq %0d cannot be made to mispredict", b.seq));
       branch_seq = b.seq;
       state      = ROUND_KILL;
       return;
     end
-    if (tb_cycle - released_at > ROUND_LIMIT) begin
+    if (tb_cycle - released_at > 64'(ROUND_LIMIT)) begin
       tb_error("thread 1 issued no branch after its load");
       state = ROUND_IDLE;
     end
@@ -179,7 +179,7 @@ class sf_tb_retire_walk;
   function void watch_kill();
     count_burst();
     if (!vif.kill_valid[WALK_TID]) begin
-      if (tb_cycle - released_at > ROUND_LIMIT) begin
+      if (tb_cycle - released_at > 64'(ROUND_LIMIT)) begin
         tb_error($sformatf("no kill of thread 1 after its branch seq %0d", branch_seq));
         state = ROUND_IDLE;
       end
@@ -198,7 +198,7 @@ class sf_tb_retire_walk;
     int count = retired_by(BURST_TID);
     if (count == 0 && !burst_on) return;
     burst_on = 1'b1;
-    burst_retired += count;
+    burst_retired += 64'(count);
     burst_cycles++;
   endfunction
 
@@ -207,7 +207,7 @@ class sf_tb_retire_walk;
     int burst = retired_by(BURST_TID);
 
     window_cycles++;
-    window_retired += burst;
+    window_retired += 64'(burst);
     if (burst < window_min) window_min = burst;
     if (used < WIDTH) begin
       short_cycles++;
@@ -215,7 +215,7 @@ class sf_tb_retire_walk;
         tb_error($sformatf("%0d cycles after the kill of thread 1, %0d of %0d retire lanes used, thread 0 retires %0d with its backlog complete",
                            tb_cycle - kill_at, used, WIDTH, burst));
     end
-    if (tb_cycle - kill_at < WINDOW) return;
+    if (tb_cycle - kill_at < 64'(WINDOW)) return;
     rounds++;
     state = ROUND_IDLE;
   endfunction

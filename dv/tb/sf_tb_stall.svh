@@ -108,11 +108,11 @@ class sf_tb_stall;
   function void plan(longint config_cycle);
     if (!enabled) return;
     if (cfg.grant_cut_length > 0) begin
-      first_at  = config_cycle + cfg.grant_cut_start + CUT_SETTLE;
-      second_at = config_cycle + cfg.grant_cut_start + cfg.grant_cut_length - CUT_MARGIN;
+      first_at  = config_cycle + 64'(cfg.grant_cut_start) + 64'(CUT_SETTLE);
+      second_at = config_cycle + 64'(cfg.grant_cut_start) + 64'(cfg.grant_cut_length) - 64'(CUT_MARGIN);
     end else begin
-      first_at  = config_cycle + LIMIT_SETTLE;
-      second_at = config_cycle + LIMIT_SETTLE + cfg.stall_span;
+      first_at  = config_cycle + 64'(LIMIT_SETTLE);
+      second_at = config_cycle + 64'(LIMIT_SETTLE) + 64'(cfg.stall_span);
     end
     if (second_at <= first_at + 2 * REASONS * cfg.mode)
       tb_error("stall-counter reads overlap, lengthen the span or the grant cut");
@@ -121,7 +121,7 @@ class sf_tb_stall;
   function void read_all(ref sf_tb_apb_xfer reads [NUM_THREADS][REASONS+1]);
     for (int t = 0; t < cfg.mode; t++)
       for (int r = 1; r <= REASONS; r++)
-        reads[t][r] = apb.read(COUNTER_BASE + THREAD_STRIDE * t + 4 * (COUNT_STALL + r));
+        reads[t][r] = apb.read(COUNTER_BASE + 12'(THREAD_STRIDE * t + 4 * (COUNT_STALL + r)));
   endfunction
 
   // Both bursts start on an idle APB queue, so they line up
@@ -172,7 +172,7 @@ class sf_tb_stall;
       string  line  = "";
 
       for (int r = 1; r <= REASONS; r++) begin
-        count[r] = longint'(second[t][r].rdata - first[t][r].rdata);
+        count[r] = longint'(64'(second[t][r].rdata) - 64'(first[t][r].rdata));
         total   += count[r];
         line     = {line, $sformatf(" %0d", count[r])};
         if (second[t][r].done_cycle - first[t][r].done_cycle != span)
@@ -221,7 +221,7 @@ class sf_tb_stall;
   function void check_stop(int t, longint count [REASONS+1]);
     longint stop_at  = cfg.state.stop_at[t];
     longint kill_at  = cfg.state.stop_kill_at[t];
-    longint expected = kill_at - (stop_at + STOP_DELAY) + 1;
+    longint expected = kill_at - (stop_at + 64'(STOP_DELAY)) + 1;
 
     if (kill_at < 0 || !cfg.state.stop_report[t]) begin
       tb_error($sformatf("the stop of thread %0d did not end in a park flush", t));
@@ -239,7 +239,7 @@ class sf_tb_stall;
     end
     $display("MEASURE %s %s thread%0d_stop_cycles %0d thread_state_stalls %0d", cfg.test_name,
              EDGE_BUILD ? "edge" : "main", t, expected, count[R_STATE]);
-    if (count[R_STATE] < expected - STOP_SLACK || count[R_STATE] > expected + STOP_SLACK)
+    if (count[R_STATE] < expected - 64'(STOP_SLACK) || count[R_STATE] > expected + 64'(STOP_SLACK))
       tb_error($sformatf("thread %0d counted %0d thread-state stalls in a stop of %0d cycles with ops staged",
                          t, count[R_STATE], expected));
   endfunction
@@ -283,7 +283,7 @@ class sf_tb_stall;
   // hold no more ops than four never meets the rule.
   function void check_inserts(int t, longint queue_count);
     longint offset  = first[t][R_QUEUE].done_cycle - first_sent_at;
-    longint renamed = accepted_second[t] - accepted_first[t] + STAGED_MAX + offset * WIDTH;
+    longint renamed = accepted_second[t] - accepted_first[t] + 64'(STAGED_MAX) + offset * WIDTH;
 
     if (WIDTH <= QUEUE_INSERTS) renamed = 0;
     $display("MEASURE %s %s thread%0d_queue_stalls %0d renamed_bound %0d", cfg.test_name,

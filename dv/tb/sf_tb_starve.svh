@@ -103,10 +103,10 @@ class sf_tb_starve;
       wait_now[t]   = 0;
       wait_max[t]   = 0;
       wait_end[t]   = -1;
-      last_kill[t]  = -RECOVERY_CYCLES;
+      last_kill[t]  = -64'(RECOVERY_CYCLES);
       walk_until[t] = -1;
-      limit_at[t]   = -LIMIT_LAG - 1;
-      credit_at[t]  = -CREDIT_LAG - 1;
+      limit_at[t]   = -64'(LIMIT_LAG) - 1;
+      credit_at[t]  = -64'(CREDIT_LAG) - 1;
       deferred[t].delete();
       candidates[t] = 0;
       judged[t]     = 0;
@@ -126,7 +126,7 @@ class sf_tb_starve;
 
     for (int b = 0; b < NUM_BR_PORTS; b++)
       if (vif.br_valid[b] && vif.br_mispredict[b] && !vif.br_ckpt_valid[b])
-        walk_until[vif.br_tid[b]] = tb_cycle + WALK_CYCLES;
+        walk_until[vif.br_tid[b]] = tb_cycle + 64'(WALK_CYCLES);
 
     for (int t = 0; t < NUM_THREADS; t++) begin
       sf_tb_wait_cycle entry;
@@ -141,7 +141,7 @@ class sf_tb_starve;
       end
       candidates[t]++;
 
-      if (tb_cycle - last_kill[t] <= RECOVERY_CYCLES || tb_cycle <= walk_until[t]) begin
+      if (tb_cycle - last_kill[t] <= 64'(RECOVERY_CYCLES) || tb_cycle <= walk_until[t]) begin
         if (cfg.wait_trace == t)
           $display("[tb] cycle %0d: thread %0d waits in recovery, %0d in flight", tb_cycle, t,
                    sfm_in_flight(t));
@@ -155,21 +155,21 @@ class sf_tb_starve;
       if (cfg.wait_trace == t)
         $display("[tb] cycle %0d: thread %0d waits, %0d in flight, scan flags %0d, %0d branch pairs",
                  tb_cycle, t, sfm_in_flight(t), flags, sfm_cap_pairs());
-      if (flags & WAIT_LIMIT) limit_at[t] = tb_cycle;
-      if (flags & WAIT_CREDIT) credit_at[t] = tb_cycle;
-      if (flags & WAIT_SERIAL) begin
+      if ((flags & WAIT_LIMIT) != 0) limit_at[t] = tb_cycle;
+      if ((flags & WAIT_CREDIT) != 0) credit_at[t] = tb_cycle;
+      if ((flags & WAIT_SERIAL) != 0) begin
         skip(t, SKIP_SERIAL);
         continue;
       end
-      if (tb_cycle - limit_at[t] <= LIMIT_LAG) begin
+      if (tb_cycle - limit_at[t] <= 64'(LIMIT_LAG)) begin
         skip(t, SKIP_LIMIT);
         continue;
       end
-      if (tb_cycle - credit_at[t] <= CREDIT_LAG) begin
+      if (tb_cycle - credit_at[t] <= 64'(CREDIT_LAG)) begin
         skip(t, SKIP_CREDIT);
         continue;
       end
-      if ((flags & WAIT_CAP_FULL) && !cfg.judge_cap) begin
+      if ((flags & WAIT_CAP_FULL) != 0 && !cfg.judge_cap) begin
         skip(t, SKIP_CAP);
         continue;
       end
@@ -243,7 +243,7 @@ class sf_tb_starve;
         count(tid, 1'b0, entry.cycle);
         continue;
       end
-      cap = at_cap(entry, final_call || tb_cycle - entry.cycle > DEFER_LIMIT);
+      cap = at_cap(entry, final_call || tb_cycle - entry.cycle > 64'(DEFER_LIMIT));
       if (cap < 0) return;
       void'(deferred[tid].pop_front());
       if (cfg.wait_trace == tid)

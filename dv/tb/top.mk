@@ -15,11 +15,13 @@ TB_LISTS      = $(sort $(wildcard dv/tb/tests*.list))
 # Bound checkers are picked up as they land
 TB_CHECKERS   = $(wildcard rtl/chk/*.sv) $(wildcard dv/bind/*.sv) $(TB_COV)
 
+# Every warning is an error. Those raised in RTL are waived line by line.
+TB_WAIVERS   := rtl/lint/verilator.vlt dv/tb/sf_tb.vlt
+
 # The generated C++ of the whole engine is large. Its fast path is built at
 # -O1, which runs the suites about seven times faster than -O0 for a third
 # more compile time, and the rest at -O0 because -Os takes far longer.
-TB_VFLAGS    := $(VL_SIM) --assert -Wno-fatal -Wno-lint -Wno-style \
-                --top-module tb_top +incdir+dv/tb -O2
+TB_VFLAGS    := $(VL_SIM) --assert --top-module tb_top +incdir+dv/tb -O2
 TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0
 
 .PHONY: test-top-main test-top-edge top-sim-main top-sim-edge
@@ -44,9 +46,9 @@ $(TB_DIR)/libsfm.a: $(TB_C) $(TB_H)
 # changed, so the old binary is removed first.
 TB_RTL        = $(wildcard rtl/*/*.sv rtl/*.f dv/bind/*.sv) $(TB_COV)
 
-$(foreach build,$(BUILDS),$(TB_DIR)/top_$(build)/Vtb_top): $(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL) dv/tb/top.mk
+$(foreach build,$(BUILDS),$(TB_DIR)/top_$(build)/Vtb_top): $(TB_DIR)/top_%/Vtb_top: $(TB_DIR)/libsfm.a $(TB_SV) $(TB_SVH) $(TB_RTL) $(TB_WAIVERS) dv/tb/top.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) -f rtl/sf_$*.f $(TB_CHECKERS) $(TB_SV) \
+	$(VERILATOR) $(TB_VFLAGS) -Mdir $(@D) $(TB_WAIVERS) -f rtl/sf_$*.f $(TB_CHECKERS) $(TB_SV) \
 	  $(abspath $(TB_DIR)/libsfm.a) -LDFLAGS -lm > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
 	@rm -f $@
