@@ -541,7 +541,7 @@ class sf_tb_env;
 
   function bit programs_done();
     for (int t = 0; t < NUM_THREADS; t++)
-      if (state.running[t] && !(sfm_done(t) != 0)) return 1'b0;
+      if (state.running[t] && sfm_done(t) == 0) return 1'b0;
     return 1'b1;
   endfunction
 

@@ -204,7 +204,7 @@ class sf_tb_kill_cancel;
     if (vif.trap_valid[t] && vif.trap_kind[t] == TRAP_EXC) return MEET_EXC;
     if (vif.trap_valid[t] && vif.trap_kind[t] == TRAP_PARK) return MEET_PARK;
     if (!vif.trap_valid[t] && reconfig.offline_level[t] && reconfig.flush_due(t) &&
-        !(sfm_ctl_stop_pending(t) != 0))
+        sfm_ctl_stop_pending(t) == 0)
       return MEET_OFFLINE;
     return MEET_OTHER;
   endfunction

@@ -473,7 +473,7 @@ class sf_tb_reconfig;
         end
       for (int t = 0; t < NUM_THREADS; t++)
         if (changes[i].named[t] && flush_seen_at < 0 && vif.kill_valid[t] &&
-            !(sfm_ctl_stop_pending(t) != 0))
+            sfm_ctl_stop_pending(t) == 0)
           flush_seen_at = tb_cycle;
     end
   endfunction
@@ -1225,7 +1225,7 @@ class sf_tb_reconfig;
       1: begin
         if (!vif.irq_ack[1]) return;
         end_change(current);
-        if (!(sfm_ctl_irq_taken(1) != 0))
+        if (sfm_ctl_irq_taken(1) == 0)
           tb_error("irq_ack[1] rose with no interrupt trap report");
         wait_until = tb_cycle + 20;
         phase      = 2;
@@ -1952,7 +1952,7 @@ class sf_tb_reconfig;
   function void run_offline_to_park();
     if (phase inside {1, 2, 5}) begin
       follow_stop(1);
-      if (!stop_killed && vif.kill_valid[1] && !(sfm_ctl_stop_pending(1) != 0)) begin
+      if (!stop_killed && vif.kill_valid[1] && sfm_ctl_stop_pending(1) == 0) begin
         stop_killed   = 1'b1;
         stop_reported = vif.trap_valid[1] && vif.trap_kind[1] == TRAP_PARK;
       end

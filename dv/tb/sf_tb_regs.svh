@@ -186,7 +186,7 @@ class sf_tb_regs;
     value.delete();
     live.delete();
     for (int addr = 0; addr < 4096; addr += 4) begin
-      if (!(sfr_mapped(addr) != 0)) continue;
+      if (sfr_mapped(addr) == 0) continue;
       value[addr] = sfr_reset(addr);
       if (sfr_name(addr) inside {"WEIGHT_LIVE", "STARVE_LIVE", "LIMIT_LIVE", "RESERVE_LIVE"})
         live[addr] = sfr_reset(addr);
@@ -286,7 +286,7 @@ class sf_tb_regs;
     logic [31:0] refused = '0;
     string       name;
 
-    if (!(sfr_mapped(addr) != 0)) return hdr("ERR_ADDR");
+    if (sfr_mapped(addr) == 0) return hdr("ERR_ADDR");
     if (sfr_access(addr) == ACCESS_RO) return hdr("ERR_READ_ONLY");
     name   = sfr_name(addr);
     merged = (value[addr] & ~m) | (data & m);
@@ -386,7 +386,7 @@ class sf_tb_regs;
     c.xfer = x;
     c.what = describe(addr);
     c.mask = '1;
-    if (!(sfr_mapped(addr) != 0)) begin
+    if (sfr_mapped(addr) == 0) begin
       x.expect_slverr = 1'b1;
       err |= hdr("ERR_ADDR");
       c.expect_value = '0;
@@ -641,7 +641,7 @@ class sf_tb_regs;
       end
       2: begin
         for (int addr = 0; addr < 4096; addr += 4)
-          if (!(sfr_mapped(addr) != 0) || sfr_access(addr) == ACCESS_RO)
+          if (sfr_mapped(addr) == 0 || sfr_access(addr) == ACCESS_RO)
             void'(write(addr, $urandom(), random_strobe() | 4'h1));
         for (int k = 1; k < 4; k++) begin
           void'(read(reg_addr("MODE") + k));
@@ -720,7 +720,7 @@ class sf_tb_regs;
   endfunction
 
   function int unmapped_addr();
-    for (int addr = 4092; addr > 0; addr -= 4) if (!(sfr_mapped(addr) != 0)) return addr;
+    for (int addr = 4092; addr > 0; addr -= 4) if (sfr_mapped(addr) == 0) return addr;
     return 1;
   endfunction
 
@@ -1116,7 +1116,7 @@ class sf_tb_regs;
 
   function bit programs_done();
     for (int t = 0; t < threads; t++)
-      if (cfg.state.running[t] && !(sfm_done(t) != 0)) return 1'b0;
+      if (cfg.state.running[t] && sfm_done(t) == 0) return 1'b0;
     return 1'b1;
   endfunction
 

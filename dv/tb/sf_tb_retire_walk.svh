@@ -163,7 +163,7 @@ class sf_tb_retire_walk;
       if (b.ckpt_valid)
         tb_error($sformatf("thread 1 branch seq %0d holds checkpoint %0d under a limit of zero",
                            b.seq, b.ckpt));
-      if (!(sfm_force_mispredict(b.id) != 0))
+      if (sfm_force_mispredict(b.id) == 0)
         tb_error($sformatf("thread 1 branch seq %0d cannot be made to mispredict", b.seq));
       branch_seq = b.seq;
       state      = ROUND_KILL;
