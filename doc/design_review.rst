@@ -396,8 +396,13 @@ found.
      - A stream of APPLY writes, or park closes of other threads, can hold
        thread select's picks without a bound.
      - Medium
-     - None. The case predates the change, and no test streams applies.
-     - listed in the Safi-SMT Known Issues, section 4
+     - None. The case predates the change.
+     - ``reconf_apply_stream``, ``reconf_apply_stream_edge``,
+       ``reconf_apply_stream_weight``, ``reconf_park_stream`` and
+       ``reconf_park_stream_edge``. The limit, reserve and park streams
+       fail the share window, and the waits stay within the bound only
+       through the cycles excused after each change; listed in the Safi-SMT
+       Known Issues, sections 1 and 4
    * - U8
      - Six stores in one group would need six store-data lanes and six
        store-address inserts.

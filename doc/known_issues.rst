@@ -43,6 +43,16 @@ groups the listed tests by cause.
      - While ALU2 is fenced, the two threads keep 78.7% of their summed
        ops, because one of the three ALU ports is gone and the open INT_B
        port saturates (``make test-top-edge`` at 77f1c4e, section 2).
+   * - ``reconf_apply_stream``, ``reconf_apply_stream_edge``,
+       ``reconf_park_stream``
+     - main, edge
+     - A stream of integer limit and reserve applies of thread 1, or of
+       parks of threads 2 and 3, leaves the unnamed threads 63.1% to 72.1%
+       of their summed ops. Each change of a limit or a reserve most likely
+       costs every thread the three rename cycles that the Safi-SMT Engine
+       Interface Specification excuses after it, and the park stream of two
+       threads costs the other two as much, while the waits stay within the
+       bound (section 2, Design Review case U7).
    * - ``mt_starve_b32``
      - main
      - The longest judged rename wait is 12 cycles, under half the bound of
@@ -103,6 +113,15 @@ Engine Implementation Data Sheet with their revisions.
        lowest summed 4,096-cycle window; every ``reconf_rand_*`` test passes
        on the main build, and apply, interrupt and FP fence on the edge
        build
+   * - Throughput kept by threads a change does not name, change streams
+     - at least 80%
+     - main 70.8% (apply stream), 63.1% (park stream); edge 68.0% (apply
+       stream)
+     - ``make test-top-main`` and ``make test-top-edge`` on the RTL of
+       98dae76, tests ``reconf_apply_stream``, ``reconf_park_stream`` and
+       ``reconf_apply_stream_edge``, lowest summed window of a 4,096-cycle
+       stream (Safi-SMT Engine Test Plan, section 3.4); the weight stream
+       and the edge park stream pass
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
      - -410.3 ps at best, after two attempts of the registered kill and
@@ -492,9 +511,16 @@ are not yet removed:
   threads, and continuous mispredicts of those threads could hold it without
   a bound (Design Review case U4). No bound is derived, and the directed
   scenario ``stop_walks`` of ``test-rob`` shows steps of at most 12 cycles;
-* a stream of APPLY writes, or park closes of other threads, could hold the
-  picks of thread select without a bound (Design Review case U7). No test
-  streams applies;
+* a stream of changes of one thread holds the rename picks of the others
+  (Design Review case U7). Applies that change an integer limit or reserve
+  of thread 1 every six cycles leave the unnamed threads 56.2% of their ops,
+  while weight applies and applies that change nothing leave 97%. The
+  Safi-SMT Engine Interface Specification, section 5.1, excuses the three
+  cycles after a change of any thread's limit, reserve or state, so the
+  waits of the stream tests stay within the bound. Applies at the APB rate,
+  one every four cycles, could therefore leave only one counted cycle in
+  four, and the bound does not limit a wait in cycles while such a stream
+  lasts;
 * when two shared-room checks cut the same op at the pick, thread select
   reports the resource with the lowest index, which differs from the order
   of the stall-reason table of the Safi-SMT Engine Configuration Registers

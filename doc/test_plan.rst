@@ -226,6 +226,93 @@ Test                             Change   Main          Edge
 ``reconf_rand_park``             unpark   91.5% (6)     76.5% (1)
 ===============================  =======  ============  ============
 
+3.4 Change Streams
+------------------
+
+The stream tests make changes to named threads back to back, as fast as the
+APB port and the change allow, while the other threads run the rate kernels
+with ``+oracle``. Each test runs two rounds of 4,096 cycles. The first
+starts three windows into the run and the second a whole window after the
+end of the first. A round
+is one change under the rule of section 3.1, with its window as long as the
+round, and a window under 80% does not stop the test. The table below lists
+the tests.
+
+==============================  =====  ==========  =================================================
+Test                            Build  Named       Stream
+==============================  =====  ==========  =================================================
+``reconf_apply_stream``         main   1           shadow write, ``APPLY`` and a read of the value in
+                                                   force, taking in turn the integer limit (the even
+                                                   share or 8 below it), the weight (1 or 2) and the
+                                                   integer reserve (the floor or 8 above it)
+``reconf_apply_stream_edge``    edge   1           as ``reconf_apply_stream``
+``reconf_apply_stream_weight``  main   1           as ``reconf_apply_stream``, the weight alone
+``reconf_park_stream``          main   2 and 3     park, unpark once ``park_ack`` is high, and park
+                                                   again after 0 to 32 active cycles, in flush
+                                                   policy in the first round and drain in the second
+``reconf_park_stream_edge``     edge   1           as ``reconf_park_stream``
+==============================  =====  ==========  =================================================
+
+Each test checks the items below.
+
+* Every retired op matches the reference model.
+* Every apply, park and unpark completes within the change bound of 1,500
+  cycles. An apply is complete in the setup phase of the first read that
+  returns its value in force, and every park must give its park trap report.
+* The unnamed threads keep 80% of their summed ops under section 3.1.
+* The longest rename wait of every unnamed thread, as the monitor of
+  section 6.1 counts it, stays within ``STARVE_LIVE`` (16).
+* The stream reaches its aim. A test fails when fewer changes complete than
+  its ``+stream_min``, or fewer than its ``+stream_met_min`` take effect in a
+  cycle in which an unnamed thread offers ops with ``in_ready`` low.
+
+The Safi-SMT Engine Interface Specification, section 5.1, leaves out the
+three cycles after a change of thread state, limit, reserve or fence, and
+does not restrict this to changes of the waiting thread. The monitor
+therefore excuses every thread for the first three cycles in which a new
+limit, reserve or thread state is in force. Because a pick shows in
+``in_ready`` one cycle later, the excused cycles are taken one cycle later at
+the ports. A weight change, and an apply that copies the values already in
+force, excuse nothing. An apply is taken to be in force in the cycle after
+its access phase, which every read of the streams confirmed. The state change
+of a park request cannot be seen at the ports, so its excuse starts in the
+second cycle after the request and runs for four cycles. The state changes
+to PARKED and back are taken from ``park_ack``.
+
+The table below gives the figures of each test, summed over both rounds,
+from ``make test-top-main`` and ``make test-top-edge`` on the RTL of 98dae76.
+A park stream gives the worst park and the worst unpark.
+
+==============================  =====  =======  ==========  =========  ==============  ======
+Test                            Build  Changes  Worst       Met by a   Longest         Lowest
+                                                completion  wait       unnamed wait    window
+==============================  =====  =======  ==========  =========  ==============  ======
+``reconf_apply_stream``         main   1,366    1           1,366      10 (thread 0)   70.8%
+``reconf_apply_stream_edge``    edge   1,366    1           743        12 (thread 0)   68.0%
+``reconf_apply_stream_weight``  main   1,366    1           1,360      5 (thread 3)    97.3%
+``reconf_park_stream``          main   541      28 and 2    1,074      11 (thread 0)   63.1%
+``reconf_park_stream_edge``     edge   245      32 and 2    356        8 (thread 0)    97.4%
+==============================  =====  =======  ==========  =========  ==============  ======
+
+Every thread, the named one included, falls from about 700 to about 460 ops
+per 512 cycles when an apply stream starts and recovers when it ends. A
+stream of integer limit applies alone, or of integer reserve applies alone,
+leaves the unnamed threads 56.2%, and applies that copy the values already
+in force, one every four cycles, leave them 96.8% (``+stream_fields`` 1, 4
+and 0 on the same seed). Each change of a limit or a reserve therefore most
+likely costs every thread about three rename cycles, the cycles that the
+specification excuses, so the waits stay within the bound while the share
+falls. In the main park stream threads 0 and 1 fall from about 770 ops per
+512 cycles each to 400 to 550, although threads 2 and 3 are parked for much
+of the stream. The edge park stream passes, most likely because thread 0
+runs alone on the ALU ports while thread 1 is parked, which hides lost
+picks.
+
+Note that the rate kernels run at their own limits in most cycles, so the
+monitor leaves out 76% to 99.9% of each thread's candidate cycles as
+limit-bound. The weight stream judges only 2 to 84 cycles per thread, and
+its wait figure says little about the bound.
+
 4 Register Accounting
 =====================
 

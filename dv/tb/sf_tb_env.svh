@@ -118,6 +118,7 @@ class sf_tb_env;
     apb       = new(vif);
     reconfig  = new(vif, cfg, apb);
     reconfig.units = units;
+    reconfig.starve = starve;
     kill_cancel = new(vif, cfg, units, reconfig);
     regs      = new(vif, cfg, apb);
     bound_regs = new(vif, cfg, apb);

@@ -2,6 +2,18 @@
 // sf_tb_reconfig.svh : reconfiguration traffic and checks
 // =============================================================================
 
+// One apply of a stream and the read that shows it in force
+class sf_tb_stream_apply;
+
+  sf_tb_apb_xfer apply;
+  sf_tb_apb_xfer read;
+  logic [11:0]   addr;
+  logic [31:0]   value;
+  bit            excuses;
+  bit            noted;
+
+endclass
+
 class sf_tb_reconfig;
 
   // ---------------------------------------------------------------------------
@@ -68,6 +80,8 @@ class sf_tb_reconfig;
   localparam int MIX_BOUND    = 3;
   localparam int DELAY_MIN    = sf_tb_exec::TRAP_DELAY_MIN;
   localparam int DELAY_MAX    = sf_tb_exec::TRAP_DELAY_MAX;
+  localparam int STREAM_TAIL  = 64;
+  localparam int STREAM_STEP  = 8;
 
   localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
   localparam int POOL_EDGE [10] = '{24, 129, 95, 16, 32, 24, 24, 32, 24, 16};
@@ -83,6 +97,7 @@ class sf_tb_reconfig;
     CH_UNFENCE,
     CH_APPLY,
     CH_IRQ,
+    CH_STREAM,
     CH_KINDS
   } change_e;
 
@@ -102,6 +117,7 @@ class sf_tb_reconfig;
   sf_tb_state      state;
   sf_tb_apb        apb;
   sf_tb_exec       units;
+  sf_tb_starve     starve;
 
   string           scenario = "";
   bit              enabled;
@@ -221,6 +237,28 @@ class sf_tb_reconfig;
   longint          request_at;
   int              stop_aims;
 
+  // Streams
+  int              stream_cycles = SHARE_WINDOW;
+  int              stream_threads = 1;
+  int              stream_gap = 32;
+  logic [2:0]      stream_fields = 3'b111;
+  int              stream_min;
+  int              stream_met_min;
+  int              stream_round = -1;
+  longint          stream_end;
+  int              stream_field;
+  bit              stream_held;
+  sf_tb_stream_apply stream_items [$];
+  int              stream_phase [NUM_THREADS];
+  longint          stream_start [NUM_THREADS];
+  longint          stream_next  [NUM_THREADS];
+  int              stream_applies;
+  longint          stream_worst = -1;
+  int              stream_late;
+  int              stream_parks;
+  int              stream_overlaps;
+  int              stream_excuses;
+
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_apb apb);
     this.vif   = vif;
     this.cfg   = cfg;
@@ -241,6 +279,12 @@ class sf_tb_reconfig;
     void'($value$plusargs("mix_exact_min=%d", mix_exact_min));
     void'($value$plusargs("park_thread=%d", park_thread));
     void'($value$plusargs("park_bound=%d", park_bound));
+    void'($value$plusargs("stream_cycles=%d", stream_cycles));
+    void'($value$plusargs("stream_threads=%d", stream_threads));
+    void'($value$plusargs("stream_gap=%d", stream_gap));
+    void'($value$plusargs("stream_fields=%d", stream_fields));
+    void'($value$plusargs("stream_min=%d", stream_min));
+    void'($value$plusargs("stream_met_min=%d", stream_met_min));
     foreach (worst[k]) begin
       worst[k]       = -1;
       worst_share[k] = 1.0e9;
@@ -276,6 +320,10 @@ class sf_tb_reconfig;
     stop_aims    = 0;
     mix_offset      = -1;
     mix_round_aimed = 1'b0;
+    stream_round    = -1;
+    stream_held     = 1'b0;
+    stream_items.delete();
+    foreach (stream_phase[t]) stream_phase[t] = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       park_level[t]    = 1'b0;
       offline_level[t] = 1'b0;
@@ -418,11 +466,17 @@ class sf_tb_reconfig;
       $display("[tb] cycle %0d: %s complete after %0d cycles", tb_cycle, changes[index].kind.name(), latency);
     changes[index].window = (latency > share_window) ? latency : share_window;
     span_share(index);
-    if (latency > worst[changes[index].kind]) worst[changes[index].kind] = latency;
-    counted[changes[index].kind]++;
-    if (latency > CHANGE_BOUND)
-      tb_error($sformatf("%s change took %0d cycles, the bound is %0d",
-                         changes[index].kind.name(), latency, CHANGE_BOUND));
+    record_latency(changes[index].kind, latency);
+  endfunction
+
+  // A stream is judged as one change for the share window, and each apply,
+  // park or unpark in it against the change bound
+  function void record_latency(change_e kind, longint latency);
+    if (latency > worst[kind]) worst[kind] = latency;
+    counted[kind]++;
+    if (kind != CH_STREAM && latency > CHANGE_BOUND)
+      tb_error($sformatf("%s change took %0d cycles, the bound is %0d", kind.name(), latency,
+                         CHANGE_BOUND));
   endfunction
 
   // Ops accepted by each unnamed thread from the request to the completion
@@ -500,7 +554,8 @@ class sf_tb_reconfig;
 
   function void check_open_changes();
     foreach (changes[i]) begin
-      if (changes[i].open && tb_cycle - changes[i].start > CHANGE_BOUND) begin
+      if (changes[i].open && changes[i].kind != CH_STREAM &&
+          tb_cycle - changes[i].start > CHANGE_BOUND) begin
         tb_error($sformatf("%s change still in progress %0d cycles after its request",
                            changes[i].kind.name(), CHANGE_BOUND));
         changes[i].open   = 1'b0;
@@ -2399,6 +2454,285 @@ class sf_tb_reconfig;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Streams of applies and parks
+  // ---------------------------------------------------------------------------
+  // Each round is one change for the share window, from its first request
+  // to its last completion. The changes inside it are judged one by one
+  // against the change bound.
+  function logic [NUM_THREADS-1:0] stream_named();
+    logic [NUM_THREADS-1:0] named = '0;
+    if (scenario == "apply_stream") named[1] = 1'b1;
+    else for (int k = 0; k < stream_threads; k++) named[NUM_THREADS - 1 - k] = 1'b1;
+    return named;
+  endfunction
+
+  function bit unnamed_waiting();
+    logic [NUM_THREADS-1:0] named = stream_named();
+    for (int t = 0; t < mode; t++)
+      if (!named[t] && state.running[t] && vif.in_valid[t][0] && !vif.in_ready[t]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The wait monitor sees a pick of cycle c in the in_ready of c+1, so the
+  // three cycles from the first one with the change in force are excused
+  // one cycle later at the ports
+  function void excuse_after(longint first_cycle, int extra = 0);
+    starve.excuse(first_cycle + 1, first_cycle + 3 + extra);
+    stream_excuses++;
+  endfunction
+
+  function bit stream_open();
+    return stream_round >= 0 && tb_cycle < stream_end;
+  endfunction
+
+  function void begin_stream();
+    stream_round = changes.size();
+    stream_end   = tb_cycle + stream_cycles;
+    void'(begin_change(CH_STREAM, stream_named()));
+  endfunction
+
+  // The next round waits a whole window, so its window before holds no
+  // part of this one
+  function void end_stream();
+    end_change(stream_round);
+    stream_round = -1;
+    round++;
+    wait_until = tb_cycle + share_window + STREAM_TAIL;
+  endfunction
+
+  // Shadow write, APPLY and a read of the value in force, taking the
+  // limit, the weight and the reserve of thread 1 in turn, those of them
+  // that stream_fields enables (bits 0 to 2). With none enabled each
+  // apply copies the values already in force and changes nothing.
+  function void push_stream_apply();
+    int                t     = 1;
+    int                share = pool(RES_IREG) / mode;
+    int                field = 3;
+    sf_tb_stream_apply item  = new();
+
+    for (int k = 0; k < 3 && stream_fields != 0; k++)
+      if (stream_fields[(stream_field + k) % 3]) begin
+        field         = (stream_field + k) % 3;
+        stream_field += k;
+        break;
+      end
+    case (field)
+      0: begin
+        write_limit(t, RES_IREG, (shadow_limit[t][RES_IREG] == share) ? share - STREAM_STEP : share);
+        item.addr    = LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * RES_IREG;
+        item.value   = 32'(shadow_limit[t][RES_IREG]);
+        item.excuses = 1'b1;
+      end
+      1: begin
+        shadow_weight[t] = (shadow_weight[t] == 1) ? 2 : 1;
+        apb.push(1'b1, WEIGHT_ADDR, weight_word());
+        item.addr  = WEIGHT_LIVE_ADDR;
+        item.value = weight_word();
+      end
+      2: begin
+        write_reserve(t, RES_IREG, (shadow_reserve[t][RES_IREG] == FLOOR[RES_IREG]) ?
+                      FLOOR[RES_IREG] + STREAM_STEP : FLOOR[RES_IREG]);
+        item.addr    = RESERVE_LIVE_BASE + THREAD_STRIDE * t + 4 * RES_IREG;
+        item.value   = 32'(shadow_reserve[t][RES_IREG]);
+        item.excuses = 1'b1;
+      end
+      default: begin
+        item.addr  = LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * RES_IREG;
+        item.value = 32'(shadow_limit[t][RES_IREG]);
+      end
+    endcase
+    stream_field++;
+    if (apply_errors() != '0) tb_error("a stream apply breaks a rule of the partition");
+
+    item.apply = apb.write(APPLY_ADDR, 32'h1);
+    item.read  = apb.read(item.addr);
+    live_weight[t]         = shadow_weight[t];
+    live_limit[t][RES_IREG]   = shadow_limit[t][RES_IREG];
+    live_reserve[t][RES_IREG] = shadow_reserve[t][RES_IREG];
+    stream_items.push_back(item);
+  endfunction
+
+  // An apply is complete in the setup phase of the first read that shows
+  // its value in force. A read that still shows the old value holds the
+  // stream and is repeated.
+  function void track_stream_applies();
+    foreach (stream_items[i]) begin
+      sf_tb_stream_apply item = stream_items[i];
+      if (!item.apply.done || item.noted) continue;
+      item.noted = 1'b1;
+      if (item.excuses) excuse_after(item.apply.done_cycle + 1);
+      if (unnamed_waiting()) stream_overlaps++;
+    end
+
+    while (stream_items.size() > 0 && stream_items[0].read.done) begin
+      sf_tb_stream_apply item = stream_items[0];
+      longint            latency = item.read.done_cycle - 1 - item.apply.done_cycle;
+      if (item.read.rdata == item.value) begin
+        record_latency(CH_APPLY, latency);
+        if (latency > stream_worst) stream_worst = latency;
+        stream_applies++;
+        stream_held = 1'b0;
+        void'(stream_items.pop_front());
+        continue;
+      end
+      if (!stream_held) stream_late++;
+      stream_held = 1'b1;
+      if (latency > CHANGE_BOUND) begin
+        tb_error($sformatf("an apply of cycle %0d shows 0x%0h at 0x%03h after %0d cycles, expected 0x%0h",
+                           item.apply.done_cycle, item.read.rdata, item.addr, latency, item.value));
+        void'(stream_items.pop_front());
+        stream_held = 1'b0;
+        continue;
+      end
+      item.read = apb.read(item.addr);
+      break;
+    end
+  endfunction
+
+  function void run_apply_stream();
+    track_stream_applies();
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (round >= rounds(2)) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        begin_stream();
+        phase = 1;
+      end
+      1: begin
+        if (stream_open()) begin
+          if (apb.pending.size() == 0 && !stream_held) push_stream_apply();
+          return;
+        end
+        if (stream_items.size() > 0 || !apb.idle()) return;
+        end_stream();
+        phase = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Each named thread is parked, unparked as soon as park_ack is seen, and
+  // parked again after a random 0 to stream_gap active cycles, so some
+  // flushes find ops in flight and some find none. A request level acts
+  // from the second cycle after it is first sampled, which the testbench
+  // cannot see, so its excuse runs one cycle longer.
+  function void step_park_stream(int t);
+    case (stream_phase[t])
+      0: begin
+        if (!stream_open() || tb_cycle < stream_next[t]) return;
+        set_park(t, 1'b1);
+        state.hold[t] = 1'b1;
+        sfm_ctl_stop(t, REPORT_REQUIRED);
+        stop_accepting(t);
+        excuse_after(tb_cycle + 2, 1);
+        stream_start[t] = tb_cycle;
+        stream_phase[t] = 1;
+      end
+      1: begin
+        if (!vif.park_ack[t]) begin
+          if (tb_cycle - stream_start[t] == CHANGE_BOUND + 1)
+            tb_error($sformatf("thread %0d not parked %0d cycles after its request", t, CHANGE_BOUND));
+          return;
+        end
+        record_latency(CH_PARK, tb_cycle - stream_start[t]);
+        if (sfm_ctl_stop_pending(t))
+          tb_error($sformatf("thread %0d parked without its park trap report", t));
+        excuse_after(tb_cycle);
+        if (unnamed_waiting()) stream_overlaps++;
+        request_unpark(t);
+        stream_start[t] = tb_cycle;
+        stream_phase[t] = 2;
+      end
+      2: begin
+        if (vif.park_ack[t]) begin
+          if (tb_cycle - stream_start[t] == CHANGE_BOUND + 1)
+            tb_error($sformatf("thread %0d still parked %0d cycles after its unpark", t, CHANGE_BOUND));
+          return;
+        end
+        record_latency(CH_UNPARK, tb_cycle - stream_start[t]);
+        excuse_after(tb_cycle);
+        if (unnamed_waiting()) stream_overlaps++;
+        stream_parks++;
+        stream_next[t]  = tb_cycle + $urandom_range(stream_gap, 0);
+        stream_phase[t] = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void run_park_stream();
+    logic [NUM_THREADS-1:0] named = stream_named();
+    bit                     quiet = 1'b1;
+    case (phase)
+      0: begin
+        if (tb_cycle < wait_until) return;
+        if (round >= rounds(2)) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        apb.push(1'b1, CTRL_ADDR, 32'(round % 2));
+        begin_stream();
+        foreach (stream_next[t]) stream_next[t] = tb_cycle;
+        phase = 1;
+      end
+      1: begin
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          if (!named[t]) continue;
+          step_park_stream(t);
+          if (stream_phase[t] != 0) quiet = 1'b0;
+        end
+        if (stream_open() || !quiet) return;
+        end_stream();
+        phase = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Figures of a stream, the waits of the unnamed threads against the bound
+  // in force, and the aim: enough changes, some of them met by a waiting
+  // unnamed thread
+  function void report_stream(string build);
+    logic [NUM_THREADS-1:0] named = stream_named();
+    int                     bound = sf_tb_bound_regs::stored(cfg.starve_bound);
+    int                     completed = (scenario == "apply_stream") ? stream_applies : stream_parks;
+    int                     wait_worst  = 0;
+    int                     wait_thread = -1;
+
+    if (!sf_tb_bound_regs::legal(bound)) bound = sfr_const("STARVE_BOUND_RESET");
+    for (int t = 0; t < mode; t++) begin
+      if (named[t]) continue;
+      if (starve.wait_max[t] > wait_worst || wait_thread < 0) begin
+        wait_worst  = starve.wait_max[t];
+        wait_thread = t;
+      end
+      if (starve.wait_max[t] > bound)
+        tb_error($sformatf("unnamed thread %0d waited %0d counted cycles for a rename slot up to cycle %0d, the bound in force is %0d",
+                           t, starve.wait_max[t], starve.wait_end[t], bound));
+    end
+    if (scenario == "apply_stream")
+      $display("MEASURE %s %s stream_applies %0d worst_completion %0d late_reads %0d",
+               cfg.test_name, build, stream_applies, stream_worst, stream_late);
+    else
+      $display("MEASURE %s %s stream_parks %0d worst_park %0d worst_unpark %0d",
+               cfg.test_name, build, stream_parks, worst[CH_PARK], worst[CH_UNPARK]);
+    $display("MEASURE %s %s stream_changes_met_by_a_wait %0d excused_changes %0d",
+             cfg.test_name, build, stream_overlaps, stream_excuses);
+    $display("MEASURE %s %s unnamed_rename_wait_max %0d thread %0d bound %0d", cfg.test_name,
+             build, wait_worst, wait_thread, bound);
+    if (completed < stream_min)
+      tb_error($sformatf("%0d stream changes completed, %0d needed", completed, stream_min));
+    if (stream_overlaps < stream_met_min)
+      tb_error($sformatf("%0d stream changes met an unnamed thread waiting for a slot, %0d needed",
+                         stream_overlaps, stream_met_min));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Hooks
   // ---------------------------------------------------------------------------
   function void step();
@@ -2442,6 +2776,8 @@ class sf_tb_reconfig;
       "stall_park":     run_stall_park();
       "pool_empty":     run_pool_empty();
       "kill_cancel":    run_kill_cancel();
+      "apply_stream":   run_apply_stream();
+      "park_stream":    run_park_stream();
       default: begin
         tb_error($sformatf("unknown reconfiguration scenario '%s'", scenario));
         finished = 1'b1;
@@ -2584,6 +2920,7 @@ class sf_tb_reconfig;
                build, status_reads, busy_seen);
       if (busy_seen == 0) tb_error("no FENCE_STATE read showed the busy flag of an open port");
     end
+    if (scenario == "apply_stream" || scenario == "park_stream") report_stream(build);
     if (!finished) tb_error($sformatf("reconfiguration scenario '%s' did not finish", scenario));
   endfunction
 

@@ -18,6 +18,9 @@
 // possible cap is therefore kept back until its branches have issued, and
 // is left out only when the cap really held. With +judge_cap a wait at the
 // cap counts like any other.
+//
+// A class that makes a change of thread state, limit or reserve can excuse
+// the cycles after it. An excused cycle is neither counted nor ends a wait.
 class sf_tb_wait_cycle;
 
   longint cycle;
@@ -53,6 +56,7 @@ class sf_tb_starve;
     SKIP_LIMIT,
     SKIP_CREDIT,
     SKIP_CAP,
+    SKIP_CHANGE,
     SKIP_COUNT
   } skip_e;
 
@@ -73,6 +77,8 @@ class sf_tb_starve;
   longint          limit_at  [NUM_THREADS];
   longint          credit_at [NUM_THREADS];
   sf_tb_wait_cycle deferred  [NUM_THREADS][$];
+  longint          excuse_from [$];
+  longint          excuse_to   [$];
 
   // Counts for the report
   longint          candidates [NUM_THREADS];
@@ -98,6 +104,22 @@ class sf_tb_starve;
     sfm_set_wait_reserve(tid, res, value);
   endfunction
 
+  // Cycles from..to of every thread
+  function void excuse(longint from, longint to);
+    excuse_from.push_back(from);
+    excuse_to.push_back(to);
+  endfunction
+
+  function bit excused();
+    while (excuse_to.size() > 0 && excuse_to[0] < tb_cycle) begin
+      void'(excuse_from.pop_front());
+      void'(excuse_to.pop_front());
+    end
+    foreach (excuse_from[i])
+      if (excuse_from[i] <= tb_cycle && tb_cycle <= excuse_to[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void reset();
     foreach (wait_now[t]) begin
       wait_now[t]   = 0;
@@ -108,6 +130,8 @@ class sf_tb_starve;
       limit_at[t]   = -LIMIT_LAG - 1;
       credit_at[t]  = -CREDIT_LAG - 1;
       deferred[t].delete();
+      excuse_from.delete();
+      excuse_to.delete();
       candidates[t] = 0;
       judged[t]     = 0;
       waits[t]      = 0;
@@ -140,6 +164,11 @@ class sf_tb_starve;
         continue;
       end
       candidates[t]++;
+
+      if (excused()) begin
+        skipped[t][SKIP_CHANGE]++;
+        continue;
+      end
 
       if (tb_cycle - last_kill[t] <= RECOVERY_CYCLES || tb_cycle <= walk_until[t]) begin
         if (cfg.wait_trace == t)
@@ -288,10 +317,10 @@ class sf_tb_starve;
 
   function void report(string build, int threads);
     for (int t = 0; t < threads; t++)
-      $display("MEASURE %s %s thread%0d_rename_wait_judged %0d cycles %0d waits of %0d candidates, left out recovery %0d serial %0d limit %0d credit %0d cap %0d",
+      $display("MEASURE %s %s thread%0d_rename_wait_judged %0d cycles %0d waits of %0d candidates, left out recovery %0d serial %0d limit %0d credit %0d cap %0d change %0d",
                cfg.test_name, build, t, judged[t], waits[t], candidates[t],
                skipped[t][SKIP_RECOVERY], skipped[t][SKIP_SERIAL], skipped[t][SKIP_LIMIT],
-               skipped[t][SKIP_CREDIT], skipped[t][SKIP_CAP]);
+               skipped[t][SKIP_CREDIT], skipped[t][SKIP_CAP], skipped[t][SKIP_CHANGE]);
   endfunction
 
 endclass
