@@ -2476,7 +2476,7 @@ class sf_tb_reconfig;
   // three cycles from the first one with the change in force are excused
   // one cycle later at the ports
   function void excuse_after(longint first_cycle, int extra = 0);
-    starve.excuse(first_cycle + 1, first_cycle + 3 + extra);
+    starve.excuse(first_cycle + 1, first_cycle + 3 + 64'(extra));
     stream_excuses++;
   endfunction
 
@@ -2486,7 +2486,7 @@ class sf_tb_reconfig;
 
   function void begin_stream();
     stream_round = changes.size();
-    stream_end   = tb_cycle + stream_cycles;
+    stream_end   = tb_cycle + 64'(stream_cycles);
     void'(begin_change(CH_STREAM, stream_named()));
   endfunction
 
@@ -2496,7 +2496,7 @@ class sf_tb_reconfig;
     end_change(stream_round);
     stream_round = -1;
     round++;
-    wait_until = tb_cycle + share_window + STREAM_TAIL;
+    wait_until = tb_cycle + 64'(share_window) + 64'(STREAM_TAIL);
   endfunction
 
   // Shadow write, APPLY and a read of the value in force, taking the
@@ -2518,7 +2518,7 @@ class sf_tb_reconfig;
     case (field)
       0: begin
         write_limit(t, RES_IREG, (shadow_limit[t][RES_IREG] == share) ? share - STREAM_STEP : share);
-        item.addr    = LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * RES_IREG;
+        item.addr    = LIMIT_LIVE_BASE + 12'(THREAD_STRIDE * t + 4 * RES_IREG);
         item.value   = 32'(shadow_limit[t][RES_IREG]);
         item.excuses = 1'b1;
       end
@@ -2531,12 +2531,12 @@ class sf_tb_reconfig;
       2: begin
         write_reserve(t, RES_IREG, (shadow_reserve[t][RES_IREG] == FLOOR[RES_IREG]) ?
                       FLOOR[RES_IREG] + STREAM_STEP : FLOOR[RES_IREG]);
-        item.addr    = RESERVE_LIVE_BASE + THREAD_STRIDE * t + 4 * RES_IREG;
+        item.addr    = RESERVE_LIVE_BASE + 12'(THREAD_STRIDE * t + 4 * RES_IREG);
         item.value   = 32'(shadow_reserve[t][RES_IREG]);
         item.excuses = 1'b1;
       end
       default: begin
-        item.addr  = LIMIT_LIVE_BASE + THREAD_STRIDE * t + 4 * RES_IREG;
+        item.addr  = LIMIT_LIVE_BASE + 12'(THREAD_STRIDE * t + 4 * RES_IREG);
         item.value = 32'(shadow_limit[t][RES_IREG]);
       end
     endcase
@@ -2576,7 +2576,7 @@ class sf_tb_reconfig;
       end
       if (!stream_held) stream_late++;
       stream_held = 1'b1;
-      if (latency > CHANGE_BOUND) begin
+      if (latency > 64'(CHANGE_BOUND)) begin
         tb_error($sformatf("an apply of cycle %0d shows 0x%0h at 0x%03h after %0d cycles, expected 0x%0h",
                            item.apply.done_cycle, item.read.rdata, item.addr, latency, item.value));
         void'(stream_items.pop_front());
@@ -2633,12 +2633,12 @@ class sf_tb_reconfig;
       end
       1: begin
         if (!vif.park_ack[t]) begin
-          if (tb_cycle - stream_start[t] == CHANGE_BOUND + 1)
+          if (tb_cycle - stream_start[t] == 64'(CHANGE_BOUND) + 1)
             tb_error($sformatf("thread %0d not parked %0d cycles after its request", t, CHANGE_BOUND));
           return;
         end
         record_latency(CH_PARK, tb_cycle - stream_start[t]);
-        if (sfm_ctl_stop_pending(t))
+        if (sfm_ctl_stop_pending(t) != 0)
           tb_error($sformatf("thread %0d parked without its park trap report", t));
         excuse_after(tb_cycle);
         if (unnamed_waiting()) stream_overlaps++;
@@ -2648,7 +2648,7 @@ class sf_tb_reconfig;
       end
       2: begin
         if (vif.park_ack[t]) begin
-          if (tb_cycle - stream_start[t] == CHANGE_BOUND + 1)
+          if (tb_cycle - stream_start[t] == 64'(CHANGE_BOUND) + 1)
             tb_error($sformatf("thread %0d still parked %0d cycles after its unpark", t, CHANGE_BOUND));
           return;
         end
@@ -2656,7 +2656,7 @@ class sf_tb_reconfig;
         excuse_after(tb_cycle);
         if (unnamed_waiting()) stream_overlaps++;
         stream_parks++;
-        stream_next[t]  = tb_cycle + $urandom_range(stream_gap, 0);
+        stream_next[t]  = tb_cycle + 64'($urandom_range(stream_gap, 0));
         stream_phase[t] = 0;
       end
       default: ;
