@@ -66,6 +66,8 @@ class sf_tb_cfg;
   int     expect_offline_meets = 0;
   bit     retire_walk    = 1'b0;            // threads 0 and 1 hold loads for retire walk rounds
   int     expect_rounds  = 0;
+  bit     walk_long      = 1'b0;            // one thread holds its loads for deep walk rounds
+  int     walk_tid       = 0;
   int     wait_trace     = -1;              // thread whose rename wait cycles are printed
   sf_tb_state state;
 
@@ -151,6 +153,8 @@ class sf_tb_cfg;
     void'($value$plusargs("expect_offline_meets=%d", expect_offline_meets));
     retire_walk    = $test$plusargs("retire_walk");
     void'($value$plusargs("expect_rounds=%d", expect_rounds));
+    walk_long      = $test$plusargs("walk_long");
+    void'($value$plusargs("walk_tid=%d", walk_tid));
     void'($value$plusargs("wait_trace=%d", wait_trace));
   endfunction
 

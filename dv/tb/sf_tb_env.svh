@@ -64,6 +64,7 @@ class sf_tb_env;
   sf_tb_retire     monitor;
   sf_tb_retire_walk retire_walk;
   sf_tb_starve     starve;
+  sf_tb_walk_long  walk_long;
   sf_tb_replay_mon replay_mon;
   sf_tb_stall      stall;
   sf_tb_apb        apb;
@@ -116,6 +117,7 @@ class sf_tb_env;
     starve    = new(vif, cfg, front_end, lsq);
     replay_mon = new(vif);
     apb       = new(vif);
+    walk_long = new(vif, cfg, units, apb, starve, front_end);
     reconfig  = new(vif, cfg, apb);
     reconfig.units = units;
     kill_cancel = new(vif, cfg, units, reconfig);
@@ -192,6 +194,8 @@ class sf_tb_env;
       end
     end
     if (cfg.no_checkpoints) limit[0][CKPT_RES] = 0;
+    walk_long.set_partition(limit[cfg.walk_tid][ROB_RES], limit[cfg.walk_tid][CKPT_RES],
+                            starve_bound());
     for (int t = 0; t < NUM_THREADS; t++)
       for (int r = 0; r < NUM_RES; r++) begin
         starve.set_limit(t, r, limit[t][r]);
@@ -249,6 +253,7 @@ class sf_tb_env;
     monitor.reset();
     retire_walk.reset();
     starve.reset();
+    walk_long.reset();
     replay_mon.reset();
     reconfig.reset();
     kill_cancel.reset();
@@ -483,6 +488,7 @@ class sf_tb_env;
       units.step();
       kill_cancel.step();
       retire_walk.step();
+      walk_long.step();
       replay_mon.step();
       lsq.step(1'b1);
       front_end.step();
@@ -813,6 +819,7 @@ class sf_tb_env;
 
     measure();
     retire_walk.report(EDGE_BUILD ? "edge" : "main");
+    walk_long.report(EDGE_BUILD ? "edge" : "main");
     reconfig.report();
     kill_cancel.report();
     regs.report();

@@ -744,7 +744,9 @@ class sf_tb_exec;
     vif.ld_resp_tid[lane]   = tid_t'(op.tid);
     vif.ld_resp_rob[lane]   = op.rob;
 
-    if (cfg.retire_walk && cfg.state.config_done && op.tid < 2) begin
+    if ((cfg.retire_walk && cfg.state.config_done && op.tid < 2) ||
+        (cfg.walk_long && cfg.state.config_done && op.tid == cfg.walk_tid &&
+         !cfg.state.hold[op.tid])) begin
       vif.ld_resp_kind[lane] = LR_MISS;
       op.missed    = 1'b1;
       op.held      = 1'b1;

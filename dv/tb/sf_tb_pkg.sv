@@ -134,6 +134,7 @@ package sf_tb_pkg;
   `include "sf_tb_retire_walk.svh"
   `include "sf_tb_bound_regs.svh"
   `include "sf_tb_starve.svh"
+  `include "sf_tb_walk_long.svh"
   `include "sf_tb_replay_mon.svh"
   `include "sf_tb_stall.svh"
   `include "sf_tb_reconfig.svh"

@@ -70,9 +70,16 @@ class sf_tb_starve;
   longint          wait_end  [NUM_THREADS];
   longint          last_kill [NUM_THREADS];
   longint          walk_until [NUM_THREADS];
+  longint          held_until [NUM_THREADS];
   longint          limit_at  [NUM_THREADS];
   longint          credit_at [NUM_THREADS];
   sf_tb_wait_cycle deferred  [NUM_THREADS][$];
+
+  // Windows whose longest waits are reported apart
+  longint          window_from [$];
+  longint          window_to   [$];
+  int              window_wait [NUM_THREADS];
+  longint          window_judged [NUM_THREADS];
 
   // Counts for the report
   longint          candidates [NUM_THREADS];
@@ -105,6 +112,7 @@ class sf_tb_starve;
       wait_end[t]   = -1;
       last_kill[t]  = -RECOVERY_CYCLES;
       walk_until[t] = -1;
+      held_until[t] = -1;
       limit_at[t]   = -LIMIT_LAG - 1;
       credit_at[t]  = -CREDIT_LAG - 1;
       deferred[t].delete();
@@ -112,7 +120,32 @@ class sf_tb_starve;
       judged[t]     = 0;
       waits[t]      = 0;
       foreach (skipped[t][k]) skipped[t][k] = 0;
+      window_wait[t] = 0;
+      window_judged[t] = 0;
     end
+    window_from.delete();
+    window_to.delete();
+  endfunction
+
+  // A walk whose end a testbench class sees is recovery up to that end,
+  // however long it takes
+  function void hold_recovery(int tid, longint last_cycle);
+    held_until[tid] = last_cycle;
+  endfunction
+
+  function void open_window(longint from);
+    window_from.push_back(from);
+    window_to.push_back(64'h7fff_ffff_ffff_ffff);
+  endfunction
+
+  function void close_window(longint to);
+    if (window_to.size() > 0) window_to[$] = to;
+  endfunction
+
+  function bit in_window(longint cycle);
+    foreach (window_from[i])
+      if (cycle >= window_from[i] && cycle <= window_to[i]) return 1'b1;
+    return 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -141,7 +174,8 @@ class sf_tb_starve;
       end
       candidates[t]++;
 
-      if (tb_cycle - last_kill[t] <= RECOVERY_CYCLES || tb_cycle <= walk_until[t]) begin
+      if (tb_cycle - last_kill[t] <= RECOVERY_CYCLES || tb_cycle <= walk_until[t] ||
+          tb_cycle <= held_until[t]) begin
         if (cfg.wait_trace == t)
           $display("[tb] cycle %0d: thread %0d waits in recovery, %0d in flight", tb_cycle, t,
                    sfm_in_flight(t));
@@ -213,6 +247,10 @@ class sf_tb_starve;
     if (wait_now[tid] > wait_max[tid]) begin
       wait_max[tid] = wait_now[tid];
       wait_end[tid] = cycle;
+    end
+    if (in_window(cycle)) begin
+      window_judged[tid]++;
+      if (wait_now[tid] > window_wait[tid]) window_wait[tid] = wait_now[tid];
     end
   endfunction
 
