@@ -28,10 +28,12 @@ loop:
   beqz  a2, skip
 
   # Every branch here is ready at rename and never taken, and every ALU op
-  # issues, so the youngest op on a port is the youngest renamed one
-  .rept 125
+  # issues, so the youngest op on a port is the youngest renamed one. One op
+  # in three writes a register, so a window of 300 ops fits the integer pool.
+  .rept 110
   bne   s3, s4, skip
   addi  t1, s3, 1
+  bne   s3, s4, skip
   .endr
   add   s2, s2, t1
 skip:
