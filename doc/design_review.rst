@@ -90,11 +90,17 @@ The table below lists the findings of the first review.
        without a checkpoint was removed, because the thread behind it waited
        on the branch's operands past the 32-cycle bound, so a walk can again
        reach back as far as the thread's ROB limit. The walk holds only the
-       mispredicted thread. Open: no test bounds the walk time.
+       mispredicted thread. The interface fixes no walk rate, so the tests
+       bound the recovery at the rate of this finding.
      - ``test-thread_sel`` scenario ``branch_cap`` (branches renamed past an
        open branch without a checkpoint), top-level ``branch_walk``,
        ``moves_walk``, ``calls_walk``, ``mt_walk``, ``mt_walk_traps`` and
-       ``mt_branch_cap*`` (rename wait of every thread measured)
+       ``mt_branch_cap*`` (rename wait of every thread measured),
+       ``mt_walk_long``, ``mt_walk_deep`` and ``mt_walk_long_edge`` (walks
+       from the ROB limit past two open branches holding the checkpoints,
+       up to 298 ops on the main build with the thread renaming again
+       within 63 cycles against a bound of 152, and up to 122 ops within 49
+       cycles against 64 on the edge build)
    * - R10
      - An older checkpointed branch resolves during a younger backward walk,
        and the following forward walk releases walked entries again.

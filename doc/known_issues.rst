@@ -429,12 +429,21 @@ are not yet removed:
 * a thread renames past any number of open branches without a checkpoint,
   at most one per group. A misprediction of the oldest of them walks back as
   far as the thread's ROB limit, which reopens the case of design review
-  finding R9 for the walking thread. No test bounds the walk time;
+  finding R9 for the walking thread. ``mt_walk_deep`` and
+  ``mt_walk_long_edge`` (``make test-top-main`` and ``make test-top-edge``
+  at d82762e) walk 291 to 298 ops of a 304-op limit and 115 to 122 of a
+  128-op limit, and the thread renames again within 63 and 49 cycles of the
+  kill, against bounds of 152 and 64 cycles. The Interface Specification
+  fixes no walk rate, so the bounds take the 150 cycles per 300 ops of R9
+  as an assumption. The other threads keep renaming during the walks
+  (Safi-SMT Engine Test Plan, section 8). A walk from a limit of the whole
+  ROB in mode 1 is not run;
 * the top-level starvation monitor still leaves out cycles it takes as held
   at a branch cap, which thread select no longer has, so its judgement is
   more lenient than the bound. It also counts a queue entry as held until 8
   cycles after its issue and leaves out 16 cycles after a kill and 64 after
-  a mispredict without a checkpoint;
+  a mispredict without a checkpoint. The walk tests also leave out the
+  walking thread's cycles up to the measured end of its walk;
 * the wakeup lanes leave ``sf_busy`` without that cycle's kill, cancel and
   clear, and every receiver applies them itself. A load of a throttled
   thread wakes its consumers one cycle later than before (S+6);

@@ -505,3 +505,107 @@ rename rate. At b6e300e the main build renamed 1.575 ops per cycle over
 the store credits (about 10,200) as the first stall reasons. The edge build
 renamed 1.347 over 24,891 cycles, held by the store credits in about 20,900
 cycles per thread.
+
+8 Deep Backward Walks
+=====================
+
+8.1 Stimulus
+------------
+
+The walk tests run ``walk_long`` on thread 0 with a front end that never
+mispredicts, beside rate kernels on the other threads. Each of the twelve
+loop iterations of ``walk_long`` starts with 48 nops, then has three
+loads, each followed by a branch on its result, and then 110 rows of a
+branch, an ALU op and a branch. The branches of the rows are ready at
+rename and never taken. Thread 0 has two checkpoints. The nops let the
+older branches resolve, so the first two branches on loads take both
+checkpoints and every later branch of the iteration renames without one.
+The tests are listed in the table below, with the limits of thread 0.
+
+=====================  =====  ====  =====================  ============  ===================================
+Test                   Build  Mode  ROB limit              Integer regs  Other threads
+=====================  =====  ====  =====================  ============  ===================================
+``mt_walk_long``       main   4     22 segments (176 ops)  100           kern_sort, kern_string, kern_chase
+``mt_walk_deep``       main   2     38 segments (304 ops)  140           kern_sort
+``mt_walk_long_edge``  edge   2     16 segments (128 ops)  80            kern_sort
+=====================  =====  ====  =====================  ============  ===================================
+
+Every load of thread 0 misses, and its refill is held. A round starts when
+the oldest held load is the oldest op of the thread and the thread has
+neither accepted an op nor had one on a port for 24 cycles, so it has
+stopped renaming at its ROB limit. The testbench reads the renamed counter
+of thread 0, releases the refill of the youngest held load and makes the
+branch behind it mispredict if its packet shows no checkpoint. A branch that
+shows one ends the round without a kill. Once the thread renames again, the
+other held loads are released. Their branches show on their packets whether
+they held the two checkpoints during the walk.
+
+8.2 Measurement
+---------------
+
+The walk depth is the number of ops from the mispredicted branch to the
+youngest op of the thread seen on a port. Every op of the rows is issued,
+so this is the youngest renamed op. The kill must start at the op after the
+branch, and the depth must not exceed the ROB limit.
+
+The recovery time runs from the kill to the first of three events, each of
+which comes at or after the first rename of the new path:
+
+* a packet of an op at or after the kill point;
+* ``in_ready`` of the thread rising again after the staging buffer has
+  taken ops and filled;
+* a read of the renamed counter that differs from the count read before
+  the release. The reads follow each other every two cycles from the kill.
+
+The recovery time is therefore an upper bound. The Safi-SMT Engine
+Interface Specification fixes no walk rate. The bound assumes the rate of
+design review finding R9, 300 ops in 150 cycles, and adds the three cycles
+after a kill in which thread select picks nothing (section 5.14 of that
+specification). A walk of ``d`` ops must therefore see its thread rename
+again within ``3 + ceil(d/2)`` cycles.
+
+While thread 0 recovers, the starvation monitor counts its cycles as
+recovery up to the measured end, in place of its fixed 64 cycles after a
+mispredict without a checkpoint. It also reports the longest judged rename
+wait of every other thread inside these windows, which must not exceed the
+bound in force (16). The other threads must rename at least one op in the
+windows. A test fails when fewer rounds than ``+expect_rounds`` (6) walk at
+least three quarters of the ROB limit, when no round had both checkpoints
+held by older open branches, or when any retired op differs from the
+reference model.
+
+8.3 Results
+-----------
+
+The table below gives the rounds of the three tests at d82762e. Every round
+walked at least three quarters of the ROB limit with both checkpoints held
+by the older open branches.
+
+=====================  ======  ===========  =================  ==============  ==============
+Test                   Rounds  Depth (ops)  Recovery (cycles)  Bound (cycles)  Most cycles/op
+=====================  ======  ===========  =================  ==============  ==============
+``mt_walk_long``       10      163 - 170    40 - 44            85 - 88         0.265
+``mt_walk_deep``       10      291 - 298    61 - 63            149 - 152       0.213
+``mt_walk_long_edge``  11      115 - 122    40 - 49            61 - 64         0.408
+=====================  ======  ===========  =================  ==============  ==============
+
+After a walk of 296 ops the thread renames again 63 cycles after its kill,
+against the 150 cycles for 300 ops of R9. The edge build comes closest to
+its bound, with 49 cycles after a walk of 120 ops. ``in_ready`` was the first of the three events in every round
+but one of ``mt_walk_deep``, where a packet came first.
+
+The table below gives the ops that the other threads renamed per cycle in
+the walk windows and from the release to the kill, and their share of the
+ops renamed in the windows.
+
+=====================  ============  ===============  =====  =============  ============
+Test                   In the walks  Before the kill  Share  Judged cycles  Longest wait
+=====================  ============  ===============  =====  =============  ============
+``mt_walk_long``       4.07          3.47             93.5%  0              none
+``mt_walk_deep``       0.83          0.80             81.0%  0              none
+``mt_walk_long_edge``  2.28          1.90             92.5%  22             2
+=====================  ============  ===============  =====  =============  ============
+
+On the main build every window cycle in which another thread had ops staged
+and ``in_ready`` low was held by that thread's own limits, so no wait was
+judged. Each test runs in under 10 s, and all three are in the CI list.
