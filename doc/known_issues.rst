@@ -43,15 +43,19 @@ groups the listed tests by cause.
      - While ALU2 is fenced, the two threads keep 78.7% of their summed
        ops, because one of the three ALU ports is gone and the open INT_B
        port saturates (``make test-top-edge`` at 77f1c4e, section 2).
-   * - ``mt_starve_b32``
-     - main
-     - The longest judged rename wait is 12 cycles, under half the bound of
-       32, so the test does not show that it reached the bound. The waiting
-       thread's queue limits of 5 entries fill behind its held loads, and
-       15,014 of its 15,385 candidate cycles are left out as limit-bound.
+   * - ``mt_starve_b32``, ``mt_starve_b6_edge``
+     - main, edge
+     - The longest judged rename wait is 12 cycles against the bound of 32,
+       and 2 cycles against 6, so neither test shows that it reached half
+       its bound. The three weight-15 threads of ``mt_starve_b32`` fill
+       whole groups only for short runs after an exception, and 8,360 of
+       the 8,960 candidate cycles of thread 0 are left out as limit-bound.
+       In ``mt_starve_b6_edge`` 5,279 of the 5,285 candidate cycles of
+       thread 1 are left out as limit-bound (Safi-SMT Engine Test Plan,
+       section 6.2).
    * - ``mt_starve_b2_edge``
      - edge
-     - The monitor measures a wait of 4 cycles against the bound of 2, but
+     - The monitor measures a wait of 3 cycles against the bound of 2, but
        the rename groups inside that run of low ``in_ready`` hold ops of
        the waiting thread, and the starvation assertion of thread select,
        which sees the slots, holds in every cycle. The monitor's waits are
@@ -430,11 +434,13 @@ are not yet removed:
   at most one per group. A misprediction of the oldest of them walks back as
   far as the thread's ROB limit, which reopens the case of design review
   finding R9 for the walking thread. No test bounds the walk time;
-* the top-level starvation monitor still leaves out cycles it takes as held
-  at a branch cap, which thread select no longer has, so its judgement is
-  more lenient than the bound. It also counts a queue entry as held until 8
-  cycles after its issue and leaves out 16 cycles after a kill and 64 after
-  a mispredict without a checkpoint;
+* the top-level starvation monitor cannot see the recovery hold of a
+  thread, so it starts the count again in the 16 cycles after a kill and
+  the 64 after a mispredict without a checkpoint. It also counts a queue
+  entry as held until 8 cycles after its issue, and it follows the changes
+  of thread state, limit and reserve as the testbench sees them, but not
+  fence changes. Each of these makes its judgement more lenient than the
+  bound;
 * the wakeup lanes leave ``sf_busy`` without that cycle's kill, cancel and
   clear, and every receiver applies them itself. A load of a throttled
   thread wakes its consumers one cycle later than before (S+6);
@@ -502,12 +508,14 @@ are not yet removed:
   table gives 5, and a register and a checkpoint together give reason 3 or
   4 where the table gives 11. The priority was not changed because it lies
   in the pick cycle, whose timing margin is 30.1 ps in the engine;
-* the top-level starvation monitor reads a wait from ``in_ready``, which
-  stays low while a thread renames fewer ops than its staging holds, so a
-  thread that is given a slot every cycle but fewer than it offers can
-  count as waiting. Its waits are therefore upper bounds. The bound itself
-  is checked exactly by the thread select assertion bound into every test
-  and by the unit scenario ``starve_low``;
+* the top-level starvation monitor reads a wait from ``in_ready``, because
+  no port shows when a thread's ops leave staging. Only a rise of
+  ``in_ready`` proves a slot in the cycle before. ``in_ready`` stays low
+  while a thread renames fewer ops than its staging holds, so a thread that
+  is given a slot every cycle but fewer than it offers can count as
+  waiting, and the waits are upper bounds. The bound itself is checked
+  exactly by the thread select assertion bound into every test and by the
+  unit scenario ``starve_low``;
 * the age matrix marks an entry older than itself if a lane's order bit for
   itself is set, and that entry is then never granted. The proof assumes
   that the lanes form a strict order, and the checker asserts it;

@@ -407,24 +407,44 @@ in-flight order.
 
 At the larger bounds a busy weight-1 thread spends nearly every cycle at its
 own queue or ROB limit, and such cycles are not counted. The weight-1 thread
-is therefore fed a few ops at a time (``+trickle`` with an op count) and has
-its loads held for 40 cycles back to back (``+hold_thread``), so its
-in-flight count stays high enough to keep it behind the other threads in the
-order. Its issue-queue, ROB and integer register limits are lowered in
-favour of the other threads, and planted exceptions (``+exc``) empty their
-windows from time to time. A thread whose window has just been emptied takes
-every slot of the group until its queue limits fill, and the weight-1 thread
-waits through that refill with room under its own limits.
+is therefore fed a few ops at a time (``+trickle`` with an op count). At
+bounds of 8 and 16 it also has its loads held for 40 cycles back to back
+(``+hold_thread``), so its in-flight count stays high enough to keep it
+behind the other threads in the order, and its issue-queue, ROB and integer
+register limits are lowered in favour of the other threads. Planted
+exceptions (``+exc``) empty the windows from time to time. A thread whose
+window has just been emptied takes every slot of the group until its queue
+limits fill, and the weight-1 thread waits through that refill with room
+under its own limits. ``mt_starve_b32`` keeps even limits and free loads for
+the weight-1 thread, and plants exceptions in the three other threads only,
+at 40 per thousand ops (``+thread_exc``).
 
-The testbench measures the wait of every thread as in the other multi-thread
-tests. A cycle counts while the thread is active and not held, its front end
-offers ops and ``in_ready`` is low, and the cycles of recovery, serialization,
-limits, credits and the branch cap are left out. With ``+bound_check`` a test
-fails when a wait exceeds the bound in force, and also when the longest wait
-of the run stays under half the bound, because the test has then not reached
-the pressure it is aimed at. The table below lists the tests. The waiting
-thread is the one at weight 1, and the limits are given as the waiting
-thread's share against that of each other thread.
+The testbench measures the wait of every thread in every multi-thread test,
+from the ports and the reference model. A rename slot is not visible at the
+ports, so a cycle is taken as a wait while the thread is active, its front
+end offers ops and ``in_ready`` is low. The rules below decide each such
+cycle.
+
+* The recovery cycles, up to 16 after a kill of the thread and up to 64
+  after a mispredict without a checkpoint, start the count again, because
+  the thread is held.
+* A cycle in which the model finds that the oldest staged op may be held by
+  serialization, or may not fit the thread's limits or the credit pool,
+  starts the count again. Limits are judged up to 8 cycles late and credits
+  up to 4, and a queue entry counts as held until 8 cycles after its issue.
+* The three cycles after a change of any thread's state, limit or reserve
+  are neither counted nor start the count again.
+* A cycle before a rise of ``in_ready``, with the thread still active and
+  not killed, took a slot, because staging gave up ops in it. It starts the
+  count again.
+
+A thread that takes fewer ops than staging holds keeps ``in_ready`` low, so
+the measured wait is an upper bound. With ``+bound_check`` a test fails when
+a wait exceeds the bound in force, and also when the longest wait of the run
+stays under half the bound, because the test has then not reached the
+pressure it is aimed at. The table below lists the tests. The waiting thread
+is the one at weight 1, and the limits are given as the waiting thread's
+share against that of each other thread.
 
 ======================  =====  =====  ===========  ==============  ===========  =========
 Test                    Build  Bound  Weights      Trickle         Queue limit  ROB limit
@@ -432,7 +452,7 @@ Test                    Build  Bound  Weights      Trickle         Queue limit  
 ``mt_starve_b4``        main   4      1,15,15,15   none            8 / 8        10 / 10
 ``mt_starve_b8``        main   8      15,1,15,15   6 ops, 30%      5 / 9        7 / 11
 ``mt_starve_b16``       main   16     15,15,1,15   1 op, 100%      5 / 9        7 / 11
-``mt_starve_b32``       main   32     1,15,15,15   6 ops, 30%      5 / 9        7 / 11
+``mt_starve_b32``       main   32     1,15,15,15   6 ops, 30%      8 / 8        10 / 10
 ``mt_starve_b2_edge``   edge   2      1,15         none            12 / 12      12 / 12
 ``mt_starve_b6_edge``   edge   6      15,1         none            12 / 12      12 / 12
 ``mt_starve_b16_edge``  edge   16     15,1         1 op, 100%      6 / 18       8 / 16
@@ -442,10 +462,10 @@ Test                    Build  Bound  Weights      Trickle         Queue limit  
 The trickle of ``mt_starve_b4`` feeds one op to thread 3 in 30% of the
 cycles. The queue limit is that of the INT_A and MEM queues. INT_B has the
 same split on the main build and 6 against 26 entries on the edge build.
-The integer register limit is 31 against 44 on the main build and 39
-against 90 on the edge build. From a bound of 8 on the main build and 16
-on the edge build the weight-1 thread has its loads held and ``+exc=5`` is
-set.
+The integer register limit is 31 against 44 on the main build (40 against
+41 in ``mt_starve_b32``) and 39 against 90 on the edge build. At bounds of
+8 and 16 on the main build and from 16 on the edge build the weight-1
+thread has its loads held and ``+exc=5`` is set.
 
 ``regs_starve_low`` writes every value from 1 up to one below the smallest
 legal bound, each after a legal bound that differs from it, and then 0, 33
@@ -464,14 +484,14 @@ the thread that waited.
 ======================  =====  ==============  ========================
 Test                    Bound  Longest wait    Verdict
 ======================  =====  ==============  ========================
-``mt_starve_b4``        4      3 (thread 1)    pass
-``mt_starve_b8``        8      6 (thread 1)    pass
-``mt_starve_b16``       16     9 (thread 2)    pass
+``mt_starve_b4``        4      2 (thread 1)    pass
+``mt_starve_b8``        8      5 (thread 1)    pass
+``mt_starve_b16``       16     8 (thread 2)    pass
 ``mt_starve_b32``       32     12 (thread 0)   fails, under half
-``mt_starve_b2_edge``   2      4 (thread 1)    fails, wait above bound
-``mt_starve_b6_edge``   6      3 (thread 1)    pass
-``mt_starve_b16_edge``  16     12 (thread 1)   pass
-``mt_starve_b32_edge``  32     23 (thread 1)   pass
+``mt_starve_b2_edge``   2      3 (thread 1)    fails, wait above bound
+``mt_starve_b6_edge``   6      2 (thread 1)    fails, under half
+``mt_starve_b16_edge``  16     11 (thread 1)   pass
+``mt_starve_b32_edge``  32     22 (thread 1)   pass
 ======================  =====  ==============  ========================
 
 A thread goes first once its wait reaches the bound less the thread count,
@@ -479,16 +499,28 @@ so on the edge build the waits can reach about 14 cycles at a bound of 16
 and 30 at a bound of 32, and on the main build 12 and 28. The wait is read
 from ``in_ready``, which goes low only once staging holds more than a group,
 so a trickle of one op a cycle shows a wait about 3 cycles late on the edge
-build and 6 late on the main build. Note that a run of low cycles can also
-include cycles in which the thread took a slot, so a measured wait is an
-upper bound. The traced groups of ``mt_starve_b2_edge`` hold ops of thread 1
-inside its 4-cycle run, which most likely accounts for that failure.
+build and 6 late on the main build. Taking the cycle before a rise of
+``in_ready`` as a slot shortens each longest wait by one cycle, and
+counting the cycles at a branch cap lengthens none.
 
-In ``mt_starve_b32`` the three weight-15 threads do not keep every slot of a
-group long enough, most likely because their 9-entry queue limits fill, and
-15,014 of the 15,385 candidate cycles of thread 0 are left out as limit-
-bound, because its 5-entry queue limits fill behind its held loads. Larger
-queue limits for thread 0 gave shorter waits.
+In ``mt_starve_b2_edge`` thread 1 is still measured waiting 3 cycles up to
+cycle 4,343. The rename groups traced inside that run of low ``in_ready``
+hold ops of thread 1, so the run most likely contains cycles in which the
+thread took fewer ops than staging held. ``mt_starve_b6_edge`` runs its
+kernels as they are, and 5,279 of the 5,285 candidate cycles of thread 1
+are left out as limit-bound, so its longest wait of 2 cycles falls under
+half the bound.
+
+In ``mt_starve_b32`` the three weight-15 threads keep every slot of a group
+only for short runs after an exception. With the stimulus of the table,
+8,360 of the 8,960 candidate cycles of thread 0 are left out as
+limit-bound, against 15,014 of 15,385 with held loads and 5-entry queue
+limits. Queue limits of 11 or 14 entries for thread 0, a trickle of one op
+a cycle, exception rates of 10 to 40 per thousand ops in the other threads,
+and FP programs for thread 0 or for the others all gave longest waits of 4
+to 12 cycles. The engine renames 5.1 to 5.3 ops per cycle with these
+programs, so the other threads cannot fill whole groups for 16 cycles in a
+row.
 
 7 Store Runs
 ============

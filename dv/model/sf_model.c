@@ -19,17 +19,6 @@ typedef struct {
   long     kill_cycle;
 } expect_kill_t;
 
-// Checkpoint of a branch as seen on the ports
-enum { BR_UNKNOWN, BR_CKPT, BR_NONE, BR_KILLED };
-
-#define SFM_BRANCH_STATES 8192
-#define SFM_CAP_PAIRS     16
-
-typedef struct {
-  long long uid;
-  int       state;
-} branch_state_t;
-
 typedef struct {
   trace_rec_t  *trace;
   int           count;
@@ -85,6 +74,7 @@ static struct {
   // knobs, in parts per thousand
   int        mispredict_rate;
   int        exception_rate;
+  int        thread_exc_rate[SFM_MAX_THREADS];  // -1 for exception_rate
   int        refetch_rate;
   int        oracle;
 
@@ -101,12 +91,8 @@ static struct {
   long       grants[2];
   long       credit_total[2];
 
-  // branch checkpoints as the ports show them, for the wait monitor
+  // branch numbers for the fallback count
   long long  next_branch_uid;
-  branch_state_t branch_state[SFM_BRANCH_STATES];
-  int        no_ckpt[SFM_MAX_THREADS];
-  int        cap_pairs;
-  long long  cap_pair[SFM_CAP_PAIRS][2];
 } m;
 
 // =============================================================================
@@ -220,6 +206,13 @@ void sfm_set_knobs(int mispredict_rate, int exception_rate, int refetch_rate)
   m.mispredict_rate = mispredict_rate;
   m.exception_rate = exception_rate;
   m.refetch_rate = refetch_rate;
+  for (int u = 0; u < SFM_MAX_THREADS; u++) m.thread_exc_rate[u] = -1;
+}
+
+// Exception rate of one thread in place of the common one
+void sfm_set_thread_exc(int tid, int exception_rate)
+{
+  if (tid >= 0 && tid < SFM_MAX_THREADS) m.thread_exc_rate[tid] = exception_rate;
 }
 
 // Front end follows the trace with no mispredict at all
@@ -522,13 +515,8 @@ void sfm_fe_accept(int tid, int count)
     if (slot->valid && seq_in_flight(t, t->fe_seq))
       error("thread %d: sequence %u reused while in flight", tid, t->fe_seq);
     *slot = t->ahead[k];
-    if (slot->inst.cls == OC_BRANCH && slot->inst.op != RV_JAL) {
-      branch_state_t *b;
+    if (slot->inst.cls == OC_BRANCH && slot->inst.op != RV_JAL)
       slot->branch_uid = ++m.next_branch_uid;
-      b = &m.branch_state[slot->branch_uid % SFM_BRANCH_STATES];
-      b->uid = slot->branch_uid;
-      b->state = m.no_ckpt[tid] ? BR_NONE : BR_UNKNOWN;
-    }
     t->fe_seq = seq_add(t->fe_seq, 1);
   }
   memmove(&t->ahead[0], &t->ahead[count], sizeof(sent_t) * (size_t)(t->ahead_count - count));
@@ -608,12 +596,8 @@ void sfm_kill(int tid, int kseq, int trap)
   else if (t->ahead_count) t->fetch_idx = t->ahead[0].resume_idx;
   t->wrong_mode = 0;
   t->ahead_count = 0;
-  for (uint32_t s = k; s != t->fe_seq; s = seq_add(s, 1)) {
-    branch_state_t *b = &m.branch_state[t->sent[s].branch_uid % SFM_BRANCH_STATES];
-    if (t->sent[s].branch_uid && b->uid == t->sent[s].branch_uid && b->state == BR_UNKNOWN)
-      b->state = BR_KILLED;
+  for (uint32_t s = k; s != t->fe_seq; s = seq_add(s, 1))
     t->sent[s].valid = 0;
-  }
   t->fe_seq = k;
   release_owned(tid, k);
 }
@@ -697,10 +681,12 @@ static int expected_class_ok(const rv_inst_t *i, int cls, int *part)
 static int plan_exception(thread_t *t, sent_t *op, int part)
 {
   int idx = op->trace_idx;
+  int rate = m.thread_exc_rate[t - m.thread];
+  if (rate < 0) rate = m.exception_rate;
   if (idx < 0 || part == PART_DATA || op->inst.cls == OC_BRANCH || op->inst.cls == OC_SYS)
     return -1;
   if (t->exc_plan[idx] == EXC_UNDECIDED) {
-    if (chance(m.exception_rate)) {
+    if (chance(rate)) {
       t->exc_plan[idx] = EXC_PLANTED;
       t->exc_cause[idx] = rv_is_load(&op->inst) ? 13 : rv_is_store(&op->inst) ? 15 : 2;
     } else if (chance(m.refetch_rate)) {
@@ -889,8 +875,6 @@ int sfm_branch_resolve(int id)
   sent_t *op = &t->sent[rc->seq];
 
   if (!seq_in_flight(t, rc->seq) || !op->valid) return rc->mispredict;
-  op->resolved = 1;
-  op->resolved_at = m.cycle;
   if (op->trace_idx >= 0 && op->trace_idx + 1 < t->count &&
       rc->next_pc != t->trace[op->trace_idx + 1].pc)
     error("thread %d seq %u: %s at %" PRIx64 " goes to %" PRIx64 ", the trace to %" PRIx64,
@@ -930,10 +914,6 @@ void sfm_branch_ckpt(int tid, int seq, int ckpt_valid)
     op->ckpt_counted = 1;
     if (!ckpt_valid) t->stat_fallbacks++;
   }
-  if (op->branch_uid) {
-    branch_state_t *b = &m.branch_state[op->branch_uid % SFM_BRANCH_STATES];
-    if (b->uid == op->branch_uid) b->state = ckpt_valid ? BR_CKPT : BR_NONE;
-  }
 }
 
 // Branches whose packets showed no checkpoint, since the last reset. The
@@ -962,17 +942,10 @@ enum {
 #define WAIT_SERIAL    1
 #define WAIT_LIMIT     2
 #define WAIT_CREDIT    4
-#define WAIT_CAP_FULL  8
 #define SEG_ENTRIES    8
-#define BRANCH_CAP     32
 
 static int wait_limit[SFM_MAX_THREADS][RES_COUNT];
 static int wait_reserve[SFM_MAX_THREADS][RES_COUNT];
-
-void sfm_set_no_ckpt(int tid, int none)
-{
-  if (tid >= 0 && tid < SFM_MAX_THREADS) m.no_ckpt[tid] = none;
-}
 
 void sfm_set_wait_limit(int tid, int res, int value)
 {
@@ -989,11 +962,6 @@ void sfm_set_wait_reserve(int tid, int res, int value)
 static int is_serial(const sent_t *op)
 {
   return op->inst.cls == OC_SYS || op->inst.cls == OC_AMO;
-}
-
-static int is_cap_branch(const sent_t *op)
-{
-  return op->branch_uid != 0;
 }
 
 // The op holds its queue entry until it issues, and for a few cycles after
@@ -1087,25 +1055,10 @@ static long credits_in_transit(int kind)
   return live > 0 ? live : 0;
 }
 
-static void add_pair(long long a, long long b, int *flags)
-{
-  for (int k = 0; k < m.cap_pairs; k++)
-    if (m.cap_pair[k][0] == a && m.cap_pair[k][1] == b) return;
-  if (m.cap_pairs == SFM_CAP_PAIRS) {
-    *flags |= WAIT_CAP_FULL;
-    return;
-  }
-  m.cap_pair[m.cap_pairs][0] = a;
-  m.cap_pair[m.cap_pairs][1] = b;
-  m.cap_pairs++;
-}
-
 // Checks the ops from first_back to last_back places before the newest
-// accepted op, with the threads below active holding reserves. Returns WAIT_ flags, and leaves the branch pairs that hold
-// the thread at its branch cap when neither branch of a pair holds a
-// checkpoint. A branch resolved less than resolve_lag cycles ago still holds.
-int sfm_wait_scan(int tid, int active, int first_back, int last_back, int queue_lag,
-                  int resolve_lag)
+// accepted op, with the threads below active holding reserves, and returns
+// WAIT_ flags
+int sfm_wait_scan(int tid, int active, int first_back, int last_back, int queue_lag)
 {
   thread_t *t = &m.thread[tid];
   const int *limit = wait_limit[tid];
@@ -1113,14 +1066,10 @@ int sfm_wait_scan(int tid, int active, int first_back, int last_back, int queue_
   int entries = 0, ireg = 0, freg = 0, ld = 0, st = 0;
   int queue[RES_COUNT] = {0};
   int flex = 0, serial = 0;
-  int open_count = 0;
-  long long open_uid[SFM_SEQ_SPACE];
-  int open_pos[SFM_SEQ_SPACE];
   int in_flight = (int)((t->fe_seq - t->rt_seq) & m.seq_mask);
   int ld_short = -1, st_short = -1;
   long ld_transit = -1, st_transit = -1;
 
-  m.cap_pairs = 0;
   if (!t->trace || in_flight == 0) return 0;
 
   // An op that has issued was renamed, so the oldest staged op is younger
@@ -1172,12 +1121,6 @@ int sfm_wait_scan(int tid, int active, int first_back, int last_back, int queue_
         if (st_short < 0) st_short = pool_room_min(tid, 1, active) < 1;
         if (st_short) flags |= WAIT_CREDIT;
       }
-
-      // Past the cap of an open branch, or a second open branch
-      for (int k = 0; k < open_count; k++) {
-        if (pos - open_pos[k] - 1 >= BRANCH_CAP) add_pair(open_uid[k], open_uid[k], &flags);
-        if (is_cap_branch(op)) add_pair(op->branch_uid, open_uid[k], &flags);
-      }
     }
 
     // The op as one older than the next candidate
@@ -1192,36 +1135,8 @@ int sfm_wait_scan(int tid, int active, int first_back, int last_back, int queue_
     if (main_queue == -1 && entry_held(op, PART_MAIN, queue_lag)) flex++;
     if (main_queue >= 0 && entry_held(op, PART_MAIN, queue_lag)) queue[main_queue]++;
     if (data_queue >= 0 && entry_held(op, PART_DATA, queue_lag)) queue[data_queue]++;
-    if (is_cap_branch(op) && (!op->resolved || m.cycle - op->resolved_at < resolve_lag)) {
-      const branch_state_t *b = &m.branch_state[op->branch_uid % SFM_BRANCH_STATES];
-      if (b->uid != op->branch_uid || b->state != BR_CKPT) {
-        open_uid[open_count] = op->branch_uid;
-        open_pos[open_count] = pos;
-        open_count++;
-      }
-    }
   }
   return flags;
-}
-
-int sfm_cap_pairs(void)
-{
-  return m.cap_pairs;
-}
-
-long long sfm_cap_pair(int index, int which)
-{
-  if (index < 0 || index >= m.cap_pairs || which < 0 || which > 1) return 0;
-  return m.cap_pair[index][which];
-}
-
-// BR_UNKNOWN until a packet of the branch shows its checkpoint. A branch
-// killed before that, or no longer in the table, counts as holding none.
-int sfm_branch_state(long long uid)
-{
-  const branch_state_t *b = &m.branch_state[uid % SFM_BRANCH_STATES];
-  if (b->uid != uid) return BR_KILLED;
-  return b->state;
 }
 
 // The op is the oldest the thread has not retired

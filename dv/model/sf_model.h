@@ -70,11 +70,9 @@ typedef struct {
   uint64_t  sdata;
   uint32_t  fflags;
   int       before_mispredict;  // older than a branch that mispredicted on its checkpoint
-  int       resolved;           // a branch resolution named the op
   int       ckpt_seen;          // a packet of the branch carried a checkpoint
   int       ckpt_counted;       // the branch's first packet was counted
-  long      resolved_at;        // cycle of the branch resolution
-  long long branch_uid;         // branch number for the wait monitor, 0 for none
+  long long branch_uid;         // branch number for the fallback count, 0 for none
   long      issued_at[2];       // cycle of the latest packet of each part
   int       filled;             // a packet filled the op's load or store slot
 } sent_t;

@@ -28,6 +28,7 @@ class sf_tb_cfg;
   int     refill_max     = 30;
   int     mispredict     = 0;               // extra mispredicts planted, permille of branches
   int     exceptions     = 0;               // permille of committed-path ops
+  string  thread_exc     = "";              // list of per-thread permilles in place of exc
   int     refetches      = 0;
   int     reset_at       = 0;               // cycle of a reset in mid-traffic, 0 for none
   int     reset_length   = 4;
@@ -39,7 +40,6 @@ class sf_tb_cfg;
   int     window_min     = 0;               // shortest rate window in cycles
   bit     read_stalls    = 1'b0;            // read the stall-reason counters at the window end
   bit     count_exact    = 1'b0;            // replay and fallback counters checked by value
-  bit     judge_cap      = 1'b0;            // waits at the branch cap count against the bound
   bit     window_stop    = 1'b0;            // end the test once the window is window_min long
   string  stall_expect   = "";              // per thread: 0 no check, 1 idle, 2-7 held reason
   int     stall_span     = 4000;            // cycles between the two stall-counter reads
@@ -112,6 +112,7 @@ class sf_tb_cfg;
     void'($value$plusargs("refill_max=%d", refill_max));
     void'($value$plusargs("mispredict=%d", mispredict));
     void'($value$plusargs("exc=%d", exceptions));
+    void'($value$plusargs("thread_exc=%s", thread_exc));
     void'($value$plusargs("refetch=%d", refetches));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("reset_length=%d", reset_length));
@@ -123,7 +124,6 @@ class sf_tb_cfg;
     void'($value$plusargs("window_min=%d", window_min));
     read_stalls    = $test$plusargs("read_stalls");
     count_exact    = $test$plusargs("count_exact");
-    judge_cap      = $test$plusargs("judge_cap");
     window_stop    = $test$plusargs("window_stop");
     void'($value$plusargs("stall_expect=%s", stall_expect));
     void'($value$plusargs("stall_span=%d", stall_span));

@@ -141,6 +141,11 @@ class sf_tb_env;
                  cfg.seed) != 0)
       $fatal(1, "reference model rejected the build sizes");
     sfm_set_knobs(cfg.mispredict, cfg.exceptions, cfg.refetches);
+    if (cfg.thread_exc != "") begin
+      int rates [NUM_THREADS];
+      sf_tb_parse_list(cfg.thread_exc, rates);
+      foreach (rates[t]) sfm_set_thread_exc(t, rates[t]);
+    end
     sfm_set_oracle(int'(cfg.oracle));
     for (int p = 0; p < NUM_PORTS; p++)
       sfm_set_port_classes(p, int'(PORT_CLASSES[p]));
@@ -216,6 +221,14 @@ class sf_tb_env;
         if (starve.limit[t][r] != limit_now) starve.set_limit(t, r, limit_now);
         if (starve.reserve[t][r] != reserve_now) starve.set_reserve(t, r, reserve_now);
       end
+  endfunction
+
+  // Branch packets show the checkpoint taken at rename, for the fallback count
+  function void branch_checkpoints();
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (vif.is_valid[p] && vif.is_pkt[p].cls == OC_BRANCH && int'(vif.is_pkt[p].tid) < NUM_THREADS)
+        sfm_branch_ckpt(int'(vif.is_pkt[p].tid), int'(vif.is_pkt[p].seq),
+                        int'(vif.is_pkt[p].ckpt_valid));
   endfunction
 
   function bit partition_written();
@@ -487,6 +500,7 @@ class sf_tb_env;
       lsq.step(1'b1);
       front_end.step();
       follow_limits();
+      branch_checkpoints();
       starve.step();
       stall.step();
       if (done_at < 0) sample_occupancy();

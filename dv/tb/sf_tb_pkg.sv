@@ -14,6 +14,7 @@ package sf_tb_pkg;
                                         int fp_pregs, int move_elim, int edge_build, int seed);
   import "DPI-C" function void sfm_set_knobs(int mispredict_rate, int exception_rate,
                                              int refetch_rate);
+  import "DPI-C" function void sfm_set_thread_exc(int tid, int exception_rate);
   import "DPI-C" function void sfm_set_oracle(int oracle);
   import "DPI-C" function void sfm_set_port_classes(int port, int classes);
   import "DPI-C" function int  sfm_load_trace(int tid, string path);
@@ -42,14 +43,10 @@ package sf_tb_pkg;
   import "DPI-C" function int  sfm_is_oldest(int tid, int seq);
   import "DPI-C" function void sfm_branch_ckpt(int tid, int seq, int ckpt_valid);
   import "DPI-C" function int  sfm_fallbacks(int tid);
-  import "DPI-C" function void sfm_set_no_ckpt(int tid, int none);
   import "DPI-C" function void sfm_set_wait_limit(int tid, int res, int value);
   import "DPI-C" function void sfm_set_wait_reserve(int tid, int res, int value);
   import "DPI-C" function int  sfm_wait_scan(int tid, int active, int first_back,
-                                             int last_back, int queue_lag, int resolve_lag);
-  import "DPI-C" function int  sfm_cap_pairs();
-  import "DPI-C" function longint sfm_cap_pair(int index, int which);
-  import "DPI-C" function int  sfm_branch_state(longint uid);
+                                             int last_back, int queue_lag);
   import "DPI-C" function int  sfm_rec_exc(int id);
   import "DPI-C" function int  sfm_rec_fflags(int id);
   import "DPI-C" function int  sfm_rec_replay(int id);

@@ -2,30 +2,20 @@
 // sf_tb_starve.svh : worst wait of a ready thread for a rename slot
 // =============================================================================
 
-// Rename slots are not visible at the ports, so a wait is read from the
-// input lanes. A cycle is a candidate when the thread is active and not
-// held, its front end offers ops and in_ready is low, so its staging buffer
-// holds more than a rename group. The cycle is left out when the thread is
-// held by its own state. Cycles up to RECOVERY_CYCLES after its kill, or
-// WALK_CYCLES after a mispredict without a checkpoint, cover its recovery.
-// The model checks every op that may be the oldest staged one against
-// serialization, the thread's limits in force and the load and store
-// credits the engine holds beyond the unmet reserves of other threads. Limits and credits are judged with a lag,
-// because the counts reach thread select through registers.
+// A slot is not shown at the ports, so a wait is read from the input lanes.
+// A cycle is a candidate when the thread is active and not held, its front
+// end offers ops and in_ready is low. Recovery cycles after a kill or a walk,
+// and cycles in which the model finds the oldest staged op serialized, over
+// a limit or short of a credit, start the count again. Limits and credits
+// are judged with a lag, because the counts reach thread select through
+// registers. The three cycles after a change of thread state, limit or
+// reserve are neither counted nor a restart.
 //
-// The branch cap cannot be judged when the cycle is seen, because a branch
-// shows whether it holds a checkpoint only when it issues. A cycle at a
-// possible cap is therefore kept back until its branches have issued, and
-// is left out only when the cap really held. With +judge_cap a wait at the
-// cap counts like any other.
-class sf_tb_wait_cycle;
-
-  longint cycle;
-  longint pair_a [$];
-  longint pair_b [$];
-
-endclass
-
+// A rise of in_ready with the thread still active and not killed means that
+// staging gave up ops in the cycle before, so that cycle took a slot. Every
+// candidate is therefore judged one cycle late. A cycle that took fewer slots
+// than staging held leaves in_ready low and still counts, so a wait is an
+// upper bound.
 class sf_tb_starve;
 
   localparam int RECOVERY_CYCLES = 16;
@@ -33,26 +23,19 @@ class sf_tb_starve;
   localparam int LIMIT_LAG       = 8;
   localparam int CREDIT_LAG      = 4;
   localparam int QUEUE_LAG       = 8;
-  localparam int RESOLVE_LAG     = 4;
-  localparam int DEFER_LIMIT     = 4096;
-  localparam int CKPT_RES        = 3;
+  localparam int CHANGE_CYCLES   = 3;
 
   // Flags of the model's scan
-  localparam int WAIT_SERIAL   = 1;
-  localparam int WAIT_LIMIT    = 2;
-  localparam int WAIT_CREDIT   = 4;
-  localparam int WAIT_CAP_FULL = 8;
-
-  // Branch states
-  localparam int BR_UNKNOWN = 0;
-  localparam int BR_CKPT    = 1;
+  localparam int WAIT_SERIAL = 1;
+  localparam int WAIT_LIMIT  = 2;
+  localparam int WAIT_CREDIT = 4;
 
   typedef enum int {
     SKIP_RECOVERY,
     SKIP_SERIAL,
     SKIP_LIMIT,
     SKIP_CREDIT,
-    SKIP_CAP,
+    SKIP_CHANGE,
     SKIP_COUNT
   } skip_e;
 
@@ -72,12 +55,16 @@ class sf_tb_starve;
   longint          walk_until [NUM_THREADS];
   longint          limit_at  [NUM_THREADS];
   longint          credit_at [NUM_THREADS];
-  sf_tb_wait_cycle deferred  [NUM_THREADS][$];
+  longint          change_at;
+  bit              active_was [NUM_THREADS];
+  bit              pending   [NUM_THREADS];
+  longint          pending_at [NUM_THREADS];
 
   // Counts for the report
   longint          candidates [NUM_THREADS];
   longint          judged     [NUM_THREADS];
   longint          waits      [NUM_THREADS];
+  longint          slots_seen [NUM_THREADS];
   longint          skipped    [NUM_THREADS][SKIP_COUNT];
 
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_frontend front_end, sf_tb_lsq lsq);
@@ -88,17 +75,19 @@ class sf_tb_starve;
   endfunction
 
   function void set_limit(int tid, int res, int value);
+    if (limit[tid][res] != value) change_at = tb_cycle;
     limit[tid][res] = value;
     sfm_set_wait_limit(tid, res, value);
-    if (res == CKPT_RES) sfm_set_no_ckpt(tid, int'(value == 0));
   endfunction
 
   function void set_reserve(int tid, int res, int value);
+    if (reserve[tid][res] != value) change_at = tb_cycle;
     reserve[tid][res] = value;
     sfm_set_wait_reserve(tid, res, value);
   endfunction
 
   function void reset();
+    change_at = -CHANGE_CYCLES - 1;
     foreach (wait_now[t]) begin
       wait_now[t]   = 0;
       wait_max[t]   = 0;
@@ -107,10 +96,13 @@ class sf_tb_starve;
       walk_until[t] = -1;
       limit_at[t]   = -LIMIT_LAG - 1;
       credit_at[t]  = -CREDIT_LAG - 1;
-      deferred[t].delete();
+      active_was[t] = 1'b0;
+      pending[t]    = 1'b0;
+      pending_at[t] = -1;
       candidates[t] = 0;
       judged[t]     = 0;
       waits[t]      = 0;
+      slots_seen[t] = 0;
       foreach (skipped[t][k]) skipped[t][k] = 0;
     end
   endfunction
@@ -119,24 +111,26 @@ class sf_tb_starve;
   // Cycle
   // ---------------------------------------------------------------------------
   function void step();
-    for (int p = 0; p < NUM_PORTS; p++)
-      if (vif.is_valid[p] && vif.is_pkt[p].cls == OC_BRANCH && int'(vif.is_pkt[p].tid) < NUM_THREADS)
-        sfm_branch_ckpt(int'(vif.is_pkt[p].tid), int'(vif.is_pkt[p].seq),
-                        int'(vif.is_pkt[p].ckpt_valid));
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (cfg.state.may_accept[t] != active_was[t]) begin
+        active_was[t] = cfg.state.may_accept[t];
+        change_at     = tb_cycle;
+      end
 
     for (int b = 0; b < NUM_BR_PORTS; b++)
       if (vif.br_valid[b] && vif.br_mispredict[b] && !vif.br_ckpt_valid[b])
         walk_until[vif.br_tid[b]] = tb_cycle + WALK_CYCLES;
 
     for (int t = 0; t < NUM_THREADS; t++) begin
-      sf_tb_wait_cycle entry;
-      int              flags;
+      int flags;
 
       if (vif.kill_valid[t]) last_kill[t] = tb_cycle;
-      drain(t, 1'b0);
+      settle(t);
+
+      // Thread not ready or not seen waiting
       if (!(cfg.state.config_done && cfg.state.may_accept[t] && !cfg.state.hold[t] &&
             front_end.offered[t] > 0 && !vif.in_ready[t])) begin
-        judge(t);
+        count(t, 1'b0, tb_cycle);
         continue;
       end
       candidates[t]++;
@@ -151,10 +145,10 @@ class sf_tb_starve;
 
       // Every op that may be the oldest staged one, by a staging depth
       // between one and two groups, widened by one for the lag of in_ready
-      flags = sfm_wait_scan(t, cfg.state.mode, 2 * WIDTH + 1, WIDTH, QUEUE_LAG, RESOLVE_LAG);
+      flags = sfm_wait_scan(t, cfg.state.mode, 2 * WIDTH + 1, WIDTH, QUEUE_LAG);
       if (cfg.wait_trace == t)
-        $display("[tb] cycle %0d: thread %0d waits, %0d in flight, scan flags %0d, %0d branch pairs",
-                 tb_cycle, t, sfm_in_flight(t), flags, sfm_cap_pairs());
+        $display("[tb] cycle %0d: thread %0d waits, %0d in flight, scan flags %0d", tb_cycle, t,
+                 sfm_in_flight(t), flags);
       if (flags & WAIT_LIMIT) limit_at[t] = tb_cycle;
       if (flags & WAIT_CREDIT) credit_at[t] = tb_cycle;
       if (flags & WAIT_SERIAL) begin
@@ -169,37 +163,36 @@ class sf_tb_starve;
         skip(t, SKIP_CREDIT);
         continue;
       end
-      if ((flags & WAIT_CAP_FULL) && !cfg.judge_cap) begin
-        skip(t, SKIP_CAP);
+
+      // Neither counted nor a restart
+      if (tb_cycle - change_at <= CHANGE_CYCLES) begin
+        skipped[t][SKIP_CHANGE]++;
         continue;
       end
 
-      entry = new();
-      entry.cycle = tb_cycle;
-      for (int k = 0; k < sfm_cap_pairs(); k++) begin
-        entry.pair_a.push_back(sfm_cap_pair(k, 0));
-        entry.pair_b.push_back(sfm_cap_pair(k, 1));
-      end
-      deferred[t].push_back(entry);
-      drain(t, 1'b0);
+      pending[t]    = 1'b1;
+      pending_at[t] = tb_cycle;
     end
   endfunction
 
   function void skip(int tid, skip_e why);
     skipped[tid][why]++;
-    judge(tid);
+    count(tid, 1'b0, tb_cycle);
   endfunction
 
-  // A cycle that ends a wait is judged in order, after every cycle kept
-  // back before it
-  function void judge(int tid);
-    if (deferred[tid].size() > 0) begin
-      sf_tb_wait_cycle entry = new();
-      entry.cycle = -1;
-      deferred[tid].push_back(entry);
-      return;
-    end
-    count(tid, 1'b0, tb_cycle);
+  // The candidate of the cycle before, judged by whether in_ready rose
+  function void settle(int tid);
+    bit took_slot;
+
+    if (!pending[tid]) return;
+    pending[tid] = 1'b0;
+    took_slot = vif.in_ready[tid] && cfg.state.may_accept[tid] &&
+                last_kill[tid] != pending_at[tid];
+    if (took_slot) slots_seen[tid]++;
+    if (cfg.wait_trace == tid)
+      $display("[tb] cycle %0d: thread %0d wait of cycle %0d judged %s", tb_cycle, tid,
+               pending_at[tid], took_slot ? "a slot, in_ready rose" : "a wait");
+    count(tid, !took_slot, pending_at[tid]);
   endfunction
 
   function void count(int tid, bit waiting, longint cycle);
@@ -216,54 +209,16 @@ class sf_tb_starve;
     end
   endfunction
 
-  // 1 at the cap, 0 not, -1 not known yet
-  function int at_cap(sf_tb_wait_cycle entry, bit final_call);
-    bit open = 1'b0;
-    foreach (entry.pair_a[k]) begin
-      int a = sfm_branch_state(entry.pair_a[k]);
-      int b = sfm_branch_state(entry.pair_b[k]);
-      if (a == BR_CKPT || b == BR_CKPT) continue;
-      if ((a == BR_UNKNOWN || b == BR_UNKNOWN) && !final_call) begin
-        open = 1'b1;
-        continue;
-      end
-      return 1;
-    end
-    return open ? -1 : 0;
-  endfunction
-
-  // Judges the cycles kept back whose branches have shown their checkpoints
-  function void drain(int tid, bit final_call);
-    while (deferred[tid].size() > 0) begin
-      sf_tb_wait_cycle entry = deferred[tid][0];
-      int              cap;
-
-      if (entry.cycle < 0) begin
-        void'(deferred[tid].pop_front());
-        count(tid, 1'b0, entry.cycle);
-        continue;
-      end
-      cap = at_cap(entry, final_call || tb_cycle - entry.cycle > DEFER_LIMIT);
-      if (cap < 0) return;
-      void'(deferred[tid].pop_front());
-      if (cfg.wait_trace == tid)
-        $display("[tb] cycle %0d: thread %0d wait of cycle %0d judged %s", tb_cycle, tid,
-                 entry.cycle, cap > 0 ? "at its branch cap" : "a wait");
-      if (cap > 0 && !cfg.judge_cap) begin
-        skipped[tid][SKIP_CAP]++;
-        count(tid, 1'b0, entry.cycle);
-      end else begin
-        count(tid, 1'b1, entry.cycle);
-      end
-    end
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Report
   // ---------------------------------------------------------------------------
-  // A branch that never issued counts as holding no checkpoint
+  // A candidate of the last cycle has no cycle after it to show a slot
   function void finish();
-    foreach (deferred[t]) drain(t, 1'b1);
+    foreach (pending[t]) begin
+      if (!pending[t]) continue;
+      pending[t] = 1'b0;
+      count(t, 1'b1, pending_at[t]);
+    end
   endfunction
 
   function int worst();
@@ -288,10 +243,10 @@ class sf_tb_starve;
 
   function void report(string build, int threads);
     for (int t = 0; t < threads; t++)
-      $display("MEASURE %s %s thread%0d_rename_wait_judged %0d cycles %0d waits of %0d candidates, left out recovery %0d serial %0d limit %0d credit %0d cap %0d",
-               cfg.test_name, build, t, judged[t], waits[t], candidates[t],
+      $display("MEASURE %s %s thread%0d_rename_wait_judged %0d cycles %0d waits of %0d candidates, slots seen %0d, left out recovery %0d serial %0d limit %0d credit %0d change %0d",
+               cfg.test_name, build, t, judged[t], waits[t], candidates[t], slots_seen[t],
                skipped[t][SKIP_RECOVERY], skipped[t][SKIP_SERIAL], skipped[t][SKIP_LIMIT],
-               skipped[t][SKIP_CREDIT], skipped[t][SKIP_CAP]);
+               skipped[t][SKIP_CREDIT], skipped[t][SKIP_CHANGE]);
   endfunction
 
 endclass
