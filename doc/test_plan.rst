@@ -407,17 +407,17 @@ in-flight order.
 
 At the larger bounds a busy weight-1 thread spends nearly every cycle at its
 own queue or ROB limit, and such cycles are not counted. The weight-1 thread
-is therefore fed a few ops at a time (``+trickle`` with an op count). At
-bounds of 8 and 16 it also has its loads held for 40 cycles back to back
-(``+hold_thread``), so its in-flight count stays high enough to keep it
-behind the other threads in the order, and its issue-queue, ROB and integer
-register limits are lowered in favour of the other threads. Planted
-exceptions (``+exc``) empty the windows from time to time. A thread whose
-window has just been emptied takes every slot of the group until its queue
-limits fill, and the weight-1 thread waits through that refill with room
-under its own limits. ``mt_starve_b32`` keeps even limits and free loads for
-the weight-1 thread, and plants exceptions in the three other threads only,
-at 40 per thousand ops (``+thread_exc``).
+is therefore fed a few ops at a time (``+trickle`` with an op count).
+Except in ``mt_starve_b32`` it also has its loads held for 40 cycles back
+to back (``+hold_thread``), so its in-flight count stays high enough to
+keep it behind the other threads in the order, and its issue-queue, ROB
+and integer register limits are lowered in favour of the other threads.
+Planted exceptions (``+exc``) empty the windows from time to time. A
+thread whose window has just been emptied takes every slot of the group
+until its queue limits fill, and the weight-1 thread waits through that
+refill with room under its own limits. ``mt_starve_b32`` keeps even limits
+and free loads for the weight-1 thread, and plants exceptions in the three
+other threads only, at 40 per thousand ops (``+thread_exc``).
 
 The testbench measures the wait of every thread in every multi-thread test,
 from the ports and the reference model. A rename slot is not visible at the
@@ -479,7 +479,8 @@ back as written, and their apply must complete with ``pslverr`` high, leave
 -----------
 
 The table below gives the longest judged wait of each starvation test with
-the thread that waited.
+the thread that waited (``make test-top-main`` and ``make test-top-edge`` at
+86c87d5).
 
 ======================  =====  ==============  ========================
 Test                    Bound  Longest wait    Verdict
@@ -519,8 +520,11 @@ limits. Queue limits of 11 or 14 entries for thread 0, a trickle of one op
 a cycle, exception rates of 10 to 40 per thousand ops in the other threads,
 and FP programs for thread 0 or for the others all gave longest waits of 4
 to 12 cycles. The engine renames 5.1 to 5.3 ops per cycle with these
-programs, so the other threads cannot fill whole groups for 16 cycles in a
-row.
+programs, so the other threads fill whole groups for 16 cycles in a row
+only rarely. The monitor may also see only the end of a wait. Thread 0
+waits 12 cycles up to cycle 19,347, and in the 15 cycles before them its
+``in_ready`` is high, after 10 cycles at or just past a limit. Any part of
+a wait with ``in_ready`` high is not counted.
 
 7 Store Runs
 ============
