@@ -87,6 +87,9 @@ static struct {
   int        exception_rate;
   int        refetch_rate;
   int        oracle;
+  int        oracle_of[SFM_MAX_THREADS];
+  int        wrong_min;                  // ops fed down a wrong path
+  int        wrong_max;
 
   thread_t   thread[SFM_MAX_THREADS];
   uint64_t   prf[2][SFM_MAX_PREGS];
@@ -212,6 +215,8 @@ int sfm_init(int threads, int width, int seq_w, int int_pregs, int fp_pregs,
   m.edge = edge;
   m.rng = 0x9e3779b97f4a7c15ull ^ ((uint64_t)(uint32_t)seed * 0x100000001b3ull);
   if (!m.rng) m.rng = 1;
+  m.wrong_min = 1;
+  m.wrong_max = 16;
   return 0;
 }
 
@@ -220,6 +225,21 @@ void sfm_set_knobs(int mispredict_rate, int exception_rate, int refetch_rate)
   m.mispredict_rate = mispredict_rate;
   m.exception_rate = exception_rate;
   m.refetch_rate = refetch_rate;
+}
+
+// One thread follows its trace with no mispredict
+void sfm_set_oracle_thread(int tid, int oracle)
+{
+  if (tid >= 0 && tid < SFM_MAX_THREADS) m.oracle_of[tid] = oracle;
+}
+
+// Length of each wrong path, drawn evenly from the range
+void sfm_set_wrong_path(int shortest, int longest)
+{
+  if (shortest < 1) shortest = 1;
+  if (longest < shortest) longest = shortest;
+  m.wrong_min = shortest;
+  m.wrong_max = longest;
 }
 
 // Front end follows the trace with no mispredict at all
@@ -440,14 +460,14 @@ static void make_op(thread_t *t, int tid, sent_t *op)
   t->fetch_idx++;
 
   // Mispredict where the predictor is wrong, and plant more on the seed
-  if (!m.oracle && t->fetch_idx < t->count &&
+  if (!m.oracle && !m.oracle_of[tid] && t->fetch_idx < t->count &&
       (r->inst.op == RV_JALR || (r->inst.cls == OC_BRANCH && r->inst.op != RV_JAL))) {
     uint64_t next_pc = t->trace[t->fetch_idx].pc;
     int wrong = predict_wrong(t, r, next_pc);
     if (wrong || chance(m.mispredict_rate)) {
       op->wrong_follow = 1;
       t->wrong_mode = 1;
-      t->wrong_left = 1 + (int)(rnd() % 16);
+      t->wrong_left = m.wrong_min + (int)(rnd() % (uint64_t)(m.wrong_max - m.wrong_min + 1));
     } else if (chance(m.mispredict_rate / 4)) {
       op->planted_mispredict = 1;
     }

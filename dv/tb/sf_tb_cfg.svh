@@ -27,6 +27,8 @@ class sf_tb_cfg;
   int     refill_min     = 6;
   int     refill_max     = 30;
   int     mispredict     = 0;               // extra mispredicts planted, permille of branches
+  int     wrong_min      = 1;               // ops fed down each wrong path
+  int     wrong_max      = 16;
   int     exceptions     = 0;               // permille of committed-path ops
   int     refetches      = 0;
   int     reset_at       = 0;               // cycle of a reset in mid-traffic, 0 for none
@@ -46,6 +48,7 @@ class sf_tb_cfg;
   int     grant_cut_start  = 0;             // cycles after the set-up until grants stop
   int     grant_cut_length = 0;             // cycles without grants, 0 for none
   bit     oracle         = 1'b0;            // front end never mispredicts
+  int     predicted_thread = -1;            // one thread that never mispredicts, -1 for none
   bit     no_checkpoints = 1'b0;
   bit     verbose        = 1'b0;
   bit     steer          = 1'b0;            // time exception kills against mispredict kills
@@ -111,6 +114,10 @@ class sf_tb_cfg;
     void'($value$plusargs("refill_min=%d", refill_min));
     void'($value$plusargs("refill_max=%d", refill_max));
     void'($value$plusargs("mispredict=%d", mispredict));
+    if ($value$plusargs("wrong_path=%s", text))
+      if ($sscanf(text, "%d,%d", wrong_min, wrong_max) != 2 || wrong_min < 1 ||
+          wrong_max < wrong_min)
+        $fatal(1, "+wrong_path takes a shortest and a longest length, at least 1");
     void'($value$plusargs("exc=%d", exceptions));
     void'($value$plusargs("refetch=%d", refetches));
     void'($value$plusargs("reset_at=%d", reset_at));
@@ -131,6 +138,7 @@ class sf_tb_cfg;
       if ($sscanf(text, "%d,%d", grant_cut_start, grant_cut_length) != 2)
         $fatal(1, "+grant_cut takes a start and a length");
     oracle         = $test$plusargs("oracle");
+    void'($value$plusargs("predicted_thread=%d", predicted_thread));
     no_checkpoints = $test$plusargs("no_ckpt");
     verbose        = $test$plusargs("verbose");
     steer          = $test$plusargs("steer");

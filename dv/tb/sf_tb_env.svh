@@ -63,6 +63,7 @@ class sf_tb_env;
   sf_tb_exec       units;
   sf_tb_retire     monitor;
   sf_tb_retire_walk retire_walk;
+  sf_tb_walks      walks;
   sf_tb_starve     starve;
   sf_tb_replay_mon replay_mon;
   sf_tb_stall      stall;
@@ -113,11 +114,13 @@ class sf_tb_env;
     units     = new(vif, cfg, lsq);
     monitor   = new(vif, lsq, state);
     retire_walk = new(vif, cfg, units);
+    walks     = new(vif, units);
     starve    = new(vif, cfg, front_end, lsq);
     replay_mon = new(vif);
     apb       = new(vif);
     reconfig  = new(vif, cfg, apb);
     reconfig.units = units;
+    reconfig.walks = walks;
     kill_cancel = new(vif, cfg, units, reconfig);
     regs      = new(vif, cfg, apb);
     bound_regs = new(vif, cfg, apb);
@@ -141,7 +144,9 @@ class sf_tb_env;
                  cfg.seed) != 0)
       $fatal(1, "reference model rejected the build sizes");
     sfm_set_knobs(cfg.mispredict, cfg.exceptions, cfg.refetches);
+    sfm_set_wrong_path(cfg.wrong_min, cfg.wrong_max);
     sfm_set_oracle(int'(cfg.oracle));
+    if (cfg.predicted_thread >= 0) sfm_set_oracle_thread(cfg.predicted_thread, 1);
     for (int p = 0; p < NUM_PORTS; p++)
       sfm_set_port_classes(p, int'(PORT_CLASSES[p]));
     if (cfg.mode != 1 && cfg.mode != 2 && cfg.mode != 4)
@@ -248,6 +253,7 @@ class sf_tb_env;
     units.reset();
     monitor.reset();
     retire_walk.reset();
+    walks.reset();
     starve.reset();
     replay_mon.reset();
     reconfig.reset();
@@ -480,6 +486,7 @@ class sf_tb_env;
 
       if (setup_state != SETUP_DONE) setup_step();
       monitor.step();
+      walks.step();
       units.step();
       kill_cancel.step();
       retire_walk.step();

@@ -73,6 +73,7 @@ class sf_tb_exec;
   sf_tb_op         new_loads [$];
   longint          mispredict_kill_at [NUM_THREADS];
   seq_t            mispredict_kill_seq [NUM_THREADS];
+  bit              mispredict_kill_ckpt [NUM_THREADS];
   longint          miss_flush_cycles;
   longint          held_pair_cycles;
   longint          steered_holds;
@@ -829,6 +830,7 @@ class sf_tb_exec;
         sfm_resolved_mispredict(op.id, op.ckpt_valid);
         mispredict_kill_at[op.tid]  = tb_cycle + 2;
         mispredict_kill_seq[op.tid] = op.seq + 1'b1;
+        mispredict_kill_ckpt[op.tid] = op.ckpt_valid;
         cfg.state.mispredict_due[op.tid] = tb_cycle + 2;
       end
       if (cfg.verbose)

@@ -15,6 +15,8 @@ package sf_tb_pkg;
   import "DPI-C" function void sfm_set_knobs(int mispredict_rate, int exception_rate,
                                              int refetch_rate);
   import "DPI-C" function void sfm_set_oracle(int oracle);
+  import "DPI-C" function void sfm_set_oracle_thread(int tid, int oracle);
+  import "DPI-C" function void sfm_set_wrong_path(int shortest, int longest);
   import "DPI-C" function void sfm_set_port_classes(int port, int classes);
   import "DPI-C" function int  sfm_load_trace(int tid, string path);
   import "DPI-C" function void sfm_reset();
@@ -132,6 +134,7 @@ package sf_tb_pkg;
   `include "sf_tb_exec.svh"
   `include "sf_tb_retire.svh"
   `include "sf_tb_retire_walk.svh"
+  `include "sf_tb_walks.svh"
   `include "sf_tb_bound_regs.svh"
   `include "sf_tb_starve.svh"
   `include "sf_tb_replay_mon.svh"

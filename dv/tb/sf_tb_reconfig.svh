@@ -68,6 +68,7 @@ class sf_tb_reconfig;
   localparam int MIX_BOUND    = 3;
   localparam int DELAY_MIN    = sf_tb_exec::TRAP_DELAY_MIN;
   localparam int DELAY_MAX    = sf_tb_exec::TRAP_DELAY_MAX;
+  localparam int FLUSH_AIM    = 8;
 
   localparam int POOL_MAIN [11] = '{40, 163, 95, 32, 48, 32, 32, 32, 32, 16, 32};
   localparam int POOL_EDGE [10] = '{24, 129, 95, 16, 32, 24, 24, 32, 24, 16};
@@ -102,6 +103,7 @@ class sf_tb_reconfig;
   sf_tb_state      state;
   sf_tb_apb        apb;
   sf_tb_exec       units;
+  sf_tb_walks      walks;
 
   string           scenario = "";
   bit              enabled;
@@ -221,6 +223,21 @@ class sf_tb_reconfig;
   longint          request_at;
   int              stop_aims;
 
+  // Flush walks of a stopping thread beside the walks of the others
+  int              walk_meets_min = 1;
+  longint          flush_at;
+  int              flush_entries;
+  int              overlap_cycles;
+  int              overlap_entries;
+  int              stops_met;
+  int              stops_done;
+  longint          overlap_total;
+  int              overlap_entries_max;
+  longint          flush_worst;
+  longint          stop_worst_met;
+  longint          stop_worst_unmet;
+  int              flush_entries_max;
+
   function new(virtual sf_tb_if vif, sf_tb_cfg cfg, sf_tb_apb apb);
     this.vif   = vif;
     this.cfg   = cfg;
@@ -241,6 +258,7 @@ class sf_tb_reconfig;
     void'($value$plusargs("mix_exact_min=%d", mix_exact_min));
     void'($value$plusargs("park_thread=%d", park_thread));
     void'($value$plusargs("park_bound=%d", park_bound));
+    void'($value$plusargs("walk_meets_min=%d", walk_meets_min));
     foreach (worst[k]) begin
       worst[k]       = -1;
       worst_share[k] = 1.0e9;
@@ -274,6 +292,15 @@ class sf_tb_reconfig;
     stop_delay   = '{-1, -1};
     stop_waiting = 1'b0;
     stop_aims    = 0;
+    flush_at     = -1;
+    stops_met    = 0;
+    stops_done   = 0;
+    overlap_total       = 0;
+    overlap_entries_max = 0;
+    flush_worst         = -1;
+    stop_worst_met      = -1;
+    stop_worst_unmet    = -1;
+    flush_entries_max   = 0;
     mix_offset      = -1;
     mix_round_aimed = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -2399,6 +2426,126 @@ class sf_tb_reconfig;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Flush stops beside backward walks of the other threads
+  // ---------------------------------------------------------------------------
+  // One thread is parked or taken offline in flush mode, each time in the
+  // cycle in which another thread's branch resolves mispredicted and with
+  // at least FLUSH_AIM of its own ops issued and not retired. From the
+  // second cycle after the flush kill up to the acknowledge, every cycle in
+  // which another thread is seen walking counts towards the stop.
+  function void run_stop_walks(bit park);
+    case (phase)
+      0: begin
+        if (step_count == 0) begin
+          apb.push(1'b1, CTRL_ADDR, 32'h1);
+          step_count = 1;
+        end
+        if (tb_cycle < wait_until) return;
+        if (round >= rounds(8)) begin
+          finished = 1'b1;
+          phase    = 9;
+          return;
+        end
+        target = park_thread;
+        if (walks.issued[target].size() < FLUSH_AIM || (walk_meets_min > 0 && !kill_due(target))) begin
+          if (tb_cycle - wait_until > 20000) begin
+            tb_error($sformatf("no mispredict of another thread to request the stop of thread %0d on, %0d of its ops issued",
+                               target, walks.issued[target].size()));
+            phase = 1;
+          end
+          return;
+        end
+        if (park) request_park(target);
+        else request_offline(target);
+        stop_aims++;
+        flush_at        = -1;
+        flush_entries   = 0;
+        overlap_cycles  = 0;
+        overlap_entries = 0;
+        phase           = 1;
+      end
+      1: begin
+        watch_flush();
+        if (!(park ? vif.park_ack[target] : vif.offline_ack[target])) return;
+        end_change(current);
+        stop_walked();
+        if (sfm_ctl_stop_pending(target))
+          tb_error($sformatf("thread %0d stopped without its %s", target,
+                             park ? "park trap report" : "flush kill"));
+        if (park) begin
+          expect_read(THREAD_STATE_ADDR, thread_state_word(mode) & ~(32'hf << (4 * target)) |
+                      (32'(ST_PARKED) << (4 * target)));
+        end else begin
+          thread_gone(target);
+          check_released(target);
+          expect_read(THREAD_STATE_ADDR, thread_state_word(mode) & ~(32'hf << (4 * target)));
+        end
+        wait_until = pause(300);
+        phase      = 2;
+      end
+      2: begin
+        if (vif.in_ready[target])
+          tb_error($sformatf("in_ready[%0d] high while %s", target, park ? "parked" : "offline"));
+        if (tb_cycle < wait_until) return;
+        if (park) begin
+          request_unpark(target);
+          current = begin_change(CH_UNPARK, NUM_THREADS'(1) << target);
+        end else begin
+          thread_back(target);
+          set_offline(target, 1'b0);
+          current = begin_change(CH_ONLINE, NUM_THREADS'(1) << target);
+        end
+        phase = 3;
+      end
+      3: begin
+        if (park ? vif.park_ack[target] : vif.offline_ack[target]) return;
+        end_change(current);
+        round++;
+        wait_until = pause(500);
+        phase      = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The flush kill is the first kill after which the model holds no stop
+  // of the thread
+  function void watch_flush();
+    if (flush_at < 0) begin
+      if (!vif.kill_valid[target] || sfm_ctl_stop_pending(target)) return;
+      flush_at      = tb_cycle;
+      flush_entries = walks.dropped[target];
+      if (flush_entries > flush_entries_max) flush_entries_max = flush_entries;
+      return;
+    end
+    if (tb_cycle < flush_at + 2) return;
+    for (int t = 0; t < NUM_THREADS; t++)
+      if (t != target && walks.walking(t)) begin
+        overlap_cycles++;
+        if (walks.walk_entries(t) > overlap_entries) overlap_entries = walks.walk_entries(t);
+        break;
+      end
+  endfunction
+
+  function void stop_walked();
+    longint latency = changes[current].finish - changes[current].start;
+    longint flush   = (flush_at >= 0) ? tb_cycle - flush_at : -1;
+    stops_done++;
+    if (flush_at < 0) tb_error($sformatf("thread %0d stopped with no flush kill seen", target));
+    if (flush > flush_worst) flush_worst = flush;
+    if (overlap_cycles > 0) begin
+      stops_met++;
+      overlap_total += overlap_cycles;
+      if (overlap_entries > overlap_entries_max) overlap_entries_max = overlap_entries;
+      if (latency > stop_worst_met) stop_worst_met = latency;
+    end else if (latency > stop_worst_unmet) begin
+      stop_worst_unmet = latency;
+    end
+    $display("[tb] cycle %0d: stop of thread %0d after %0d cycles, flush kill of %0d entries to acknowledge %0d, %0d cycles beside a walk of up to %0d entries",
+               tb_cycle, target, latency, flush_entries, flush, overlap_cycles, overlap_entries);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Hooks
   // ---------------------------------------------------------------------------
   function void step();
@@ -2442,6 +2589,8 @@ class sf_tb_reconfig;
       "stall_park":     run_stall_park();
       "pool_empty":     run_pool_empty();
       "kill_cancel":    run_kill_cancel();
+      "park_walks":     run_stop_walks(1'b1);
+      "offline_walks":  run_stop_walks(1'b0);
       default: begin
         tb_error($sformatf("unknown reconfiguration scenario '%s'", scenario));
         finished = 1'b1;
@@ -2561,6 +2710,21 @@ class sf_tb_reconfig;
       if (pool_zero_reads == 0)
         tb_error($sformatf("FREE_IREG never read zero while thread %0d was parked, the lowest read was %0d",
                            POOL_PARKED, pool_free_min));
+    end
+    if (scenario == "park_walks" || scenario == "offline_walks") begin
+      $display("MEASURE %s %s stops %0d beside_walks %0d overlap_cycles %0d walk_entries_max %0d",
+               cfg.test_name, build, stops_done, stops_met, overlap_total, overlap_entries_max);
+      $display("MEASURE %s %s stop_worst_beside_walks %0d other_stops %0d flush_kill_to_ack_worst %0d flush_entries_max %0d",
+               cfg.test_name, build, stop_worst_met, stop_worst_unmet, flush_worst,
+               flush_entries_max);
+      $display("MEASURE %s %s other_thread_walks %0d of %0d mispredict_kills entries_max %0d mean %.1f span_max %0d mean %.1f",
+               cfg.test_name, build, walks.walks, walks.kills, walks.entries_max,
+               walks.walks > 0 ? real'(walks.entries_sum) / real'(walks.walks) : 0.0,
+               walks.span_max,
+               walks.walks > 0 ? real'(walks.span_sum) / real'(walks.walks) : 0.0);
+      if (stops_met < walk_meets_min)
+        tb_error($sformatf("%0d of %0d flush stops met a backward walk of another thread, %0d needed",
+                           stops_met, stops_done, walk_meets_min));
     end
     if (scenario == "kill_cancel")
       $display("MEASURE %s %s stop_to_flush_kill min %0d max %0d aimed_stops %0d",
