@@ -372,8 +372,11 @@ found.
        step of its own, and forward steps rotate with the stopping thread,
        but no worst-case bound is derived. The longest wait measured for a
        step is 12 cycles.
-     - ``test-rob`` scenario ``stop_walks`` (park within the change bound);
-       listed in the Safi-SMT Known Issues, section 4
+     - ``test-rob`` scenario ``stop_walks`` (park within the change bound),
+       top-level ``reconf_park_walks``, ``reconf_off_walks`` and their edge
+       lines (every flush stop beside a backward walk of another thread,
+       worst park 41 cycles and offline 74 on the main build, 77 and 110
+       on the edge build); listed in the Safi-SMT Known Issues, section 4
    * - U5
      - The pair order of thread select was formed from wait counts that did
        not include the services of the pick cycle, so a thread just served

@@ -491,7 +491,14 @@ are not yet removed:
 * a stopping thread's flush walk waits behind the backward walks of other
   threads, and continuous mispredicts of those threads could hold it without
   a bound (Design Review case U4). No bound is derived, and the directed
-  scenario ``stop_walks`` of ``test-rob`` shows steps of at most 12 cycles;
+  scenario ``stop_walks`` of ``test-rob`` shows steps of at most 12 cycles.
+  ``reconf_park_walks`` and ``reconf_off_walks`` stop a thread in flush mode
+  eight times while every branch of the other threads mispredicts with no
+  checkpoint. Every stop met a backward walk of another thread, and the
+  worst park took 41 cycles and the worst offline 74 on the main build
+  (15 and 28 with no mispredicts), and 77 and 110 on the edge build (25
+  and 42). These runs stay far inside the change bound of 1,500 cycles but
+  do not show a bound;
 * a stream of APPLY writes, or park closes of other threads, could hold the
   picks of thread select without a bound (Design Review case U7). No test
   streams applies;

@@ -389,6 +389,76 @@ Main   2,040    2,041         2,443       402          402
 Edge   2,075    2,076         2,478       402          402
 =====  =======  ============  ==========  ===========  ==================
 
+5.5 Flush Stops Beside Backward Walks
+-------------------------------------
+
+The walk tests (``reconf_park_walks`` and ``reconf_off_walks`` on the main
+build, with ``_edge`` lines on the edge build) park thread 1, or take it
+offline, in flush mode eight times while the other threads keep walking
+back from mispredicts. Every conditional branch and JALR of the other
+threads mispredicts (``+mispredict=1000``) into a wrong path of 24 to 128
+ops, no thread may hold a checkpoint, and a tenth of the loads miss with
+refills of 30 to 80 cycles, so a branch that waits on a missed load lets
+its wrong path fill the window. Thread 1 runs ``kern_string`` and never mispredicts, so it holds a
+full window when it stops. Thread 0 runs ``kern_sort``, and on the main
+build threads 2 and 3 run ``kern_chase`` and ``mix_parse``. Each stop is
+requested in a cycle in which a branch of another thread resolves
+mispredicted and at least eight ops of thread 1 are issued and not
+retired, so the other thread's kill lands two cycles into the stop. The
+knobs are listed below.
+
+======================  ==================================================
+Knob                    Effect
+======================  ==================================================
+``+wrong_path``         shortest and longest wrong path in ops (1,16 if not
+                        given)
+``+predicted_thread``   thread whose branches never mispredict
+``+walk_meets_min``     stops that must meet a walk of another thread
+======================  ==================================================
+
+The testbench finds the walks at the ports. A mispredict kill of a branch
+without a checkpoint starts a backward walk when at least one younger op of
+the thread was on an issue port before the kill. Those ops are counted as
+the entries of the walk, which is a lower bound. The walk is taken to run
+from the second cycle after the kill up to the first packet of the new
+path, which can issue only once rename has resumed, so that span is an
+upper bound. A stop meets a walk when another thread walks in any cycle
+from the second after the stop's flush kill up to its acknowledge, and the
+test fails when fewer stops than ``+walk_meets_min`` meet one.
+
+Every park, offline, unpark and online must complete within the change
+bound, every retired op is checked against the reference model, and the
+unnamed threads are held to the share rule of section 3. The oracle lines
+run the same seeds and stops with no mispredict at all (``+oracle``) and
+do not judge the share. They give the completion of the same stop without
+walks.
+
+The table below gives the stops that met a walk, the most entries of a
+walk that one of them met, and the worst completion from the request to
+the acknowledge beside that of the oracle line. The figures come from
+``make test-top-main`` and ``make test-top-edge`` on the RTL of 98dae76.
+
+==========================  =====  ==========  ===============  ==========  ==============
+Test                        Build  Stops met   Walk entries     Worst       No mispredicts
+                                                                (cycles)    (cycles)
+==========================  =====  ==========  ===============  ==========  ==============
+``reconf_park_walks``       main   8 of 8      21               41          15
+``reconf_off_walks``        main   8 of 8      49               74          28
+``reconf_park_walks_edge``  edge   8 of 8      78               77          25
+``reconf_off_walks_edge``   edge   8 of 8      85               110         42
+==========================  =====  ==========  ===============  ==========  ==============
+
+On the main build the other threads walked back 9,759 and 9,863 times,
+with up to 70 entries (10.4 on average) and spans of up to 40 cycles. On
+the edge build thread 0 walked back about 3,040 times, with up to 92
+entries (12.7 on average) and spans of up to 52 cycles. The worst stops
+take 2.6 to 3.1 times as long as without mispredicts, and every one of them
+stays far inside the change bound. The runs measure the wait and do not bound
+it. The unnamed threads kept at least 94.9% of their ops after an unpark
+and 89.5% after an online on the main build. On the edge build thread 0
+kept 83.7% after an unpark and 80.0% after an online, which meets the rule
+with no margin.
+
 6 Starvation Bound
 ==================
 

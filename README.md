@@ -65,7 +65,7 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Reorder buffer with the kill taken from a register before the walker's thread choice, each thread's tail room formed from registers and held at zero the cycle after a kill, release flags summed a cycle after they are registered, the dispatch group written a cycle late from held copies, load and store frees counted from registers, retire at full width outside the walker's offline turn with the releasing lanes packed low and the lanes above them left to the walker, recovery merge, walker; a unit test that checks retire by order, completion, kills and a bound and the released registers of a cycle as a set, and shows the walker's offline turn is needed | `make test-rob`, tests `mt_retire_walk`, `mt_retire_walk_edge` |
 | Where every rename slot of a rate window goes: each empty slot charged to exactly one cause, checked to sum to the slot count, with the packets per cycle of every port and the hold time of every queue entry | rate tests with `+slots` (`make test-top-main`, `make test-top-edge`) |
 | Three rate kernel sets, the third held to a class-mix rule (loads, stores, branches, ALU-port share) checked from the commit traces alone | `make class-mix-check` (run by `make programs`) |
-| Tests aimed at coincidences (a kill at a refill, an offline request at a mispredict, an offline release beside a walk) find or sweep their cycle and fail when they reach none; the latencies the Interface Specification fixes and those it only bounds are stated there | tests `mt_kill_mix`, `reconf_mix`, `reconf_offline_to_park`, `reconf_off_walk`, `mt_reserve_fill` |
+| Tests aimed at coincidences (a kill at a refill, an offline request at a mispredict, an offline release beside a walk, a flush stop beside another thread's backward walk) find or sweep their cycle and fail when they reach none; the latencies the Interface Specification fixes and those it only bounds are stated there | tests `mt_kill_mix`, `reconf_mix`, `reconf_offline_to_park`, `reconf_off_walk`, `reconf_park_walks`, `mt_reserve_fill` |
 | Formal proofs at small sizes: free list heads, reference counts, free totals and occupancy against a shadow of every register's state; the age-matrix pick of a port pair; the flush, release, park and offline handshakes with their response bounds; the segment pool and lists of the reorder buffer, bounded; alias tables and checkpoints of one thread left alone by another thread's recovery; retire order and retired contents of each thread across kills, walks, park and offline, bounded; one reissue per cancel in the issue queues with the replay unit, bounded; mutants m29 and m47 proved equivalent (m47 at the formal and reduced sizes) | `make formal` (in CI), `make formal-full` (outside CI) |
 | Line and branch coverage of the RTL over the unit and top-level suites of both builds, merged, per unit against 90%, and the test plan's cover points at the ports, APB and reference model | `make coverage`, `make regress` |
 | Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run | `make mutants-ci` (in `make regress`), `make mutants-check` |
