@@ -404,10 +404,15 @@ verified at the top level, or not measured:
   While a test still owes rejects of a divider (``+expect_div_rejects``),
   every other divide that finds it idle is rejected, so a short program
   reaches the count by construction;
-* the renamed counter and the replay and fallback counters are checked by
-  value only for threads with no kills (``regs_count_exact``). Occupancy is
-  checked by value for offline and parked threads and at the end of a test,
-  but not across a mode change;
+* the renamed, replay and fallback counters of a thread that has been
+  killed are held to ranges, not to one value. A kill removes staged ops
+  before rename and cancelled ops before their reissue, and neither shows
+  at the ports (Safi-SMT Engine Test Plan, section 4.2). Threads with no
+  kill are checked by value at the end of every test;
+* occupancy is read only where it is exact: for offline and parked
+  threads, for threads that a mode change stops or brings online, and at
+  the end of a test. A thread that stays active across a mode change has
+  ops in flight and is not read;
 * raised and lowered reserves are not shown by their effect, and
   ``reconf_pool`` fills its limits without running the free list empty;
 * a load killed in the cycle of its response is answered only as a miss

@@ -245,7 +245,62 @@ the reference model over the threads that keep their registers. The free
 counts are read at ``FREE_IREG`` and ``FREE_FREG``. Each test reports the
 count in a ``register_count`` line.
 
-4.2 Tests
+4.2 Event Counters at the End of Every Test
+-------------------------------------------
+
+Every top-level test that runs its programs to the end reads the retired,
+renamed, replayed and fallback counters of every thread 20 cycles after its
+programs have retired and its scenario has ended. The retired counter must
+equal the ops of the thread on the retire report. The other three are
+judged against ranges formed from port events and the reference model,
+because the ports do not show every event that a kill removes. A kill can remove staged ops before rename and
+cancelled ops before their reissue, and an op that never issued shows
+neither its rename nor its checkpoint. The ranges are given in the table
+below.
+
+===========  ===========================================  ============================================
+Counter      Lowest value                                 Highest value
+===========  ===========================================  ============================================
+Renamed      ops retired, plus killed ops that had been   ops accepted on the input lanes
+             on a port without a kill in that cycle
+Replayed     packets of an op after its first, not        cancels: shadow drops, bank-conflict
+             killed in their port cycle                   answers and divider rejects
+Fallback     branch packets whose first packet carries    the lowest value, plus killed branches that
+             no checkpoint (``F_JAL`` left out)           had no packet before their kill
+===========  ===========================================  ============================================
+
+A thread with no kill since reset has every accepted op renamed and every
+cancel issued again, so each range is one value and the counter is exact.
+A counter outside its range fails the test, and each test reports the
+values and ranges in a ``thread<t>_counts`` line. The rate tests that stop
+at the end of their window do not read the counters.
+
+4.3 Occupancy Across a Mode Change
+----------------------------------
+
+The reconfiguration tests that write ``MODE`` (``reconf_mode``,
+``reconf_mode_pool``, ``reconf_mix``, ``reconf_busy``, ``reconf_status`` and
+the ``reconf_*_mode`` share tests) read the occupancy registers where the
+Safi-SMT Engine Interface Specification, section 5.15, makes them exact, and
+every read must be zero. The table below lists the reads.
+
+==============================  ============================================  ===============
+Thread                          When read                                     Resources
+==============================  ============================================  ===============
+OFFLINE before the write        ahead of the ``MODE`` write                   integer and FP
+Stopped by the change           after ``STATUS`` shows the change complete    all but the ROB
+Brought online by the change    in its first cycles with ``in_ready`` high    integer and FP
+==============================  ============================================  ===============
+
+A thread brought online is offered no op until its reads return, so it is
+still drained when it is read. The reference model must hold no op of a
+thread in flight when it is read. The writes of ``reconf_mix``, which are
+aimed at a kill cycle, and the write of ``reconf_busy`` that a reset
+interrupts are not preceded by reads. Each test reports its reads in a
+``mode_occupancy_threads`` line and fails when no stopped thread, or no
+thread brought online, was read.
+
+4.4 Tests
 ---------
 
 The table below lists the tests aimed at register accounting.

@@ -68,6 +68,8 @@ typedef struct {
   long          stat_moves_ckpt;
   long          stat_zero_idioms;
   long          stat_fallbacks;
+  long          stat_killed_issued;
+  long          stat_killed_branches;
 } thread_t;
 
 static struct {
@@ -320,6 +322,8 @@ void sfm_reset(void)
   for (int tid = 0; tid < m.threads; tid++) {
     restart_thread(&m.thread[tid]);
     m.thread[tid].stat_fallbacks = 0;
+    m.thread[tid].stat_killed_issued = 0;
+    m.thread[tid].stat_killed_branches = 0;
   }
   memset(m.prf, 0, sizeof m.prf);
   memset(m.owner, 0xff, sizeof m.owner);
@@ -609,10 +613,16 @@ void sfm_kill(int tid, int kseq, int trap)
   t->wrong_mode = 0;
   t->ahead_count = 0;
   for (uint32_t s = k; s != t->fe_seq; s = seq_add(s, 1)) {
-    branch_state_t *b = &m.branch_state[t->sent[s].branch_uid % SFM_BRANCH_STATES];
-    if (t->sent[s].branch_uid && b->uid == t->sent[s].branch_uid && b->state == BR_UNKNOWN)
+    sent_t *op = &t->sent[s];
+    branch_state_t *b = &m.branch_state[op->branch_uid % SFM_BRANCH_STATES];
+    if (op->branch_uid && b->uid == op->branch_uid && b->state == BR_UNKNOWN)
       b->state = BR_KILLED;
-    t->sent[s].valid = 0;
+
+    // Killed ops that the ports showed renamed, and branches whose
+    // checkpoint no packet showed
+    if (op->valid && op->issues[0] + op->issues[1] > 0) t->stat_killed_issued++;
+    if (op->valid && op->branch_uid && !op->ckpt_counted) t->stat_killed_branches++;
+    op->valid = 0;
   }
   t->fe_seq = k;
   release_owned(tid, k);
@@ -943,6 +953,20 @@ int sfm_fallbacks(int tid)
 {
   if (tid < 0 || tid >= m.threads) return 0;
   return (int)m.thread[tid].stat_fallbacks;
+}
+
+// Killed ops that had issued at least once, since the last reset
+int sfm_killed_issued(int tid)
+{
+  if (tid < 0 || tid >= m.threads) return 0;
+  return (int)m.thread[tid].stat_killed_issued;
+}
+
+// Killed branches whose checkpoint no packet showed, since the last reset
+int sfm_killed_branches(int tid)
+{
+  if (tid < 0 || tid >= m.threads) return 0;
+  return (int)m.thread[tid].stat_killed_branches;
 }
 
 // =============================================================================

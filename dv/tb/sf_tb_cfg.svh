@@ -38,7 +38,6 @@ class sf_tb_cfg;
   int     rate_min       = -1;              // renamed ops per thousand cycles, -1 for no check
   int     window_min     = 0;               // shortest rate window in cycles
   bit     read_stalls    = 1'b0;            // read the stall-reason counters at the window end
-  bit     count_exact    = 1'b0;            // replay and fallback counters checked by value
   bit     judge_cap      = 1'b0;            // waits at the branch cap count against the bound
   bit     window_stop    = 1'b0;            // end the test once the window is window_min long
   string  stall_expect   = "";              // per thread: 0 no check, 1 idle, 2-7 held reason
@@ -122,7 +121,6 @@ class sf_tb_cfg;
     void'($value$plusargs("rate_min=%d", rate_min));
     void'($value$plusargs("window_min=%d", window_min));
     read_stalls    = $test$plusargs("read_stalls");
-    count_exact    = $test$plusargs("count_exact");
     judge_cap      = $test$plusargs("judge_cap");
     window_stop    = $test$plusargs("window_stop");
     void'($value$plusargs("stall_expect=%s", stall_expect));

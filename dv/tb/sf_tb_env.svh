@@ -558,30 +558,84 @@ class sf_tb_env;
     end
   endfunction
 
-  // Event counters against the testbench counts. Without kills of a thread
-  // every op it accepted is renamed.
+  // Event counters against the ports. A kill removes staged ops before
+  // rename and cancelled ops before their reissue, and neither shows at the
+  // ports, so for a killed thread each counter is held to a range:
+  //
+  //   renamed   retired plus killed ops that issued, up to ops accepted
+  //   replayed  reissues on the ports, up to cancels on the ports
+  //   fallback  branch packets without a checkpoint, plus killed branches
+  //             that never issued
+  //
+  // A thread with no kills has every accepted op renamed and issued, so
+  // each range closes on one value.
   //
   // With every program retired no thread has an op in flight, so each
   // thread holds none of any resource but the ROB segment of its last op.
   // That shows registers, checkpoints, queue entries and credits all
   // returned to their pools.
+  localparam int COUNT_KINDS = 3;
+
+  sf_tb_apb_xfer   count_reads [NUM_THREADS][COUNT_KINDS];
+  longint          count_low   [NUM_THREADS][COUNT_KINDS];
+  longint          count_high  [NUM_THREADS][COUNT_KINDS];
+
   function void read_counters();
+    int index [COUNT_KINDS] = '{COUNT_RENAMED, COUNT_REPLAYED, COUNT_FALLBACK};
+
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [11:0] base = COUNTER_BASE + THREAD_STRIDE * t;
       apb.push(1'b0, base + 4 * COUNT_RETIRED, '0, 1'b1, 32'(state.retired[t]));
-      if (state.kills[t] == 0)
-        apb.push(1'b0, base + 4 * COUNT_RENAMED, '0, 1'b1, 32'(state.accepted[t]));
 
-      // Every renamed op of a thread without kills issued, so each replayed
-      // issue and each branch packet without a checkpoint was seen
-      if (cfg.count_exact && state.kills[t] == 0) begin
-        apb.push(1'b0, base + 4 * COUNT_REPLAYED, '0, 1'b1, 32'(units.replays_of[t]));
-        apb.push(1'b0, base + 4 * COUNT_FALLBACK, '0, 1'b1, 32'(sfm_fallbacks(t)));
-        $display("MEASURE %s %s thread%0d_expected_replayed %0d fallbacks %0d", cfg.test_name,
-                 EDGE_BUILD ? "edge" : "main", t, units.replays_of[t], sfm_fallbacks(t));
+      // Ranges from the ports
+      count_low[t][0]  = state.retired[t] + sfm_killed_issued(t);
+      count_high[t][0] = state.accepted[t];
+      count_low[t][1]  = units.replays_of[t];
+      count_high[t][1] = replay_mon.cancels_of[t];
+      count_low[t][2]  = sfm_fallbacks(t);
+      count_high[t][2] = sfm_fallbacks(t) + sfm_killed_branches(t);
+      if (state.kills[t] == 0) begin
+        count_low[t][0] = state.accepted[t];
+        count_high[t][1] = units.replays_of[t];
       end
+      for (int k = 0; k < COUNT_KINDS; k++) count_reads[t][k] = apb.read(base + 4 * index[k]);
+
       for (int r = 0; r < NUM_RES; r++)
         if (r != ROB_RES) apb.push(1'b0, OCC_BASE + THREAD_STRIDE * t + 4 * r, '0, 1'b1, '0);
+    end
+  endfunction
+
+  static function string count_name(int k);
+    case (k)
+      0:       return "renamed";
+      1:       return "replayed";
+      default: return "fallback";
+    endcase
+  endfunction
+
+  function void check_counters();
+    string build = EDGE_BUILD ? "edge" : "main";
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      string line = "";
+      for (int k = 0; k < COUNT_KINDS; k++) begin
+        sf_tb_apb_xfer x = count_reads[t][k];
+        longint        v;
+
+        if (x == null || !x.done) return;
+        v    = longint'(x.rdata);
+        line = {line, $sformatf(" %s %0d in %0d..%0d", count_name(k), v, count_low[t][k],
+                                count_high[t][k])};
+        if (count_low[t][k] > count_high[t][k])
+          tb_error($sformatf("thread %0d: %s range %0d..%0d is empty", t, count_name(k),
+                             count_low[t][k], count_high[t][k]));
+        else if (v < count_low[t][k] || v > count_high[t][k])
+          tb_error($sformatf("thread %0d: %s counter reads %0d, the ports give %0d..%0d (kills %0d)",
+                             t, count_name(k), v, count_low[t][k], count_high[t][k],
+                             state.kills[t]));
+      end
+      $display("MEASURE %s %s thread%0d_counts kills %0d%s", cfg.test_name, build, t,
+               state.kills[t], line);
     end
   endfunction
 
@@ -811,6 +865,7 @@ class sf_tb_env;
   function void finish(string why);
     int errors;
 
+    check_counters();
     measure();
     retire_walk.report(EDGE_BUILD ? "edge" : "main");
     reconfig.report();

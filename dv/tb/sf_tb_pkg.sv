@@ -42,6 +42,8 @@ package sf_tb_pkg;
   import "DPI-C" function int  sfm_is_oldest(int tid, int seq);
   import "DPI-C" function void sfm_branch_ckpt(int tid, int seq, int ckpt_valid);
   import "DPI-C" function int  sfm_fallbacks(int tid);
+  import "DPI-C" function int  sfm_killed_issued(int tid);
+  import "DPI-C" function int  sfm_killed_branches(int tid);
   import "DPI-C" function void sfm_set_no_ckpt(int tid, int none);
   import "DPI-C" function void sfm_set_wait_limit(int tid, int res, int value);
   import "DPI-C" function void sfm_set_wait_reserve(int tid, int res, int value);

@@ -195,6 +195,13 @@ class sf_tb_reconfig;
   int              round_count;
   sf_tb_apb_xfer   mode_write;
   logic [NUM_THREADS-1:0] mode_stops;
+  bit              mode_back  [NUM_THREADS];
+  sf_tb_apb_xfer   back_read  [NUM_THREADS];
+  int              mode_settles;
+  int              mode_reads_before;
+  int              mode_reads_after;
+  int              mode_reads_back;
+  int              mode_raises;
   sf_tb_apb_xfer   state_poll;
   sf_tb_apb_xfer   req_poll;
   int              state_samples;
@@ -269,6 +276,10 @@ class sf_tb_reconfig;
     mode_effect = -1;
     mode_write  = null;
     mode_stops  = '0;
+    foreach (mode_back[t]) begin
+      mode_back[t] = 1'b0;
+      back_read[t] = null;
+    end
     flush_seen_at = -1;
     pool_short   = 1'b0;
     stop_delay   = '{-1, -1};
@@ -378,7 +389,18 @@ class sf_tb_reconfig;
         tb_error($sformatf("irq_ack[%0d] high with irq_req low", t));
       history[t][tb_cycle % HISTORY] = state.accepted[t];
       if (first_ready[t] && vif.in_ready[t]) begin
-        first_ready[t]       = 1'b0;
+        first_ready[t] = 1'b0;
+        if (mode_back[t]) begin
+          mode_back[t] = 1'b0;
+          back_read[t] = read_registers_held(t);
+          mode_reads_back++;
+        end else begin
+          state.hold[t]        = 1'b0;
+          state.last_retire[t] = tb_cycle;
+        end
+      end
+      if (back_read[t] != null && back_read[t].done) begin
+        back_read[t]         = null;
         state.hold[t]        = 1'b0;
         state.last_retire[t] = tb_cycle;
       end
@@ -782,8 +804,38 @@ class sf_tb_reconfig;
     for (int r = RES_ROB + 1; r < NUM_RES; r++) expect_read(OCC_BASE + THREAD_STRIDE * t + 4 * r, '0);
   endfunction
 
-  function void write_mode(int new_mode);
+  // The model must hold no op of a thread whose occupancy is read as drained
+  function void expect_drained(int t);
+    if (sfm_in_flight(t) != 0)
+      tb_error($sformatf("thread %0d has %0d ops in flight where its occupancy is read as drained",
+                         t, sfm_in_flight(t)));
+  endfunction
+
+  // Integer and FP occupancy of a drained thread, at zero
+  function sf_tb_apb_xfer read_registers_held(int t);
+    sf_tb_apb_xfer x;
+    expect_drained(t);
+    for (int r = RES_IREG; r <= RES_IREG + 1; r++) begin
+      x = new();
+      x.addr        = OCC_BASE + THREAD_STRIDE * t + 4 * r;
+      x.check       = 1'b1;
+      x.expect_data = '0;
+      apb.push_xfer(x);
+    end
+    return x;
+  endfunction
+
+  // Offline threads are read ahead of the write unless its cycle is aimed.
+  // A thread that the write brings online stays held from its first
+  // in_ready until its own reads return, so it is still drained when read.
+  function void write_mode(int new_mode, bit read_before = 1'b1);
     logic [NUM_THREADS-1:0] named = '0;
+    if (read_before)
+      for (int t = mode; t < NUM_THREADS; t++) begin
+        void'(read_registers_held(t));
+        mode_reads_before++;
+      end
+    if (new_mode > mode) mode_raises++;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (t >= new_mode && t < mode) begin
         named[t] = 1'b1;
@@ -793,6 +845,7 @@ class sf_tb_reconfig;
       if (t < new_mode && t >= mode) begin
         named[t] = 1'b1;
         thread_back(t);
+        mode_back[t] = 1'b1;
       end
     end
     last        = apb.write(MODE_ADDR, 32'(new_mode));
@@ -814,6 +867,14 @@ class sf_tb_reconfig;
       end
     end
     expect_read(THREAD_STATE_ADDR, thread_state_word(mode));
+
+    // Every thread the mode leaves out is OFFLINE
+    for (int t = mode; t < NUM_THREADS; t++) begin
+      expect_drained(t);
+      check_held_none(t);
+      mode_reads_after++;
+    end
+    mode_settles++;
   endfunction
 
   longint settled_at;
@@ -1342,7 +1403,7 @@ class sf_tb_reconfig;
             mix_sweep_next = (mix_sweep_next >= DELAY_MAX) ? DELAY_MIN : mix_sweep_next + 1;
         end
         units.requested_offset = -1;
-        write_mode((mode == NUM_THREADS) ? NUM_THREADS / 2 : NUM_THREADS);
+        write_mode((mode == NUM_THREADS) ? NUM_THREADS / 2 : NUM_THREADS, 1'b0);
         phase = 1;
       end
       1: begin
@@ -1401,7 +1462,7 @@ class sf_tb_reconfig;
       4: ;
       6: begin
         if (tb_cycle < cfg.reset_at - 5) return;
-        write_mode(NUM_THREADS / 2);
+        write_mode(NUM_THREADS / 2, 1'b0);
         phase = 4;
       end
       5: begin
@@ -2509,6 +2570,16 @@ class sf_tb_reconfig;
                  sfm_ctl_reused(t));
     if (refused > 0)
       $display("MEASURE %s %s refused_writes %0d", cfg.test_name, build, refused);
+
+    // Occupancy around the mode changes
+    if (mode_settles > 0) begin
+      $display("MEASURE %s %s mode_occupancy_threads before %0d after %0d back %0d of %0d raises",
+               cfg.test_name, build, mode_reads_before, mode_reads_after, mode_reads_back,
+               mode_raises);
+      if (mode_reads_after == 0) tb_error("no thread was read offline after a mode change");
+      if (mode_raises > 0 && mode_reads_back == 0)
+        tb_error("no thread that a mode change brought online was read before its first op");
+    end
     if (walk_kills_min > 0) begin
       $display("MEASURE %s %s mispredict_kills_of_others_during_stops %0d least_in_one_stop %0d",
                cfg.test_name, build, walk_kills, stop_kills_least);

@@ -41,6 +41,7 @@ class sf_tb_replay_mon;
   longint          packets;
   longint          port_packets [NUM_PORTS];
   longint          cancels;
+  longint          cancels_of [NUM_THREADS];
   longint          reissues;
   longint          escapes;
 
@@ -58,6 +59,7 @@ class sf_tb_replay_mon;
     packets  = 0;
     foreach (port_packets[p]) port_packets[p] = 0;
     cancels  = 0;
+    foreach (cancels_of[t]) cancels_of[t] = 0;
     reissues = 0;
     escapes  = 0;
   endfunction
@@ -155,6 +157,7 @@ class sf_tb_replay_mon;
     if (dropped) begin
       owed[key] = owed.exists(key) ? owed[key] + 1 : 1;
       cancels++;
+      cancels_of[tid]++;
     end
 
     // Sources that nothing has written yet
@@ -208,6 +211,7 @@ class sf_tb_replay_mon;
         int key = op_key(s.tid, s.seq, 1'b0);
         owed[key] = owed.exists(key) ? owed[key] + 1 : 1;
         cancels++;
+        cancels_of[s.tid]++;
       end
       if (s.dst.valid && s.dst.tag != TAG_ZERO) begin
         unwritten_t u;
@@ -232,6 +236,7 @@ class sf_tb_replay_mon;
       if (!seen.exists(key)) continue;
       owed[key] = owed.exists(key) ? owed[key] + 1 : 1;
       cancels++;
+      cancels_of[key / 2048]++;
     end
   endfunction
 

@@ -52,7 +52,7 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes, park and unpark, interrupts, offline and online in drain and flush policy and with the drain bound expiring, offline with a divide in flight, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle, the throughput of the unnamed threads on a steady loop and under random traffic | same (tests `reconf_*` not listed in dv/tb/known_failures.list) |
 | A thread brought back from OFFLINE while its park is requested goes to PARKED without an ACTIVE cycle; `STATUS` in the set-up phase after a `MODE` or `FENCE` write, `FENCE_STATE` during a fence, `THREAD_REQ` with live requests | same (tests `reconf_offline_hold_park`, `reconf_status` and `reconf_offline_to_park` on both builds), `make test-cfg` |
 | Atomics (LR/SC and AMOs) in a program of the project's own, taking a load credit only | same (tests `atomics_*`) |
-| Stall-reason counters at the top against idle, limit-held and credit-starved threads and a thread parked with ops staged; every thread's reason against the documented order in the unit test; replay and fallback counters by value for threads with no kills | same (tests `mt_stall_*`, `regs_count_exact`), `make test-thread_sel` |
+| Stall-reason counters at the top against idle, limit-held and credit-starved threads and a thread parked with ops staged; every thread's reason against the documented order in the unit test; renamed, replay and fallback counters at the end of every test, by value for threads with no kills and within ranges from the ports for killed threads; occupancy of the threads that a mode change stops or brings online | same (tests `mt_stall_*`, `regs_count_exact`, `reconf_mode`), `make test-thread_sel` |
 | Whole register map at the top on both builds from the register header | same (tests `regs_*`) |
 | Rename tables, move elimination with reference counts, banked free lists with one write and one read per bank | `make test-rat`, `make test-freelist` |
 | Thread select with fits formed a cycle ahead of the pick, up to four threads a rename group on the main build (two on edge) with the shared pools and reach cut as a prefix over the rank order, partitions and allowances in two registered stages, dispatch steering by open ports | `make test-thread_sel` (scenario `group_ranks`), `make test-top-main` |
