@@ -266,7 +266,10 @@ where thread 0 ran alone in a fast phase of its program. In the third and
 fourth returns it ran alone at 1,430 to 1,640 and keeps 95.1% or more. In
 ``reconf_rand_mode`` thread 0 ran alone at 1,630 to 2,020, slowing through
 the window, and keeps 72.9% after the MODE write that brings thread 1 back.
-On the main build every return keeps 91.5% or more.
+Thread 1 is now held from its first ``in_ready`` until its occupancy reads
+return, and the window keeps 73.4% (5,242 of 7,144 ops), with thread 0 at
+1,290 to 1,330 ops per 1,024 cycles after the write and thread 1 at 1,530 to
+1,630. On the main build every return keeps 91.5% or more.
 
 The two weighted park tests of the main build fail in the sixth round of
 parks. By then threads 0 and 1 have finished their programs, and thread 3
