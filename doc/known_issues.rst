@@ -411,7 +411,9 @@ verified at the top level, or not measured:
   killed are held to ranges, not to one value. A kill removes staged ops
   before rename and cancelled ops before their reissue, and neither shows
   at the ports (Safi-SMT Engine Test Plan, section 4.2). Threads with no
-  kill are checked by value at the end of every test;
+  kill are checked by value at the end of every test, except that a divide
+  issued again after a divider reject may or may not count as replayed,
+  because the specification does not say;
 * occupancy is read only where it is exact: for offline and parked
   threads, for threads that a mode change stops or brings online, and at
   the end of a test. A thread that stays active across a mode change has

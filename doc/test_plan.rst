@@ -264,7 +264,8 @@ Counter      Lowest value                                 Highest value
 Renamed      ops retired, plus killed ops that had been   ops accepted on the input lanes
              on a port without a kill in that cycle
 Replayed     packets of an op after its first, not        cancels: shadow drops, bank-conflict
-             killed in their port cycle                   answers and divider rejects
+             killed in their port cycle, less divides     answers and divider rejects
+             sent again after a divider reject
 Fallback     branch packets whose first packet carries    the lowest value, plus killed branches that
              no checkpoint (``F_JAL`` left out)           had no packet before their kill
 ===========  ===========================================  ============================================
@@ -274,6 +275,12 @@ cancel issued again, so each range is one value and the counter is exact.
 A counter outside its range fails the test, and each test reports the
 values and ranges in a ``thread<t>_counts`` line. The rate tests that stop
 at the end of their window do not read the counters.
+
+The Safi-SMT Engine Interface Specification, section 5.7, has the engine
+issue a rejected divide again but does not say whether that is a replay, so
+such a divide widens the replayed range of every thread. The engine does not
+count it on either build (``mt_div_reject`` reads 0 against 16 such
+divides).
 
 4.3 Occupancy Across a Mode Change
 ----------------------------------

@@ -568,7 +568,9 @@ class sf_tb_env;
   //             that never issued
   //
   // A thread with no kills has every accepted op renamed and issued, so
-  // each range closes on one value.
+  // each range closes on one value. A divide sent again after a divider
+  // reject is left out of the lower end and kept in the upper, because the
+  // specification does not say whether it is a replay.
   //
   // With every program retired no thread has an op in flight, so each
   // thread holds none of any resource but the ROB segment of its last op.
@@ -590,7 +592,7 @@ class sf_tb_env;
       // Ranges from the ports
       count_low[t][0]  = state.retired[t] + sfm_killed_issued(t);
       count_high[t][0] = state.accepted[t];
-      count_low[t][1]  = units.replays_of[t];
+      count_low[t][1]  = units.replays_of[t] - units.div_reissues_of[t];
       count_high[t][1] = replay_mon.cancels_of[t];
       count_low[t][2]  = sfm_fallbacks(t);
       count_high[t][2] = sfm_fallbacks(t) + sfm_killed_branches(t);

@@ -62,6 +62,7 @@ class sf_tb_exec;
   longint          div_rejects;
   longint          rejects_of [2];
   longint          div_reissues;
+  longint          div_reissues_of [NUM_THREADS];
   longint          div_taken_until [2];
   bit              div_forced [2];
   longint          div_owed [int];
@@ -121,6 +122,7 @@ class sf_tb_exec;
     div_rejects    = 0;
     rejects_of     = '{0, 0};
     div_reissues   = 0;
+    foreach (div_reissues_of[t]) div_reissues_of[t] = 0;
     div_taken_until = '{-1, -1};
     div_forced      = '{1'b0, 1'b0};
     div_owed.delete();
@@ -336,6 +338,7 @@ class sf_tb_exec;
     if (op.cls inside {OC_DIV, OC_FDIV} && div_owed.exists(sf_tb_lsq::key(op.tid, int'(op.seq)))) begin
       div_owed.delete(sf_tb_lsq::key(op.tid, int'(op.seq)));
       div_reissues++;
+      div_reissues_of[op.tid]++;
     end
     if (cfg.verbose)
       $display("[tb] cycle %0d: port %0d issues thread %0d seq %0d class %s dst %0d shadow %b",
