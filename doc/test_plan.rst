@@ -279,8 +279,8 @@ at the end of their window do not read the counters.
 The Safi-SMT Engine Interface Specification, section 5.7, has the engine
 issue a rejected divide again but does not say whether that is a replay, so
 such a divide widens the replayed range of every thread. The engine does not
-count it on either build (``mt_div_reject`` reads 0 against 16 such
-divides).
+count it on either build, where thread 0 of ``mt_div_reject`` reads 0 after
+16 such divides.
 
 4.3 Occupancy Across a Mode Change
 ----------------------------------
