@@ -289,7 +289,10 @@ where thread 0 ran alone in a fast phase of its program. In the third and
 fourth returns it ran alone at 1,430 to 1,640 and keeps 95.1% or more. In
 ``reconf_rand_mode`` thread 0 ran alone at 1,630 to 2,020, slowing through
 the window, and keeps 72.9% after the MODE write that brings thread 1 back.
-On the main build every return keeps 91.5% or more.
+Thread 1 is now held from its first ``in_ready`` until its occupancy reads
+return, and the window keeps 73.4% (5,242 of 7,144 ops), with thread 0 at
+1,290 to 1,330 ops per 1,024 cycles after the write and thread 1 at 1,530 to
+1,630. On the main build every return keeps 91.5% or more.
 
 The two weighted park tests of the main build fail in the sixth round of
 parks. By then threads 0 and 1 have finished their programs, and thread 3
@@ -427,10 +430,17 @@ verified at the top level, or not measured:
   While a test still owes rejects of a divider (``+expect_div_rejects``),
   every other divide that finds it idle is rejected, so a short program
   reaches the count by construction;
-* the renamed counter and the replay and fallback counters are checked by
-  value only for threads with no kills (``regs_count_exact``). Occupancy is
-  checked by value for offline and parked threads and at the end of a test,
-  but not across a mode change;
+* the renamed, replay and fallback counters of a thread that has been
+  killed are held to ranges, not to one value. A kill removes staged ops
+  before rename and cancelled ops before their reissue, and neither shows
+  at the ports (Safi-SMT Engine Test Plan, section 4.2). Threads with no
+  kill are checked by value at the end of every test, except that a divide
+  issued again after a divider reject may or may not count as replayed,
+  because the specification does not say;
+* occupancy is read only where it is exact: for offline and parked
+  threads, for threads that a mode change stops or brings online, and at
+  the end of a test. A thread that stays active across a mode change has
+  ops in flight and is not read;
 * raised and lowered reserves are not shown by their effect, and
   ``reconf_pool`` fills its limits without running the free list empty;
 * a load killed in the cycle of its response is answered only as a miss

@@ -14,3 +14,7 @@ coverage_off -file "*verilated_std*"
 // The coverage build keeps the head read rows of the free list as one
 // variable and reports them as a loop. Each row depends on registers only.
 lint_off -rule UNOPTFLAT -file "*rtl/units/sf_freelist_file.sv" -match "*read_row*"
+
+// The same happens to the exception flags of the retire head in the reorder
+// buffer, which the retire and recovery blocks read and write bit by bit.
+lint_off -rule UNOPTFLAT -file "*rtl/units/sf_rob.sv" -match "*head_exc*"
