@@ -15,6 +15,7 @@ coverage_off -file "*verilated_std*"
 // variable and reports them as a loop. Each row depends on registers only.
 lint_off -rule UNOPTFLAT -file "*rtl/units/sf_freelist_file.sv" -match "*read_row*"
 
-// The same happens to the exception flags of the retire head in the reorder
-// buffer, which the retire and recovery blocks read and write bit by bit.
+// The same happens to the per-thread exception flags of the retire head in
+// the reorder buffer. Retire drives each bit and recovery reads it, and the
+// synthesis loop check finds no loop through them.
 lint_off -rule UNOPTFLAT -file "*rtl/units/sf_rob.sv" -match "*head_exc*"
