@@ -13,9 +13,13 @@ YOSYS      ?= yosys
 # -----------------------------------------------------------------------------
 # Simulator builds
 # -----------------------------------------------------------------------------
+# VL_WARN=-Wno-fatal lets a build finish with warnings. Only the mutant
+# copies use it, because a fault can leave a width warning behind.
+VL_WARN    ?=
+
 # Verilator writes each simulator's C++ and makefile, and the recipe compiles
 # them with a recursive make, so that every build shares this make's job slots.
-VL_SIM     := --main --exe --timing
+VL_SIM     := --main --exe --timing $(VL_WARN)
 
 # A dry run (make -n) still runs every line that calls make, but a simulator's
 # makefile only exists once Verilator has run, so there the compile is skipped.

@@ -203,7 +203,8 @@ copy_repo() {
 # Build failures are told apart from test failures by the compiler's own
 # messages. A top-level test that ran out of wall-clock time or never started,
 # and a job the machine ran out of room for, are undecided, so none of them
-# is ever counted as killed.
+# is ever counted as killed. A fault that only adds a lint warning still
+# builds, because the copies keep warnings from being fatal.
 run_test() {
   local dir=$1 test=$2 log=$3
   local status=0 target filter="" limit=$timeout_s build_jobs=1
@@ -217,7 +218,8 @@ run_test() {
     target=$test$suffix
   fi
   TOP_JOBS=1 TOP_FILTER=$filter timeout "$limit" \
-    make -C "$dir" -j"$build_jobs" --no-print-directory "$target" BUILD_DIR=build > "$log" 2>&1 \
+    make -C "$dir" -j"$build_jobs" --no-print-directory "$target" BUILD_DIR=build VL_WARN=-Wno-fatal \
+    > "$log" 2>&1 \
     || status=$?
   if [ "$status" -eq 124 ]; then
     echo "timeout after $limit s"
