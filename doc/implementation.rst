@@ -1037,21 +1037,20 @@ can never hand out a resource twice.
 7.4 Rename Ranks and Store Lanes
 --------------------------------
 
-The engine of both builds was synthesized again with every part from the
-RTL of revision 976d340, which holds the registered kill of ``sf_rob``, the
-rename ranks of ``sf_thread_sel``, the store-data lanes and the larger edge
-queues. The SAT-based resource sharing of the flow's coarse step did not
-finish on thread select with ranks (stopped after 3,600 s in the unit run
-and after 3,200 s as a part), so revision 4ce3f23 synthesizes that unit
-without it, flattened below its own module, because the flow's hierarchical
-mode runs its first coarse step without the extra arguments. Every other
-part was synthesized at 976d340 with the same settings as before, and the
-part of ``sf_thread_sel`` at 4ce3f23 on the same RTL (``make synth`` and
-``make synth-edge``, two parts at a time, a limit of 5,400 s each, then
-``make eng-part PART=sf_thread_sel``, ``make eng-time`` and
-``make eng-report``). The edge parts of ``sf_busy`` and ``sf_iq`` were
-stopped by mistake and run again the same way, so the wall-clock times
-below overstate both runs. The table below gives the whole engine.
+The engine of both builds was synthesized again with every part from
+revision 98dae76, whose RTL is that of 976d340. It holds the registered kill
+of ``sf_rob``, the rename ranks of ``sf_thread_sel``, the store-data lanes
+and the larger edge queues. The SAT-based resource sharing of the flow's
+coarse step does not finish on thread select with ranks (it was stopped
+after 3,600 s in a unit run and after 3,200 s as a part), so the flow
+synthesizes that unit without it, flattened below its own module, because
+the flow's hierarchical mode runs its first coarse step without the extra
+arguments (``SF_NOSHARE_UNITS``). ``make synth`` ran three parts at a time
+and ``make synth-edge`` two, with a limit of 9,000 s and 5,400 s a part,
+beside simulation jobs at a load average of 8 to 15. Every part finished,
+and every figure below matches an earlier run that linked the part of
+``sf_thread_sel`` from a separate run of the same RTL. The table below gives
+the whole engine.
 
 =================================  =====================  =====================
 Figure                             Main                   Edge
@@ -1065,8 +1064,8 @@ Reg-to-out                         +587.5 ps              +880.8 ps
 Move-elimination count path        +637.5 ps              none
 Closest path leaving a unit        +131.8 ps              +572.4 ps
                                    (``sf_thread_sel``)    (``sf_rob``)
-Engine timing                      530 s                  385 s
-Wall-clock time in the report      7,491 s                3,062 s
+Engine timing                      632 s                  240 s
+Wall-clock time in the report      4,245 s                1,413 s
 =================================  =====================  =====================
 
 The worst main path stays inside ``sf_rob``. It runs from the walker's
@@ -1081,17 +1080,17 @@ build alone with the unit constraints. Slack is in picoseconds.
 =================  =======  =======  ==========  =========  ==========  =========  =========  ======
 Part               Cells    Flops    Reg-to-reg  In-to-reg  Reg-to-out  In-to-out  Synthesis  Timing
 =================  =======  =======  ==========  =========  ==========  =========  =========  ======
-``sf_busy``        265,677  5,896    860.0       966.3      211.9       213.8      736 s      84 s
-``sf_iq``          457,288  23,506   355.6       215.1      301.2       300.4      461 s      162 s
-``sf_rob``         687,527  32,792   -924.4      38.1       -150.2      -75.5      501 s      174 s
-``sf_thread_sel``  163,354  11,693   360.5       30.1       300.0       637.9      1,389 s    89 s
-``sf_freelist``    91,911   6,454    1,507.6     571.9      828.1       372.4      306 s      93 s
-``sf_rat``         163,714  5,388    981.9       396.7      828.8       329.7      918 s      55 s
-``sf_dispatch``    46,052   3,539    972.8       289.6      1,300.8     425.5      127 s      37 s
-``sf_ckpt``        160,467  19,545   1,367.8     720.4      1,634.6     none       176 s      34 s
-``sf_cfg``         40,606   4,175    1,219.8     138.4      1,450.9     none       108 s      9 s
-``sf_replay``      3,726    248      1,257.6     585.8      1,084.7     427.9      42 s       6 s
-top                                                                                 68 s
+``sf_busy``        265,677  5,896    860.0       966.3      211.9       213.8      1,734 s    229 s
+``sf_iq``          457,288  23,506   355.6       215.1      301.2       300.4      1,199 s    492 s
+``sf_rob``         687,527  32,792   -924.4      38.1       -150.2      -75.5      1,443 s    507 s
+``sf_thread_sel``  163,354  11,693   360.5       30.1       300.0       637.9      1,693 s    131 s
+``sf_freelist``    91,911   6,454    1,507.6     571.9      828.1       372.4      383 s      41 s
+``sf_rat``         163,714  5,388    981.9       396.7      828.8       329.7      1,033 s    134 s
+``sf_dispatch``    46,052   3,539    972.8       289.6      1,300.8     425.5      350 s      139 s
+``sf_ckpt``        160,467  19,545   1,367.8     720.4      1,634.6     none       337 s      38 s
+``sf_cfg``         40,606   4,175    1,219.8     138.4      1,450.9     none       131 s      16 s
+``sf_replay``      3,726    248      1,257.6     585.8      1,084.7     427.9      67 s       10 s
+top                                                                                 58 s
 =================  =======  =======  ==========  =========  ==========  =========  =========  ======
 
 ``make synth-thread_sel`` at 4ce3f23 gives 148,805 cells and 11,296 flops,
@@ -1221,10 +1220,6 @@ after about an hour on the shared machine. Those runs kept no time-stamped log.
 
 The items below have no figure from the flow described above.
 
-* A whole-engine run of the edge build in one go on the current units. The
-  edge engine of section 7.1 links parts of two runs. The main engine of
-  section 7.1 was synthesized before the stall flag of thread select was
-  added, which was synthesized with its unit alone.
 * A layout of any unit of the main build but ``sf_replay``, and of the
   reduced build but ``sf_dispatch`` (section 10). The reduced ``sf_rat``,
   ``sf_thread_sel``, ``sf_busy``, ``sf_iq`` and ``sf_rob`` have not been

@@ -130,7 +130,7 @@ Engine Implementation Data Sheet with their revisions.
      - 0 ps or more
      - -410.3 ps at best, after two attempts of the registered kill and
        the lagged free sum (-958.5 ps at b259091); -924.4 ps as a part of
-       the engine run on the RTL of 976d340 (-681.6 ps at c0486c9 before
+       the engine run at 98dae76 (-681.6 ps at c0486c9 before
        the change)
      - ``make synth-rob`` at ba2d2a3, worst path the walker's clear of an
        entry, whose number fans out to 241 loads in the banks, then the
@@ -141,12 +141,11 @@ Engine Implementation Data Sheet with their revisions.
      - 0 ps or more
      - -924.8 ps (-960.5 ps at afc761a, -913.5 ps with the ``sf_rob`` part
        of c0486c9, -2,507.2 ps on the RTL of ffcd817)
-     - ``make synth`` on the RTL of 976d340, with the part of
-       ``sf_thread_sel`` at 4ce3f23; worst path inside ``sf_rob``, from the
-       walker's backward flag through the clear of an entry into a bank
-       flag. Every path that leaves a unit meets, the closest +131.8 ps
+     - ``make synth`` at 98dae76, every part from that revision; worst
+       path inside ``sf_rob``, from the walker's backward flag through the
+       clear of an entry into a bank flag. Every path that leaves a unit meets, the closest +131.8 ps
        from ``sf_thread_sel``. The edge build meets, +297.2 ps in
-       ``make synth-edge`` on the same RTL
+       ``make synth-edge`` at the same revision
    * - Layout of ``sf_cfg``
      - every net routed, no DRC, no negative slack
      - no figure, stopped in detailed routing twice
@@ -360,8 +359,6 @@ later (Safi-SMT Engine Implementation Data Sheet, section 7).
 The items below are part of the specification but are not built, not
 verified at the top level, or not measured:
 
-* the stall flag of thread select (dcaaa31) is timed with its unit alone
-  and not in the engine, and the edge engine links parts of two runs;
 * ``make pnr`` passes on ``sf_replay`` and the reduced ``sf_dispatch``
   only. The runs of ``sf_cfg`` (main and reduced build), of the reduced
   ``sf_ckpt`` and of the reduced ``sf_freelist`` stopped twice each

@@ -181,11 +181,11 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 80.3% or more, every `reconf_rand_*` test passes | apply, interrupt and FP fence pass, 83.7% or more; mode 72.9%, unpark 76.5%, online 73.5% and 76.8%, fence of ALU2 78.7% (missed) | same, tests `reconf_rand_*` |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.51 | 3.13 (3.27 before the larger edge queues, see the Safi-SMT Known Issues) | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +875 ps | not run | `make synth-iq` at f244f9b |
-| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +212, +372, +330, +720, +428, +138 ps | +267, +403, +461, +891, +454, +609 ps | the parts of the main engine run and of `make synth-edge` on the RTL of 976d340 |
-| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +148 ps (456,041 cells), +215 ps as a part (457,288 cells); `sf_dispatch` +290 ps | +383, +410 ps | `make synth-iq` at f244f9b; the parts of the engine runs on the RTL of 976d340 |
-| Worst setup slack of `sf_rob` alone | 0 ps or more | -410.3 ps at best (missed after two attempts of the registered kill and lagged free sum: -958.5 ps at b259091, -410.3 ps at ba2d2a3 with 702,022 cells); -924.4 ps as a part of the engine run on the RTL of 976d340 (687,527 cells), from the walker's clear of an entry into the bank flags | +168.5 ps, 269,359 cells (its part of the edge engine run) | `make synth-rob` at b259091 and ba2d2a3; the parts of the engine runs on the RTL of 976d340 |
-| Worst setup slack and size of `sf_thread_sel` alone, with up to four threads a group | 0 ps or more, well under 173,249 cells | +206.1 ps, 148,805 cells; +30.1 ps in-to-reg as a part of the engine run (163,354 cells) | +367.7 ps | `make synth-thread_sel` at 4ce3f23 (the RTL of 976d340, synthesized without resource sharing); the parts of the engine runs |
-| Whole engine, linked unit netlists | 0 ps or more, in three hours | -924.8 ps (missed, inside `sf_rob`, from the walker's backward flag through the clear of an entry into a bank flag), 2,080,385 cells; every path leaving a unit meets, the closest +131.8 ps from `sf_thread_sel`; move-elimination count path +637.5 ps; 7,491 s from start to report, with the part of `sf_thread_sel` stopped once and run again | +297.2 ps, 947,778 cells | `make synth` and `make synth-edge` on the RTL of 976d340, the part of `sf_thread_sel` at 4ce3f23 (Safi-SMT Engine Implementation Data Sheet, section 7.4) |
+| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +212, +372, +330, +720, +428, +138 ps | +267, +403, +461, +891, +454, +609 ps | the parts of `make synth` and `make synth-edge` at 98dae76 |
+| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +148 ps (456,041 cells), +215 ps as a part (457,288 cells); `sf_dispatch` +290 ps | +383, +410 ps | `make synth-iq` at f244f9b; the parts of the engine runs at 98dae76 |
+| Worst setup slack of `sf_rob` alone | 0 ps or more | -410.3 ps at best (missed after two attempts of the registered kill and lagged free sum: -958.5 ps at b259091, -410.3 ps at ba2d2a3 with 702,022 cells); -924.4 ps as a part of the engine run at 98dae76 (687,527 cells), from the walker's clear of an entry into the bank flags | +168.5 ps, 269,359 cells (its part of the edge engine run) | `make synth-rob` at b259091 and ba2d2a3; the parts of the engine runs at 98dae76 |
+| Worst setup slack and size of `sf_thread_sel` alone, with up to four threads a group | 0 ps or more, well under 173,249 cells | +206.1 ps, 148,805 cells; +30.1 ps in-to-reg as a part of the engine run (163,354 cells) | +367.7 ps | `make synth-thread_sel` at 4ce3f23 (synthesized without resource sharing, the RTL of 98dae76); the parts of the engine runs at 98dae76 |
+| Whole engine, linked unit netlists | 0 ps or more, in three hours | -924.8 ps (missed, inside `sf_rob`, from the walker's backward flag through the clear of an entry into a bank flag), 2,080,385 cells; every path leaving a unit meets, the closest +131.8 ps from `sf_thread_sel`; move-elimination count path +637.5 ps; 4,245 s from start to report | +297.2 ps, 947,778 cells, 1,413 s | `make synth` and `make synth-edge` at 98dae76, every part from that revision (Safi-SMT Engine Implementation Data Sheet, section 7.4) |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
 | Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` and `sf_freelist` stopped twice each (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
 | Line and branch coverage of the RTL, both builds merged | 90% each | 98.5% of lines, 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches; 62 of 63 cover points hit, the other listed | both builds merged | `make regress` at 77f1c4e |
