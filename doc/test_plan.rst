@@ -280,18 +280,18 @@ second cycle after the request and runs for four cycles. The state changes
 to PARKED and back are taken from ``park_ack``.
 
 The table below gives the figures of each test, summed over both rounds,
-from ``make test-top-main`` and ``make test-top-edge`` on the RTL of 98dae76.
+from ``make regress`` at d353ad2.
 A park stream gives the worst park and the worst unpark.
 
 ==============================  =====  =======  ==========  =========  ==============  ======
 Test                            Build  Changes  Worst       Met by a   Longest         Lowest
                                                 completion  wait       unnamed wait    window
 ==============================  =====  =======  ==========  =========  ==============  ======
-``reconf_apply_stream``         main   1,366    1           1,366      10 (thread 0)   70.8%
-``reconf_apply_stream_edge``    edge   1,366    1           743        12 (thread 0)   68.0%
-``reconf_apply_stream_weight``  main   1,366    1           1,360      5 (thread 3)    97.3%
-``reconf_park_stream``          main   541      28 and 2    1,074      11 (thread 0)   63.1%
-``reconf_park_stream_edge``     edge   245      32 and 2    356        8 (thread 0)    97.4%
+``reconf_apply_stream``         main   1,366    1           1,366      6 (thread 0)    70.8%
+``reconf_apply_stream_edge``    edge   1,366    1           743        5 (thread 0)    68.0%
+``reconf_apply_stream_weight``  main   1,366    1           1,360      4 (thread 3)    97.3%
+``reconf_park_stream``          main   541      28 and 2    1,074      10 (thread 0)   63.1%
+``reconf_park_stream_edge``     edge   245      32 and 2    356        7 (thread 0)    97.4%
 ==============================  =====  =======  ==========  =========  ==============  ======
 
 Every thread, the named one included, falls from about 700 to about 460 ops

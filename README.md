@@ -49,7 +49,7 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Every thread of the build at once, each running its own program and checked against its own commit trace, with SMT mode and limits set through APB before traffic: per-thread backpressure, misses, bank conflicts, mispredictions with and without checkpoints, exceptions and refetches, kills of several threads in one cycle, exception and park or offline flush kills landed in the cancel cycle of a missed load of the same thread, a load miss meeting its own flush, moves across a checkpoint restore, one thread at its limit while the others rename from their reserves, weights 1 and 15, reset in mid-traffic | same (tests `mt_*`) |
 | Branches without a checkpoint: a thread renames past several open branches without a checkpoint, and a misprediction walks back from the oldest; checkpoints run out on every thread with branches waiting on divides and slow load misses | same (tests `mt_branch_cap*`, and `mt_walk_long`, `mt_walk_deep`, `mt_walk_long_edge` for walks from the ROB limit), `make test-thread_sel` (scenario `branch_cap`) |
 | Top-level monitors: reissue once per cancel and shadow kill after every miss at the ports, worst rename wait of each thread; bound checkers for per-thread retire order, thread isolation of kills, walks, alias tables and checkpoints, mapped registers with nonzero counts, APB4 handshake | every top-level test |
-| Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes, park and unpark, interrupts, offline and online in drain and flush policy and with the drain bound expiring, offline with a divide in flight, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle, the throughput of the unnamed threads on a steady loop and under random traffic | same (tests `reconf_*` not listed in dv/tb/known_failures.list) |
+| Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes, park and unpark, interrupts, offline and online in drain and flush policy and with the drain bound expiring, offline with a divide in flight, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle, park and offline in flush policy while every branch of the other threads mispredicts, the throughput of the unnamed threads on a steady loop, under random traffic and under streams of applies and parks of other threads | same (tests `reconf_*` not listed in dv/tb/known_failures.list) |
 | A thread brought back from OFFLINE while its park is requested goes to PARKED without an ACTIVE cycle; `STATUS` in the set-up phase after a `MODE` or `FENCE` write, `FENCE_STATE` during a fence, `THREAD_REQ` with live requests | same (tests `reconf_offline_hold_park`, `reconf_status` and `reconf_offline_to_park` on both builds), `make test-cfg` |
 | Atomics (LR/SC and AMOs) in a program of the project's own, taking a load credit only | same (tests `atomics_*`) |
 | Stall-reason counters at the top against idle, limit-held and credit-starved threads and a thread parked with ops staged; every thread's reason against the documented order in the unit test; renamed, replay and fallback counters at the end of every test, by value for threads with no kills and within ranges from the ports for killed threads; occupancy of the threads that a mode change stops or brings online | same (tests `mt_stall_*`, `regs_count_exact`, `reconf_mode`), `make test-thread_sel` |
@@ -174,11 +174,12 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Same, second kernel set (copy and compare, matrix and histogram, table-driven tokenizer, tree and list walks) | at least 5.4 (edge 3.6) | 4.97 (missed) | 3.19 and 3.26 (missed) | same (tests `mt_rate_mix`, `mt_rate_mix_edge`, `mt_rate_mix_edge_b`) |
 | Same, memory set (hash table, LRU cache, library copies and compares, radix sort), held to the class-mix rule of the Safi-SMT Engine Test Plan | at least 5.4 (edge 3.6) | 4.47 (missed) | 2.87 (missed) | same (tests `mt_rate_mem`, `mt_rate_mem_edge`) |
 | Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.45% (9.6% of loads missed) | 0.67% (9.7% of loads missed) | same, test `mt_miss10` |
-| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 19 (`mt_reserve_fill`) | 23 (`mt_starve_b32_edge`) | same, MEASURE `rename_wait_max` of the `mt_*` tests |
-| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 163, 466, 47, 27, 11 | 311, 74, 52, 23, 9 | same, MEASURE `change_*` of the `reconf_*` tests |
+| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 18 (`mt_reserve_fill`) | 22 (`mt_starve_b32_edge`) | `make regress` at d353ad2, MEASURE `rename_wait_max` of the `mt_*` tests |
+| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 163, 466, 47, 27, 11 | 311, 110, 77, 23, 9 | `make regress` at d353ad2, MEASURE `change_*` of the `reconf_*` tests |
 | Throughput kept by unnamed threads during a change, steady loop, lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3): interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 89.6% or more, every `reconf_steady_*` test passes | 91.3% or more, every `reconf_steady_*` test passes | same, tests `reconf_steady_*` |
 | Same, four rate kernels that together exceed the rename rate | at least 80% | 67.1% in the park of the sixth round of `reconf_share_park_weight` and 65.7% after the weight apply of `reconf_share_park_steps`, where one thread is left in the sum and slows in its own last phase (missed); every other `reconf_share_*` test passes, 82.8% or more | not run (main-only tests) | same, tests `reconf_share_*` |
-| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 80.3% or more, every `reconf_rand_*` test passes | apply, interrupt and FP fence pass, 83.7% or more; mode 72.9%, unpark 76.5%, online 73.5% and 76.8%, fence of ALU2 78.7% (missed) | same, tests `reconf_rand_*` |
+| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 80.3% or more, every `reconf_rand_*` test passes | apply, interrupt and FP fence pass, 83.7% or more; mode 73.4%, unpark 76.5%, online 73.5% and 76.8%, fence of ALU2 78.7% (missed) | same, tests `reconf_rand_*` |
+| Same, a stream of changes of one or two named threads, back to back for 4,096 cycles: integer limit and reserve applies, weight applies, parks and unparks (Safi-SMT Engine Test Plan, section 3.4) | at least 80% | weight applies 97.3%; limit and reserve applies 70.8%, parks 63.1% (missed) | parks 97.4%; limit and reserve applies 68.0% (missed) | `make regress` at d353ad2, tests `reconf_*_stream*` |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.51 | 3.13 (3.27 before the larger edge queues, see the Safi-SMT Known Issues) | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +875 ps | not run | `make synth-iq` at f244f9b |
 | Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +212, +372, +330, +720, +428, +138 ps | +267, +403, +461, +891, +454, +609 ps | the parts of `make synth` and `make synth-edge` at 98dae76 |
