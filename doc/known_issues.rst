@@ -583,4 +583,7 @@ are not yet removed:
   ``sf_iq_reissue_prop_chk`` (lines 75 and 106 to 111), and the 32-bit
   bound compared with a 64-bit count in ``sf_replay_chk`` (line 227). The
   issue-queue and thread select unit tests still accept warnings, and the
-  gate-level build of the top level accepts those of the netlist.
+  gate-level build of the top level accepts those of the netlist. The
+  coverage build also waives a loop report on the retire head flags of
+  ``sf_rob`` (``dv/cov/sf_cov.vlt``), and the mutant copies build with
+  warnings not fatal, because a fault can add a width warning.

@@ -68,7 +68,7 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Tests aimed at coincidences (a kill at a refill, an offline request at a mispredict, an offline release beside a walk, a flush stop beside another thread's backward walk) find or sweep their cycle and fail when they reach none; the latencies the Interface Specification fixes and those it only bounds are stated there | tests `mt_kill_mix`, `reconf_mix`, `reconf_offline_to_park`, `reconf_off_walk`, `reconf_park_walks`, `mt_reserve_fill` |
 | Formal proofs at small sizes: free list heads, reference counts, free totals and occupancy against a shadow of every register's state; the age-matrix pick of a port pair; the flush, release, park and offline handshakes with their response bounds; the segment pool and lists of the reorder buffer, bounded; alias tables and checkpoints of one thread left alone by another thread's recovery; retire order and retired contents of each thread across kills, walks, park and offline, bounded; one reissue per cancel in the issue queues with the replay unit, bounded; mutants m29 and m47 proved equivalent (m47 at the formal and reduced sizes) | `make formal` (in CI), `make formal-full` (outside CI) |
 | Line and branch coverage of the RTL over the unit and top-level suites of both builds, merged, per unit against 90%, and the test plan's cover points at the ports, APB and reference model | `make coverage`, `make regress` |
-| Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run | `make mutants-ci` (in `make regress`), `make mutants-check` |
+| Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run; the copies build with warnings not fatal | `make mutants-ci` (in `make regress`), `make mutants-check` |
 | Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
 | Unit synthesis through the stock OpenROAD flow's synthesis step with identical module bodies merged before mapping, timed with OpenSTA; bottom-up engine synthesis and timing of the linked unit netlists | `make synth-<unit>`, `make synth`, `make synth-edge` (outside CI) |
 | Layout of `sf_replay` and of the reduced-build `sf_dispatch` at both corners, with a check that fails on a missing figure or names the stage of a stopped run; reset from unknown values in Icarus on unit netlists | `make pnr`, `make pnr-check`, `make gl-reset`, `make gl-reset-unit` (outside CI) |
@@ -148,6 +148,9 @@ a new machine adds their download and installation (about 260 MB).
 | `bash .ci/run` | 4307c99 | 8, no other jobs, cold compiler cache, empty HOME | 8 min 35 s | not measured | passed: every proof, every unit test, main 60 tests (58 passed, 2 known), edge 56 tests (54 passed, 2 known) |
 | `make regress` | f17f8c4 | 6 (`taskset -c 2-7`), compiler cache shared with earlier builds | 35 min 17 s | 157.5 min (8,796 s user, 656 s system) | passed: main 123 tests (116 passed, 7 known), edge 113 tests (104 passed, 9 known); coverage 98.4% of lines and 97.7% of branches, every unit 91.4% or more of lines and 94.1% or more of branches, 61 of 63 cover points with the other 2 listed; mutants 42 rows, 40 killed, 2 waived as proved equivalent |
 | `make regress` | 77f1c4e | 8, shared with the last runs of other work | 27 min 53 s | not measured | passed: main 130 tests (124 passed, 6 known), edge 120 tests (110 passed, 10 known); coverage 98.5% of lines and 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches, 62 of 63 cover points with the other listed; mutants 56 rows, 54 killed, 2 waived as proved equivalent |
+| `make regress` | d353ad2 | 8, beside `make synth-edge` for its first 20 minutes | 35 min 22 s | not measured | failed in mutants: m42 gave a build error, because its fault adds a width warning and the testbenches now build with warnings fatal; main 139 tests (131 passed, 8 known), edge 127 tests (115 passed, 12 known); coverage 98.5% of lines and 97.7% of branches, 62 of 63 cover points; mutants 56 rows, 53 killed, 2 waived, 1 not decided |
+| `make regress` | 4b241b0 (mutant copies built with warnings not fatal) | 8, compiler cache and coverage builds kept from the run before | 17 min 51 s | not measured | passed: main 139 tests (131 passed, 8 known); edge 127 tests (115 passed, 12 known); coverage 98.5% of lines and 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches, 62 of 63 cover points with the other listed; 56 rows, 54 killed, 2 waived |
+| `bash .ci/run` | 4b241b0 | 8, beside one mutant run, cold compiler cache, empty HOME | 11 min 29 s | not measured | passed: every proof, every unit test, main 64 tests (61 passed, 3 known), edge 57 tests (54 passed, 3 known); the clone grew to 8.3 GB |
 
 The layout flow takes the engine unit by unit, and every unit but
 `sf_replay` and `sf_cfg` from the reduced layout build (`SYN_BUILD=small`:
@@ -189,8 +192,8 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Whole engine, linked unit netlists | 0 ps or more, in three hours | -924.8 ps (missed, inside `sf_rob`, from the walker's backward flag through the clear of an entry into a bank flag), 2,080,385 cells; every path leaving a unit meets, the closest +131.8 ps from `sf_thread_sel`; move-elimination count path +637.5 ps; 4,245 s from start to report | +297.2 ps, 947,778 cells, 1,413 s | `make synth` and `make synth-edge` at 98dae76, every part from that revision (Safi-SMT Engine Implementation Data Sheet, section 7.4) |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
 | Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` and `sf_freelist` stopped twice each (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
-| Line and branch coverage of the RTL, both builds merged | 90% each | 98.5% of lines, 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches; 62 of 63 cover points hit, the other listed | both builds merged | `make regress` at 77f1c4e |
-| Mutants killed | every row, at most two waived | 42 rows: 40 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make regress` (`make mutants-ci`) at f17f8c4 |
+| Line and branch coverage of the RTL, both builds merged | 90% each | 98.5% of lines, 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches; 62 of 63 cover points hit, the other listed | both builds merged | `make regress` at 4b241b0 |
+| Mutants killed | every row, at most two waived | 56 rows: 54 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make regress` (`make mutants-ci`) at 4b241b0 |
 
 The class mix of the ops renamed in each rate window, in percent, and the
 rate that the ALU ports allow are given below (`make class-mix-window`).
