@@ -151,6 +151,7 @@ a new machine adds their download and installation (about 260 MB).
 | `make regress` | d353ad2 | 8, beside `make synth-edge` for its first 20 minutes | 35 min 22 s | not measured | failed in mutants: m42 gave a build error, because its fault adds a width warning and the testbenches now build with warnings fatal; main 139 tests (131 passed, 8 known), edge 127 tests (115 passed, 12 known); coverage 98.5% of lines and 97.7% of branches, 62 of 63 cover points; mutants 56 rows, 53 killed, 2 waived, 1 not decided |
 | `make regress` | 4b241b0 (mutant copies built with warnings not fatal) | 8, compiler cache and coverage builds kept from the run before | 17 min 51 s | not measured | passed: main 139 tests (131 passed, 8 known); edge 127 tests (115 passed, 12 known); coverage 98.5% of lines and 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches, 62 of 63 cover points with the other listed; 56 rows, 54 killed, 2 waived |
 | `bash .ci/run` | 4b241b0 | 8, beside one mutant run, cold compiler cache, empty HOME | 11 min 29 s | not measured | passed: every proof, every unit test, main 64 tests (61 passed, 3 known), edge 57 tests (54 passed, 3 known); the clone grew to 8.3 GB |
+| `bash .ci/run` | c80c29e | 8, no other jobs, cold compiler cache, empty HOME | 9 min 41 s | not measured | passed, the same verdicts |
 
 The layout flow takes the engine unit by unit, and every unit but
 `sf_replay` and `sf_cfg` from the reduced layout build (`SYN_BUILD=small`:
