@@ -75,7 +75,6 @@ module sf_rob
   logic    [     ENTRIES-1:0]                  ent_undo;
   logic    [     ENTRIES-1:0]                  ent_done;
   logic    [     ENTRIES-1:0]                  ent_exc;
-  logic    [     ENTRIES-1:0]                  ent_mispredict;
   logic    [     ENTRIES-1:0]                  ent_serial;
   logic    [     ENTRIES-1:0]                  ent_alloc;
   logic    [     ENTRIES-1:0]                  ent_store;
@@ -119,7 +118,6 @@ module sf_rob
   logic    [ NUM_THREADS-1:0]                  block;
   logic    [NUM_BR_PORTS-1:0]                  br_cpl_valid;
   rob_id_t [NUM_BR_PORTS-1:0]                  br_cpl_rob;
-  logic    [NUM_BR_PORTS-1:0]                  br_cpl_mispredict;
 
   logic    [ NUM_THREADS-1:0][       SLOT_W:0] rt_take;
   logic    [       WIDTH-1:0]                  rt_clr_valid;
@@ -241,13 +239,11 @@ module sf_rob
       .refill_cause     (refill_cause),
       .br_cpl_valid     (br_cpl_valid),
       .br_cpl_rob       (br_cpl_rob),
-      .br_cpl_mispredict(br_cpl_mispredict),
       .ent_live         (ent_live),
       .ent_pend         (ent_pend),
       .ent_undo         (ent_undo),
       .ent_done         (ent_done),
       .ent_exc          (ent_exc),
-      .ent_mispredict   (ent_mispredict),
       .ent_serial       (ent_serial),
       .ent_alloc        (ent_alloc),
       .ent_store        (ent_store),
@@ -331,7 +327,6 @@ module sf_rob
       .rst_n         (rst_n),
       .ent_done      (ent_done),
       .ent_exc       (ent_exc),
-      .ent_mispredict(ent_mispredict),
       .ent_serial    (ent_serial),
       .ent_alloc     (ent_alloc),
       .ent_store     (ent_store),
@@ -453,7 +448,6 @@ module sf_rob
       .restored         (restored),
       .br_cpl_valid     (br_cpl_valid),
       .br_cpl_rob       (br_cpl_rob),
-      .br_cpl_mispredict(br_cpl_mispredict),
       .trap_valid       (trap_valid),
       .trap_kind        (trap_kind),
       .trap_cause       (trap_cause),

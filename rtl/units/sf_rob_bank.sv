@@ -57,7 +57,6 @@ module sf_rob_bank
     input cause_t  [NUM_LD_PORTS-1:0] refill_cause,
     input logic    [NUM_BR_PORTS-1:0] br_cpl_valid,
     input rob_id_t [NUM_BR_PORTS-1:0] br_cpl_rob,
-    input logic    [NUM_BR_PORTS-1:0] br_cpl_mispredict,
 
     // entry state
     output logic    [SEG_ENTRIES-1:0] ent_live,
@@ -65,7 +64,6 @@ module sf_rob_bank
     output logic    [SEG_ENTRIES-1:0] ent_undo,
     output logic    [SEG_ENTRIES-1:0] ent_done,
     output logic    [SEG_ENTRIES-1:0] ent_exc,
-    output logic    [SEG_ENTRIES-1:0] ent_mispredict,
     output logic    [SEG_ENTRIES-1:0] ent_serial,
     output logic    [SEG_ENTRIES-1:0] ent_alloc,
     output logic    [SEG_ENTRIES-1:0] ent_store,
@@ -96,7 +94,6 @@ module sf_rob_bank
   vec_t                      half_q;
   vec_t                      need2_q;
   vec_t                      exc_q;
-  vec_t                      mispredict_q;
   vec_t                      branch_q;
   vec_t                      serial_q;
   vec_t                      alloc_q;
@@ -122,7 +119,6 @@ module sf_rob_bank
   vec_t                      arrived;
   vec_t                      fault;
   vec_t                      resolved;
-  vec_t                      resolved_mispredict;
   vec_t                      complete;
 
   always_comb begin
@@ -132,7 +128,6 @@ module sf_rob_bank
     arrived             = '0;
     fault               = '0;
     resolved            = '0;
-    resolved_mispredict = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       wb_hit[p] = (wb_tid[p] == owner) ? pick(wb_valid[p], wb_rob[p], seg) : '0;
       wb_two    = wb_two | (wb_one & wb_hit[p]);
@@ -149,7 +144,6 @@ module sf_rob_bank
     for (int p = 0; p < NUM_BR_PORTS; p++) begin
       hit      = pick(br_cpl_valid[p], br_cpl_rob[p], seg);
       resolved = resolved | hit;
-      if (br_cpl_mispredict[p]) resolved_mispredict = resolved_mispredict | hit;
     end
     // A branch completes only through its resolution.
     complete = (branch_q & resolved) |
@@ -222,7 +216,6 @@ module sf_rob_bank
       done_q       <= '0;
       half_q       <= '0;
       exc_q        <= '0;
-      mispredict_q <= '0;
       credit_q     <= '0;
     end else begin
       live_q <= (live_q & ~killed & ~retired & ~written) | written_live;
@@ -232,8 +225,6 @@ module sf_rob_bank
       done_q <= ((done_q | (live_q & complete)) & ~written) | written_done;
       half_q <= (half_q | (live_q & need2_q & wb_one)) & ~written;
       exc_q <= (exc_q | (live_q & fault)) & ~written;
-      mispredict_q <= ((mispredict_q & ~(live_q & resolved)) |
-                       (live_q & resolved & resolved_mispredict)) & ~written;
     end
   end
 
@@ -336,7 +327,6 @@ module sf_rob_bank
   assign ent_undo       = undo_q;
   assign ent_done       = done_q;
   assign ent_exc        = exc_q;
-  assign ent_mispredict = mispredict_q;
   assign ent_serial     = serial_q;
   assign ent_alloc      = alloc_q;
   assign ent_store      = store_q;

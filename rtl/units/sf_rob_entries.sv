@@ -64,7 +64,6 @@ module sf_rob_entries
     input cause_t   [NUM_LD_PORTS-1:0] refill_cause,
     input logic     [NUM_BR_PORTS-1:0] br_cpl_valid,
     input rob_id_t  [NUM_BR_PORTS-1:0] br_cpl_rob,
-    input logic     [NUM_BR_PORTS-1:0] br_cpl_mispredict,
 
     // entry state
     output logic    [ENTRIES-1:0] ent_live,
@@ -72,7 +71,6 @@ module sf_rob_entries
     output logic    [ENTRIES-1:0] ent_undo,
     output logic    [ENTRIES-1:0] ent_done,
     output logic    [ENTRIES-1:0] ent_exc,
-    output logic    [ENTRIES-1:0] ent_mispredict,
     output logic    [ENTRIES-1:0] ent_serial,
     output logic    [ENTRIES-1:0] ent_alloc,
     output logic    [ENTRIES-1:0] ent_store,
@@ -278,7 +276,6 @@ module sf_rob_entries
   logic    [ ENTRIES-1:0]            undo;
   logic    [ ENTRIES-1:0]            done;
   logic    [ ENTRIES-1:0]            exc;
-  logic    [ ENTRIES-1:0]            mispredict;
   logic    [ ENTRIES-1:0]            serial;
   logic    [ ENTRIES-1:0]            alloc;
   logic    [ ENTRIES-1:0]            store;
@@ -338,13 +335,11 @@ module sf_rob_entries
         .refill_cause     (refill_cause_q),
         .br_cpl_valid     (br_cpl_valid),
         .br_cpl_rob       (br_cpl_rob),
-        .br_cpl_mispredict(br_cpl_mispredict),
         .ent_live         (live[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_pend         (pend[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_undo         (undo[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_done         (done[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_exc          (exc[s*SEG_ENTRIES+:SEG_ENTRIES]),
-        .ent_mispredict   (mispredict[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_serial       (serial[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_alloc        (alloc[s*SEG_ENTRIES+:SEG_ENTRIES]),
         .ent_store        (store[s*SEG_ENTRIES+:SEG_ENTRIES]),
@@ -442,7 +437,6 @@ module sf_rob_entries
   assign ent_undo       = undo;
   assign ent_done       = done;
   assign ent_exc        = exc;
-  assign ent_mispredict = mispredict;
   assign ent_serial     = serial;
   assign ent_alloc      = alloc;
   assign ent_store      = store;

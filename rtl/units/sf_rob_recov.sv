@@ -53,7 +53,6 @@ module sf_rob_recov
     // branch completions
     output logic    [NUM_BR_PORTS-1:0] br_cpl_valid,
     output rob_id_t [NUM_BR_PORTS-1:0] br_cpl_rob,
-    output logic    [NUM_BR_PORTS-1:0] br_cpl_mispredict,
 
     // trap report
     output logic       [NUM_THREADS-1:0] trap_valid,
@@ -157,7 +156,6 @@ module sf_rob_recov
     end
     br_cpl_valid      = br_live;
     br_cpl_rob        = br_rob_q;
-    br_cpl_mispredict = br_mispredict_q;
   end
 
   // ---------------------------------------------------------------------------

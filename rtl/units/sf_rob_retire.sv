@@ -13,7 +13,6 @@ module sf_rob_retire
     // entry state and thread lists
     input logic    [    ENTRIES-1:0]          ent_done,
     input logic    [    ENTRIES-1:0]          ent_exc,
-    input logic    [    ENTRIES-1:0]          ent_mispredict,
     input logic    [    ENTRIES-1:0]          ent_serial,
     input logic    [    ENTRIES-1:0]          ent_alloc,
     input logic    [    ENTRIES-1:0]          ent_store,
@@ -91,7 +90,7 @@ module sf_rob_retire
   // The window holds six consecutive entries, so no two of its slots share an
   // offset. Each offset column is read across the segments once, from the
   // head segment or the one after it, and every slot picks its column.
-  localparam int FLAG_W = 4;
+  localparam int FLAG_W = 3;
   localparam int KIND_W = 3;
   localparam int HEAD_W = CAUSE_W + BRTAG_W;
   localparam int COL_W  = FLAG_W + KIND_W + HEAD_W;
@@ -130,7 +129,7 @@ module sf_rob_retire
       for (int c = 0; c < SEG_ENTRIES; c++) begin
         rob_id_t e;
         e = {seg_t'(s), OFF_W'(c)};
-        col_data[c][s] = {ent_done[e], ent_exc[e], ent_serial[e], ent_mispredict[e],
+        col_data[c][s] = {ent_done[e], ent_exc[e], ent_serial[e],
                           ent_load[e], ent_store[e], uses_lane(ent_alloc[e], ent_adst[e], ent_pold[e]),
                           ent_cause[e], ent_br_tag[e]};
       end
@@ -173,7 +172,10 @@ module sf_rob_retire
       count_t run;
 
       // The kill point acts on each slot from registers, off the path
-      // through the flags.
+      // through the flags. A mispredicted branch completes in the cycle in
+      // which its resolution raises its kill, so from the first cycle in
+      // which the branch can retire the ops behind it are past the kill
+      // point, and after the kill the ops behind it are of the new path.
       in_flight = tail_seq[t] - next_seq_q[t];
       to_kill   = kill_seq[t] - next_seq_q[t];
       stop      = 1'b0;
@@ -182,23 +184,20 @@ module sf_rob_retire
         logic done;
         logic exc;
         logic serial;
-        logic mispredict;
         logic open;
         logic ok;
-        {done, exc, serial, mispredict} = flags[t][j];
+        {done, exc, serial} = flags[t][j];
         open = has_seg[t] && (in_flight > seq_t'(j)) && !(kill_valid[t] && to_kill <= seq_t'(j));
         ok = open && done && !exc && !(serial && j != 0);
         if (!ok) stop = 1'b1;
         if (!stop) run = run + 1'b1;
-        // Ops behind a mispredicted branch are about to be killed.
-        if (ok && mispredict) stop = 1'b1;
       end
       // The block comes from pins through recovery, so it clears the run
       // after the chain rather than every slot in it.
       ready[t]                        = block[t] ? '0 : run;
 
       head_valid[t]                   = has_seg[t] && (in_flight != '0);
-      head_exc[t]                     = head_valid[t] && flags[t][0][2];
+      head_exc[t]                     = head_valid[t] && flags[t][0][1];
       {head_cause[t], head_br_tag[t]} = head_info[t];
     end
   end

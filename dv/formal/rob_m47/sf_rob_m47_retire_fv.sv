@@ -11,7 +11,6 @@ module sf_rob_m47_retire_fv
     input logic                                    rst_n,
     input logic    [    ENTRIES-1:0]               ent_done,
     input logic    [    ENTRIES-1:0]               ent_exc,
-    input logic    [    ENTRIES-1:0]               ent_mispredict,
     input logic    [    ENTRIES-1:0]               ent_serial,
     input logic    [    ENTRIES-1:0]               ent_alloc,
     input logic    [    ENTRIES-1:0]               ent_store,
@@ -118,7 +117,6 @@ module sf_rob_m47_retire_fv
         .rst_n         (rst_n),
         .ent_done      (ent_done),
         .ent_exc       (ent_exc),
-        .ent_mispredict(ent_mispredict),
         .ent_serial    (ent_serial),
         .ent_alloc     (ent_alloc),
         .ent_store     (ent_store),
@@ -182,7 +180,6 @@ module sf_rob_m47_retire_fv
   logic       [ NUM_THREADS-1:0]                  rc_block          [COPIES];
   logic       [NUM_BR_PORTS-1:0]                  br_cpl_valid      [COPIES];
   rob_id_t    [NUM_BR_PORTS-1:0]                  br_cpl_rob        [COPIES];
-  logic       [NUM_BR_PORTS-1:0]                  br_cpl_mispredict [COPIES];
   logic       [ NUM_THREADS-1:0]                  trap_valid        [COPIES];
   trap_kind_e [ NUM_THREADS-1:0]                  trap_kind         [COPIES];
   cause_t     [ NUM_THREADS-1:0]                  trap_cause        [COPIES];
@@ -243,7 +240,6 @@ module sf_rob_m47_retire_fv
         .restored         (restored[c]),
         .br_cpl_valid     (br_cpl_valid[c]),
         .br_cpl_rob       (br_cpl_rob[c]),
-        .br_cpl_mispredict(br_cpl_mispredict[c]),
         .trap_valid       (trap_valid[c]),
         .trap_kind        (trap_kind[c]),
         .trap_cause       (trap_cause[c]),
@@ -306,7 +302,6 @@ module sf_rob_m47_retire_fv
                          (rc_block[0] == rc_block[1]) &&
                          (br_cpl_valid[0] == br_cpl_valid[1]) &&
                          (br_cpl_rob[0] == br_cpl_rob[1]) &&
-                         (br_cpl_mispredict[0] == br_cpl_mispredict[1]) &&
                          (trap_valid[0] == trap_valid[1]) &&
                          (trap_kind[0] == trap_kind[1]) &&
                          (trap_cause[0] == trap_cause[1]) &&

@@ -818,7 +818,6 @@ module tb_rob;
     RobOp pending [T_N] [$];
     int   ready   [T_N];
     int   taken   [T_N];
-    bit   wrong   [T_N];
     RobOp chosen  [  $];
     int   lane_of [  $];
     int   ready_total;
@@ -836,7 +835,6 @@ module tb_rob;
       end
       ready[t] = 0;
       taken[t] = 0;
-      wrong[t] = 1'b0;
       stop     = h_block[hi(c)][t];
       foreach (pending[t][j]) begin
         RobOp op;
@@ -847,7 +845,6 @@ module tb_rob;
           break;
         ready[t]++;
         if (op.ready_at == NEVER) op.ready_at = c;
-        if (op.is_branch && op.mispredict) stop = 1'b1;
       end
     end
 
@@ -916,12 +913,9 @@ module tb_rob;
       if (op.serial && j != 0)
         fail($sformatf("RT1 of cycle %0d: serializing %s retired behind an older op", c,
                        op_name(op)));
-      if (wrong[t])
-        fail($sformatf("RT1 of cycle %0d: retired %s past a mispredicted branch", c, op_name(op)));
       if (h_block[hi(c)][t])
         fail($sformatf("RT1 of cycle %0d: retired %s while a flush or interrupt was due", c,
                        op_name(op)));
-      if (op.is_branch && op.mispredict) wrong[t] = 1'b1;
 
       // ops of the thread between the last pick and this one stay pending
       taken[t] = j + 1;
