@@ -21,7 +21,7 @@ module sf_cfg_syn_top
   output logic          [7:0]                          ctl_replay_thresh,
   input  logic          [NUM_THREADS-1:0][SLOT_W:0]    stat_renamed,
   input  logic          [NUM_THREADS-1:0][SLOT_W:0]    stat_retired,
-  input  logic          [NUM_THREADS-1:0][2:0]         stat_replayed,
+  input  logic          [NUM_THREADS-1:0][REPLAY_W-1:0] stat_replayed,
   input  stall_e        [NUM_THREADS-1:0]              stat_stall,
   input  logic          [NUM_THREADS-1:0]              stat_ckpt_fallback,
   input  cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] stat_occ,

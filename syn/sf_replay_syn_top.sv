@@ -33,7 +33,7 @@ module sf_replay_syn_top
   input  cnt_t          [NUM_THREADS-1:0][NUM_RES-1:0] ctl_reserve,
   input  logic          [NUM_PORTS-1:0]                ctl_fence,
   input  logic          [7:0]                          ctl_replay_thresh,
-  output logic          [NUM_THREADS-1:0][2:0]         stat_replayed,
+  output logic          [NUM_THREADS-1:0][REPLAY_W-1:0] stat_replayed,
 
   // ---------------------------------------------------------------------------
   // Load responses and shadow kill

@@ -9,7 +9,7 @@ interface sf_stat_if;
   // per cycle events
   logic   [NUM_THREADS-1:0][SLOT_W:0]    renamed;
   logic   [NUM_THREADS-1:0][SLOT_W:0]    retired;
-  logic   [NUM_THREADS-1:0][2:0]         replayed;
+  logic   [NUM_THREADS-1:0][REPLAY_W-1:0] replayed;
   stall_e [NUM_THREADS-1:0]              stall;
   logic   [NUM_THREADS-1:0]              ckpt_fallback;
 

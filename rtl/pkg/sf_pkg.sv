@@ -32,6 +32,10 @@ package sf_pkg;
   localparam int SHADOW_SLOTS = 4;
   localparam int SHADOW_W     = NUM_LD_PORTS * SHADOW_SLOTS;
 
+  // Replays of one thread in a cycle: a dropped packet on every port and a
+  // bank-conflict load sent back on every load port
+  localparam int REPLAY_W     = $clog2(NUM_PORTS + NUM_LD_PORTS + 1);
+
   // Fixed latencies from select to scheduled wakeup
   localparam int LAT_ALU      = 1;
   localparam int LAT_MUL      = 3;

@@ -10,7 +10,7 @@ module sf_cfg_counters
 
     input logic   [NUM_THREADS-1:0][SLOT_W:0] renamed,
     input logic   [NUM_THREADS-1:0][SLOT_W:0] retired,
-    input logic   [NUM_THREADS-1:0][     2:0] replayed,
+    input logic   [NUM_THREADS-1:0][REPLAY_W-1:0] replayed,
     input stall_e [NUM_THREADS-1:0]           stall,
     input logic   [NUM_THREADS-1:0]           ckpt_fallback,
 
@@ -46,7 +46,7 @@ module sf_cfg_counters
   // Events are registered once so the counter adds start from flops.
   logic   [NUM_THREADS-1:0][SLOT_W:0] renamed_q;
   logic   [NUM_THREADS-1:0][SLOT_W:0] retired_q;
-  logic   [NUM_THREADS-1:0][     2:0] replayed_q;
+  logic   [NUM_THREADS-1:0][REPLAY_W-1:0] replayed_q;
   stall_e [NUM_THREADS-1:0]           stall_q;
   logic   [NUM_THREADS-1:0]           fallback_q;
 

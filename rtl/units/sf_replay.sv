@@ -18,10 +18,6 @@ module sf_replay
 
   localparam int SLOT_IDX_W = $clog2(SHADOW_SLOTS);
   localparam int BIT_IDX_W = $clog2(SHADOW_W);
-  localparam int EVENTS = NUM_PORTS + NUM_LD_PORTS;
-  localparam int EVENT_W = $clog2(EVENTS + 1);
-  localparam int REPLAY_W = 3;
-  localparam int REPLAY_MAX = (1 << REPLAY_W) - 1;
   localparam int WINDOW_W = 8;
   localparam int ACC_W = 8;
   localparam int ACC_MAX = (1 << ACC_W) - 1;
@@ -188,7 +184,7 @@ module sf_replay
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      automatic logic [EVENT_W-1:0] count = '0;
+      automatic replay_cnt_t count = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (sched.iss_valid[p] && sched.iss_pkt[p].tid == tid_t'(t) &&
             |(sched.iss_pkt[p].shadow & cancel) && !pkt_killed[p])
@@ -199,7 +195,7 @@ module sf_replay
           if (replay[p*SHADOW_SLOTS+s] && rec_q[p][s].tid == tid_t'(t)) count = count + 1'b1;
         end
       end
-      replayed_d[t] = (count > EVENT_W'(REPLAY_MAX)) ? replay_cnt_t'(REPLAY_MAX) : replay_cnt_t'(count);
+      replayed_d[t] = count;
     end
   end
 

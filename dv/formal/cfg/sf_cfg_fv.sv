@@ -14,7 +14,7 @@ module sf_cfg_fv
     input logic   [NUM_THREADS-1:0]                idle,
     input logic   [NUM_THREADS-1:0][SLOT_W:0]      renamed,
     input logic   [NUM_THREADS-1:0][SLOT_W:0]      retired,
-    input logic   [NUM_THREADS-1:0][2:0]           replayed,
+    input logic   [NUM_THREADS-1:0][REPLAY_W-1:0]  replayed,
     input stall_e [NUM_THREADS-1:0]                stall,
     input logic   [NUM_THREADS-1:0]                ckpt_fallback,
     input cnt_t   [NUM_THREADS-1:0][NUM_RES-1:0]   occ,

@@ -219,7 +219,7 @@ module tb_cfg;
       if (rst_n && events_on) begin
         stat.renamed[t]       = (SLOT_W + 1)'($urandom_range(WIDTH));
         stat.retired[t]       = (SLOT_W + 1)'($urandom_range(WIDTH));
-        stat.replayed[t]      = 3'($urandom_range(7));
+        stat.replayed[t]      = REPLAY_W'($urandom_range(NUM_PORTS + NUM_LD_PORTS));
         stat.stall[t]         = stall_e'($urandom_range(int'(STALL_STATE)));
         stat.ckpt_fallback[t] = 1'($urandom_range(1));
         total[t][0] += 64'(stat.renamed[t]);

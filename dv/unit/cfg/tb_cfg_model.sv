@@ -22,7 +22,7 @@ module tb_cfg_model
     input logic   [NUM_THREADS-1:0]              release_done,
     input logic   [NUM_THREADS-1:0][   SLOT_W:0] renamed,
     input logic   [NUM_THREADS-1:0][   SLOT_W:0] retired,
-    input logic   [NUM_THREADS-1:0][        2:0] replayed,
+    input logic   [NUM_THREADS-1:0][REPLAY_W-1:0] replayed,
     input stall_e [NUM_THREADS-1:0]              stall,
     input logic   [NUM_THREADS-1:0]              ckpt_fallback,
     input cnt_t   [NUM_THREADS-1:0][NUM_RES-1:0] occ,
@@ -183,7 +183,7 @@ module tb_cfg_model
   longint unsigned                             m_count         [NUM_THREADS] [     32];
   logic            [NUM_THREADS-1:0][SLOT_W:0] ev_renamed;
   logic            [NUM_THREADS-1:0][SLOT_W:0] ev_retired;
-  logic            [NUM_THREADS-1:0][     2:0] ev_replayed;
+  logic            [NUM_THREADS-1:0][REPLAY_W-1:0] ev_replayed;
   stall_e          [NUM_THREADS-1:0]           ev_stall;
   logic            [NUM_THREADS-1:0]           ev_fallback;
 

@@ -48,7 +48,7 @@ package sched_ref_pkg;
     shadow_t                                      replay;
     logic    [$clog2(SLOTS)-1:0]                  slot;
     logic    [  NUM_THREADS-1:0]                  throttle;
-    logic    [  NUM_THREADS-1:0][            2:0] replayed;
+    logic    [  NUM_THREADS-1:0][ REPLAY_W-1:0] replayed;
     logic    [    NUM_PORTS-1:0][NUM_CLASSES-1:0] block;
     logic    [              1:0]                  iq_acc;
     logic    [              1:0]                  iq_rej;
@@ -242,7 +242,7 @@ package sched_ref_pkg;
       out.replay   = replay;
       out.slot     = ($clog2(SLOTS))'(now % SLOTS);
       out.throttle = throttle;
-      for (int t = 0; t < NUM_THREADS; t++) out.replayed[t] = 3'(replayed_prev[t]);
+      for (int t = 0; t < NUM_THREADS; t++) out.replayed[t] = REPLAY_W'(replayed_prev[t]);
 
       // wakeups, without this cycle's kills, cancels and hit clears, which
       // every receiver applies itself
@@ -497,7 +497,7 @@ package sched_ref_pkg;
         end else begin
           acc[t] = total;
         end
-        replayed_prev[t] = (count[t] > 7) ? 7 : count[t];
+        replayed_prev[t] = count[t];
       end
 
       for (int p = 0; p < NUM_PORTS; p++) begin

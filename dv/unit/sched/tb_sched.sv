@@ -88,7 +88,7 @@ module tb_sched;
     logic [1:0]                            iq_acc;
     logic [1:0]                            iq_rej;
     logic [NUM_THREADS-1:0]                throttle;
-    logic [NUM_THREADS-1:0][2:0]           replayed;
+    logic [NUM_THREADS-1:0][REPLAY_W-1:0]  replayed;
     logic [WIDTH-1:0][NSRC-1:0]            src_ready;
     shadow_t [WIDTH-1:0][NSRC-1:0]         src_shadow;
     logic [WIDTH-1:0][NSRC-1:0]            src_prod_valid;

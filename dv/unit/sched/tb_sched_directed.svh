@@ -199,7 +199,7 @@ task automatic test_kill_other_thread();
   if (pb >= 0) issue(pb, op(OC_ALU, 1, 0, itag(34), '0));
   run(4);
   expect_that(hist[c5].cancel[b] && hist[c5].done[b], "miss acts despite another thread's kill");
-  expect_that(hist[c5+1].replayed[0] == 3'd1, "dependent of the live thread is a replay");
+  expect_that(hist[c5+1].replayed[0] == REPLAY_W'(1), "dependent of the live thread is a replay");
   expect_wake_once(itag(34), c5, c5, cyc - 1, "killed op of the other thread, in its kill cycle only");
 endtask
 
