@@ -151,10 +151,11 @@ unchanged to the issue packet.
 ==============  =====  ========================================================
 Code            Value  Use in the engine
 ==============  =====  ========================================================
-``F_ADD``       0      with ``use_imm`` and an immediate of zero: a move
-                       (``src1`` not x0) or a zero idiom (``src1`` x0 or absent)
-``F_SUB``       1      with equal integer sources: a zero idiom
-``F_XOR``       5      with equal integer sources: a zero idiom
+``F_ADD``       0      class ``OC_ALU`` with ``use_imm`` and an immediate of
+                       zero: a move (``src1`` not x0) or a zero idiom (``src1``
+                       x0 or absent)
+``F_SUB``       1      class ``OC_ALU`` with equal integer sources: a zero idiom
+``F_XOR``       5      class ``OC_ALU`` with equal integer sources: a zero idiom
 ``F_FSGNJ_D``   20     class ``OC_FPU`` with equal FP sources: an FP move
 ``F_JAL``       40     class ``OC_BRANCH``: never mispredicts, takes no checkpoint
 ``F_JALR``      41     class ``OC_BRANCH``: indirect jump
@@ -166,8 +167,10 @@ The front end must give AUIPC and LUI their own function codes, so that
 A zero idiom maps its destination to register 0 and completes at dispatch.
 In the main build a move maps its destination to the source's register and
 completes at dispatch, unless the source register already has seven
-mappings, in which case the move is issued as an ordinary op. The edge build
-issues every move.
+mappings or is the destination of another move renamed in the same cycle,
+in which case the move is issued as an ordinary op. The mappings of a
+register are the op that allocated it and each eliminated move of it, each
+counted until its mapping is released. The edge build issues every move.
 
 3.5 Issue Packet
 ----------------
@@ -185,7 +188,9 @@ Field             Bits           Meaning
 ``src1``          1+1+PREG_W     first source tag
 ``src2``          1+1+PREG_W     second source tag
 ``src3``          1+1+PREG_W     third source tag
-``dst``           1+1+PREG_W     destination tag (valid clear if none)
+``dst``           1+1+PREG_W     destination tag (valid clear and register
+                                 zero if the op has no destination or writes
+                                 x0)
 ``shadow``        SHADOW_W       load shadow mask
 ``ckpt_valid``    1              branch holds a checkpoint
 ``ckpt``          CKPT_W         checkpoint number
@@ -197,7 +202,9 @@ had in the micro-op. A packet of a main
 build store address half carries ``src1`` only, and a data half carries
 ``src2`` only. An edge build store carries both on its single port, with
 class ``OC_STORE``. An atomic carries ``src1`` and its destination on load
-port 0 and, in the main build, ``src2`` in a data half on the STD port.
+port 0 and, in the main build, ``src2`` in a data half on the STD port. In
+the edge build an atomic carries ``src1``, ``src2`` and its destination on
+load port 0.
 
 3.6 Retire Report Lane
 ----------------------
@@ -434,8 +441,9 @@ The execution units drop a packet in the two cases below:
 The shadow kill applies only to packets on the ports. A packet that was
 already on its port when the bit was set cannot depend on the cancelled
 load, and the engine reuses shadow bits while such packets still carry old
-copies of them. A dropped packet produces no writeback, load response,
-divider report or branch resolution.
+copies of them. A dropped packet produces no writeback, load response or
+divider report. A resolution of a branch that a kill removed in the same or
+an earlier cycle may still arrive and is ignored (section 5.8).
 
 5.3 Kill Bus
 ------------
@@ -488,7 +496,9 @@ Load, atomic address  ``ld_resp`` hit, or ``refill`` after a miss  ``S+4`` or la
 Store halves          ``wb`` lane of the STA, STD or ST port       ``S+2``
 ====================  ===========================================  ================
 
-A main build store or atomic completes when both halves have completed. The
+A main build store or atomic completes when both halves have completed. An
+exception of either half marks a store or atomic, and the kill does not wait
+for the other half. The
 writeback lanes of the load ports are not used and must be held low.
 ``wb_exc`` or ``ld_resp_exc`` or ``refill_exc`` marks the op with its cause.
 An excepting op does not retire. When it becomes the oldest op of its thread,
@@ -503,7 +513,8 @@ Every load packet that is not dropped has exactly one response, in ``S+4``.
 A hit writes the destination in ``S+4`` and completes the load. A miss hands
 the load to the load-store queue, which later writes the destination and
 drives ``refill_valid`` with the load's thread, entry and destination tag in
-the same cycle. The engine wakes the destination's consumers from the refill.
+the same cycle. A load without a destination register is refilled with
+register zero. The engine wakes the destination's consumers from the refill.
 The load-store queue sends no refill for a load that a kill has removed. A
 bank conflict completes nothing.
 
@@ -515,7 +526,8 @@ exactly one of ``div_acc`` (with ``div_acc_lat``) or ``div_rej``. The latency
 ``L`` lies between 6 and 36 for the integer divider and between 8 and 36 for
 the FP divider, and the result is written at the end of ``S+L``. A divider
 that holds a divide accepted in ``S`` is busy, and rejects a packet that
-arrives before ``S+L``. The engine then issues the rejected divide again.
+arrives before ``S+L``. A divider may reject a divide in any cycle, also
+while idle. The engine then issues the rejected divide again.
 A killed divide frees its divider, and sends no writeback. The FP divider
 uses ``fdiv_acc``, ``fdiv_acc_lat`` and ``fdiv_rej`` in the same way.
 
@@ -536,7 +548,9 @@ The load-store queue has ``LD_CREDITS`` load slots and ``ST_CREDITS`` store
 slots. After reset the engine holds no credits. The load-store queue grants
 its free slots through ``ld_grant`` and ``st_grant``, one slot per set bit,
 and grants a slot again each time it frees one that it filled. The engine
-never sends more slot-filling packets than it holds credits.
+never sends more slot-filling packets than it holds credits. While the
+credits it holds are fewer than the active threads can still take under
+their limits, the engine may leave up to ``W`` of them unused.
 
 A packet fills a slot when it is on its port in a cycle where it is not
 dropped. The first such packet of a load or atomic fills a load slot, and the
@@ -559,7 +573,8 @@ the lanes, and the lanes of one thread hold its ops in program order. Each
 thread retires in program order. A retired op's destination mapping is
 committed, and a retired store may be committed by the load-store queue. A
 retire report never holds an op at or after a kill point of the same cycle,
-and never holds an op younger than a mispredicted branch of its thread.
+and never holds an op that the kill of a mispredicted branch of its thread
+will remove.
 Retire fills all ``W`` lanes when that many ops are ready, except that in
 one cycle of every four, while the walker needs release lanes, at most
 ``W-2`` of the ops it retires may release a register or decrement an
@@ -592,11 +607,14 @@ thread would use, and ``trap_brtag`` is zero.
 ``irq_req[t]`` is a level. The engine takes it at the next retire boundary of
 thread ``t``, which kills the thread from its oldest unretired op with an
 interrupt trap report, and then holds ``irq_ack[t]`` high until
-``irq_req[t]`` falls. If the oldest op carries an exception in the same
-cycle, the exception is reported and the interrupt is taken after it. An
-interrupt is taken only while the thread is ACTIVE. A request on a thread
+``irq_req[t]`` falls. If the completion that marks the oldest op with an
+exception arrives before the first cycle in which ``irq_req[t]`` is high,
+the exception is reported first and the interrupt is taken after it.
+Otherwise the interrupt may be taken first, and the op runs again after it.
+An interrupt is taken only while the thread is ACTIVE. A request on a thread
 that is stopping, parked, releasing or offline waits, with ``irq_ack[t]``
-low, until the thread is active again.
+low, until the thread is active again. A request that falls before it is
+taken is not taken.
 
 ``park_req[t]`` and ``offline_req[t]`` are levels. The state of each thread
 and the stop mode are described in the Safi-SMT Engine Configuration Registers. A thread that

@@ -199,7 +199,8 @@ A write with bit 0 clear has no effect.
 Bit ``p`` of ``FENCE`` requests a fence of port ``p``. In ``FENCE_STATE``,
 bit ``p`` is set when port ``p`` is fenced and has nothing in flight, and bit
 ``16+p`` is the port's busy flag as the issue queues report it, registered
-once.
+once. Bits of ``FENCE`` above the build's ports are reserved and never cause
+a refusal.
 
 3.9 WEIGHT, STARVE_BOUND and REPLAY_THRESH
 ------------------------------------------
@@ -262,7 +263,8 @@ Each thread has a limit and a reserve for every counted resource. Both are
 allowances of thread select. Software writes the shadow registers, which
 change nothing by themselves, and then writes ``APPLY``. An apply that passes
 its checks copies every shadow limit, reserve, weight and the starvation
-bound into force in the cycle after the write, and sets ``IRQ_STATUS.DONE``.
+bound into force at the end of the access phase of the write, so a read
+whose setup phase follows returns them, and sets ``IRQ_STATUS.DONE``.
 
 The table below gives the resource indices, their pools and their reset
 values. Limits reset to the pool and reserves to the floor, so mode 1 runs
@@ -365,6 +367,7 @@ lowered keeps the other threads offline until it has retired the excess.
 One change started through APB is in progress at a time. A change is a
 ``MODE`` write, a ``FENCE`` write or an apply. A ``MODE``, ``FENCE`` or
 ``APPLY`` write while ``STATUS.BUSY`` is set is refused with the BUSY error.
+An ``APPLY`` write with bit 0 clear is never refused.
 An apply completes at once and never sets ``STATUS.BUSY``.
 
 A ``MODE`` write is refused with the MODE error when the value is not a
@@ -408,7 +411,9 @@ Edge    ALU1, ALU2, LD1     0x016
 ======  ==================  ===============
 
 An accepted write changes ``ctl.fence`` at the end of its access phase and
-sets ``STATUS.FENCE_CHANGE``. From the fourth cycle after the write, the
+sets ``STATUS.FENCE_CHANGE``. A fenced port sends no packet from the second
+cycle after the access phase of the write. From the fourth cycle after the
+write, the
 change completes in the first cycle in which no fenced port shows its busy
 flag in ``FENCE_STATE``. In the cycle after, ``STATUS.FENCE_CHANGE`` clears
 and ``IRQ_STATUS.DONE`` is set. A write that only clears fences completes in
@@ -436,13 +441,12 @@ integer registers, 4 FP registers, 5 issue queue, 6 load credits, 7 store
 credits, 8 serialization, 9 recovery, 11 slots, 12 thread state. Index 10
 is reserved and reads zero. Other indices are unmapped.
 
-A thread counts at most one stall reason per cycle, the first reason for
-which it received fewer rename slots than it had ops staged. The rules
-below are applied in order:
+A thread counts at most one stall reason per cycle, by the first rule below
+that applies:
 
 * a thread that is not ACTIVE and has ops staged counts reason 12;
 * a thread that is held for recovery or killed counts reason 9;
-* a thread with nothing staged counts reason 1;
+* a thread with nothing staged counts reason 1, whatever its state;
 * a thread that took every op it had staged counts nothing;
 * otherwise the reason is that of the first staged op not taken: the check
   that ended the thread's fit, the resource of the shared room that cut it
