@@ -29,5 +29,6 @@ bind sf_thread_sel sf_thread_sel_chk u_sf_thread_sel_chk (
     .reach       (allow.reach),
     .pool        (allow.pool),
     .room_short  (room_short),
-    .fit_open    (open)
+    .fit_open    (open),
+    .fit_rest    (fit_rest)
 );

@@ -41,14 +41,15 @@ module sf_thread_sel_chk
     input uop_t    [NUM_THREADS-1:0][WIDTH-1:0] win_uop,
 
     // ---------------------------------------------------------------------------
-    // Pick cycle: allowances, and each thread's oldest op short of the room
-    // that thread select saw
+    // Pick cycle: allowances, each thread's oldest op short of the room that
+    // thread select saw, and fits left over from a partial pick
     // ---------------------------------------------------------------------------
     input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow,
     input cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] reach,
     input cnt_t [    NUM_RES-1:0]              pool,
     input logic [NUM_THREADS-1:0]              room_short,
-    input logic [NUM_THREADS-1:0]              fit_open
+    input logic [NUM_THREADS-1:0]              fit_open,
+    input logic [NUM_THREADS-1:0]              fit_rest
 );
 
   // ===========================================================================
@@ -63,22 +64,26 @@ module sf_thread_sel_chk
   logic [  NUM_PORTS-1:0]              fence_q;
   cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow_q;
   cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow_qq;
+  cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] allow_qqq;
   cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] reach_q;
   cnt_t [NUM_THREADS-1:0][NUM_RES-1:0] reach_qq;
   cnt_t [    NUM_RES-1:0]              pool_q;
   logic [NUM_THREADS-1:0]              ready_q;
+  logic [NUM_THREADS-1:0]              rest_q;
 
   always_ff @(posedge clk) begin
-    active_q <= active;
-    hold_q   <= hold;
-    kill_q   <= kill_valid;
-    idle_q   <= idle;
-    fence_q  <= fence;
-    allow_q  <= allow;
-    allow_qq <= allow_q;
-    reach_q  <= reach;
-    reach_qq <= reach_q;
-    pool_q   <= pool;
+    active_q  <= active;
+    hold_q    <= hold;
+    kill_q    <= kill_valid;
+    idle_q    <= idle;
+    fence_q   <= fence;
+    allow_q   <= allow;
+    allow_qq  <= allow_q;
+    allow_qqq <= allow_qq;
+    reach_q   <= reach;
+    reach_qq  <= reach_q;
+    pool_q    <= pool;
+    rest_q    <= fit_rest;
   end
 
   typedef logic [NUM_RES-1:0] takes_t;
@@ -206,33 +211,64 @@ module sf_thread_sel_chk
   // ===========================================================================
   // No pick beyond the allowance or the pool
   // ===========================================================================
-  // The allowance of the cycle before the pick covers the groups up to the
-  // fourth before it. A thread's take must fit its headroom less its own
-  // takes in the three groups since, and its reach less every thread's
-  // takes in them. The pool of the pick cycle less the takes of the two
-  // groups ahead must hold the whole group.
-  num_t [NUM_THREADS-1:0][NUM_RES-1:0] own_1_q;
-  num_t [NUM_THREADS-1:0][NUM_RES-1:0] own_2_q;
-  num_t [NUM_THREADS-1:0][NUM_RES-1:0] own_3_q;
-  num_t [    NUM_RES-1:0]              total_1_q;
-  num_t [    NUM_RES-1:0]              total_2_q;
-  num_t [    NUM_RES-1:0]              total_3_q;
+  // A fit is formed in the cycle before its pick from the allowance of the
+  // cycle before that, which covers the groups up to the fifth before the
+  // pick. A thread's take must fit that allowance less its own takes in the
+  // four groups since. The rest of a fit taken in part is picked a cycle
+  // later with no new allowance, so it must fit what the first part left.
+  // The allowance of the cycle before the pick is never compared, because
+  // the ROB allowance of a thread reads zero for one cycle after its kill.
+  //
+  // The reach of the cycle before the pick covers the groups up to the
+  // fourth before it, and a take must fit it less every thread's takes in
+  // the three groups since. The pool of the pick cycle less the takes of the
+  // two groups ahead must hold the whole group.
+  typedef logic signed [CNT_W+2:0] left_t;
+
+  num_t  [NUM_THREADS-1:0][NUM_RES-1:0] own_1_q;
+  num_t  [NUM_THREADS-1:0][NUM_RES-1:0] own_2_q;
+  num_t  [NUM_THREADS-1:0][NUM_RES-1:0] own_3_q;
+  num_t  [NUM_THREADS-1:0][NUM_RES-1:0] own_4_q;
+  num_t  [    NUM_RES-1:0]              total_1_q;
+  num_t  [    NUM_RES-1:0]              total_2_q;
+  num_t  [    NUM_RES-1:0]              total_3_q;
+  left_t [NUM_THREADS-1:0][NUM_RES-1:0] room;
+  left_t [NUM_THREADS-1:0][NUM_RES-1:0] left_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int r = 0; r < NUM_RES; r++) begin
+        if (rest_q[t]) begin
+          room[t][r] = left_q[t][r];
+        end else begin
+          room[t][r] = left_t'(allow_qqq[t][r]) - left_t'(own_1_q[t][r]) - left_t'(own_2_q[t][r]) -
+                       left_t'(own_3_q[t][r]) - left_t'(own_4_q[t][r]);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       own_1_q   <= '0;
       own_2_q   <= '0;
       own_3_q   <= '0;
+      own_4_q   <= '0;
       total_1_q <= '0;
       total_2_q <= '0;
       total_3_q <= '0;
+      left_q    <= '0;
     end else begin
       own_1_q   <= own;
       own_2_q   <= own_1_q;
       own_3_q   <= own_2_q;
+      own_4_q   <= own_3_q;
       total_1_q <= total;
       total_2_q <= total_1_q;
       total_3_q <= total_2_q;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int r = 0; r < NUM_RES; r++) left_q[t][r] <= room[t][r] - left_t'(own[t][r]);
+      end
     end
   end
 
@@ -240,9 +276,7 @@ module sf_thread_sel_chk
     for (genvar r = 0; r < NUM_RES; r++) begin : g_res
       a_within_allowance :
       assert property (@(posedge clk) disable iff (!rst_n)
-        own[t][r] == '0 ||
-        (int'(own[t][r]) + int'(own_1_q[t][r]) + int'(own_2_q[t][r]) + int'(own_3_q[t][r]) <=
-         int'(allow_qq[t][r])));
+        own[t][r] == '0 || left_t'(own[t][r]) <= room[t][r]);
     end
 
     for (genvar r = 1; r < NUM_RES; r++) begin : g_reach

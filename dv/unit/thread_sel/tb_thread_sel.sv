@@ -104,6 +104,8 @@ module tb_thread_sel;
   int    commit_lat;
   int    res_lat;
   bit    draining;
+  bit    short_hold;
+  bit    tail_zero;
 
   // configuration driven to the units
   thread_state_e         c_state   [NT];
@@ -294,6 +296,7 @@ module tb_thread_sel;
   int   kill_ns   [NT];
   bit   hold_v    [NT];
   int   hold_until [NT];
+  bit   kill_prev [NT];
   bit   in_v_cur  [NT][W];
   uop_t in_u_cur  [NT][W];
 
@@ -315,6 +318,9 @@ module tb_thread_sel;
   int   stall_hits;
   int   rob_cut_hits;
   int   later_segs;
+  int   zero_allow_picks;
+  int   rob_allow_1 [NT];
+  int   rob_allow_2 [NT];
   int   group_threads [NT+1];
   int   off_checks [16];
   int   s_staged  [NT];
@@ -723,6 +729,11 @@ module tb_thread_sel;
       if (threads > 4) tb_error($sformatf("group of %0d threads", threads));
     end
 
+    // picks whose allowance read zero in the cycle before the pick
+    for (int t = 0; t < NT; t++) begin
+      if (thread_n[t] != 0 && rob_allow_2[t] == 0) zero_allow_picks++;
+    end
+
     // takes and starvation
     for (int i = 0; i < W; i++) begin
       if (rn1[i] == null) continue;
@@ -1114,6 +1125,7 @@ module tb_thread_sel;
           res_ckid.delete(n);
         end
       end
+      if (short_hold && killed_n == 0) continue;
       if (walk_end[t] < cyc + 2 + killed_n / 6) walk_end[t] = cyc + 2 + killed_n / 6;
     end
   endtask
@@ -1298,6 +1310,16 @@ module tb_thread_sel;
                                                 f, preg, o.tid, o.seq));
   endtask
 
+  // a kill point that some op past RN1 has reached needs a walk
+  function automatic bit walks(int t, int k);
+    for (int i = 0; i < W; i++) begin
+      if (rn2[i] != null && rn2[i].tid == t && at_or_after(rn2[i].seq, k)) return 1'b1;
+      if (dsg[i] != null && dsg[i].tid == t && at_or_after(dsg[i].seq, k)) return 1'b1;
+    end
+    foreach (rob[t][n]) if (at_or_after(rob[t][n].seq, k)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic schedule_kill(int t, int k);
     if (!kill_n[t] || at_or_after(kill_ns[t], k)) begin
       kill_n[t]  = 1'b1;
@@ -1340,10 +1362,13 @@ module tb_thread_sel;
   // ===========================================================================
   task automatic drive_next();
     for (int t = 0; t < NT; t++) begin
+      kill_prev[t] = kill_v[t];
       kill_v[t] = kill_n[t];
       kill_s[t] = kill_ns[t];
       kill_n[t] = 1'b0;
-      if (kill_v[t] && walk_end[t] < cyc + 3) walk_end[t] = cyc + 3;
+      if (kill_v[t] && walk_end[t] < cyc + 3 && !(short_hold && !walks(t, kill_s[t]))) begin
+        walk_end[t] = cyc + 3;
+      end
       hold_v[t] = kill_v[t] || walk_end[t] >= cyc + 1 || hold_until[t] >= cyc + 1;
 
       // front end
@@ -1386,7 +1411,8 @@ module tb_thread_sel;
       regcnt_i.fp_occ[t]  <= cnt_t'(occ[1][t]);
       ckpt_i.occ[t]       <= cnt_t'(ck_occ[t]);
       rob_i.seg_occ[t]    <= cnt_t'(segs_of(head_ent[t], tail_ent[t]));
-      rob_i.tail_room[t]  <= (OFF_W+1)'((tail_ent[t] % 8 == 0) ? 0 : 8 - tail_ent[t] % 8);
+      rob_i.tail_room[t]  <= (OFF_W+1)'((tail_ent[t] % 8 == 0 || (tail_zero && kill_prev[t])) ?
+                                          0 : 8 - tail_ent[t] % 8);
       rob_i.ld_occ[t]     <= cnt_t'(rob_ld[t]);
       rob_i.st_occ[t]     <= cnt_t'(rob_st[t]);
       for (int q = 0; q < NUM_QUEUES; q++) iq_i.occ[q][t] <= cnt_t'(iq_occ[q][t]);
@@ -1610,6 +1636,8 @@ module tb_thread_sel;
     end
     drive_next();
     for (int t = 0; t < NT; t++) begin
+      rob_allow_2[t] = rob_allow_1[t];
+      rob_allow_1[t] = int'(allow_i.allow[t][RES_ROB]);
       fallback_pulses += stat_i.ckpt_fallback[t];
       renamed_stat[t] += int'(stat_i.renamed[t]);
     end
@@ -1731,6 +1759,8 @@ module tb_thread_sel;
     elim_pm       = 500;
     commit_lat    = 6;
     res_lat       = 1;
+    short_hold    = 1'b0;
+    tail_zero     = 1'b0;
     check_starve  = 1'b0;
     warmup        = 150;
     run_cycles    = 4000;
@@ -2096,6 +2126,24 @@ module tb_thread_sel;
         end
       end
 
+      // The kill point is the oldest op of the thread not yet in the ROB, as
+      // after a mispredict of its youngest op there. The kill then leaves no
+      // op of the thread in RN1, RN2 or DS, where the zero tail room would
+      // count as an empty tail segment.
+      "kill_rob_limit": begin
+        for (int t = 0; t < NT; t++) begin
+          bit clear;
+          if (draining || c_state[t] != TS_ACTIVE || staged[t].size() == 0) continue;
+          clear = rn1_count(t) == 0;
+          for (int i = 0; i < W; i++) if (rn2[i] != null && rn2[i].tid == t) clear = 1'b0;
+          if (clear && rand_range(0, 999) < 60) schedule_kill(t, staged[t][0].seq);
+        end
+        if (cyc == run_cycles) begin
+          $display("picks after a zero ROB allowance: %0d", zero_allow_picks);
+          if (zero_allow_picks == 0) tb_error("no pick followed a zero ROB allowance");
+        end
+      end
+
       "case2_move_pin": begin
         if (fifo[0].size() < min_free) min_free = fifo[0].size();
         if (cyc == run_cycles - 1 && min_free > W) begin
@@ -2346,6 +2394,31 @@ module tb_thread_sel;
         mispredict_pm = 0;
         hold_pm       = 0;
         run_cycles    = 3000;
+      end
+
+      // Thread 0 runs alone at its ROB limit and is killed at staged ops,
+      // which needs no walk. Its fits open three cycles after the kill, and
+      // its tail room reads zero in the cycle after the kill. Branches
+      // mispredict as well, and their recoveries walk. No other thread runs,
+      // because the stall reason of a fit's rest taken at rank 0 stays the
+      // slots that ended the whole fit, where the testbench expects ROB.
+      "kill_rob_limit": begin
+        for (int t = 1; t < NT; t++) begin
+          c_state[t] = TS_OFFLINE;
+          fe_pm[t]   = 0;
+        end
+        c_limit[0][RES_ROB]  = FLOOR[RES_ROB];
+        c_limit[0][RES_CKPT] = FLOOR[RES_CKPT];
+        fe_full[0] = 1'b1;
+        lat_lo[0]  = 4;
+        lat_hi[0]  = 20;
+        kill_pm       = 0;
+        kill_young_pm = 0;
+        mispredict_pm = 200;
+        hold_pm       = 0;
+        short_hold    = 1'b1;
+        tail_zero     = 1'b1;
+        run_cycles    = 4000;
       end
 
       "r6_kill_giveback": begin

@@ -22,7 +22,7 @@ THREAD_SEL_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 THREAD_SEL_TESTS := random_fair random_shared case1_new_reserve case2_move_pin \
                     case4_guard_band case6_limit_sum r6_kill_giveback r7_credit_return \
                     branch_cap serial_ops starve_bound starve_low group_ranks stall_reasons stall_stop \
-                    rename_rate
+                    rename_rate kill_rob_limit
 
 # A group of the edge build holds four ops, so the four inserts of a queue
 # never end a fit there.
