@@ -1319,6 +1319,15 @@ picked in between, which gives them exactly. The pick checks every fit against t
 cuts it where it passes. The takes of each group are registered per thread
 and as group sums at the pick, so every shift starts from registers.
 
+The thread select checker bounds each thread's take in a group by the
+allowance that its fit was formed from, which arrived two cycles before the
+pick, less the thread's own takes in the four groups picked before. The rest
+of a fit taken in part must fit what the first part left of that allowance.
+The allowance of the cycle before the pick is not used, because the ROB
+allowance of a thread at its segment limit reads zero in the third cycle
+after its kill (section 2.3), and the first pick after the kill can follow
+that cycle.
+
 A new ROB segment needs one from the segment pool and from the thread's
 reach, both in segments, and the room of each thread's tail segment is
 carried with the takes in entries. A thread of a later rank that opens a

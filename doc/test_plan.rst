@@ -608,6 +608,26 @@ and 89.5% after an online on the main build. On the edge build thread 0
 kept 83.7% after an unpark and 80.0% after an online, which meets the rule
 with no margin.
 
+5.6 Picks After a Kill at the ROB Limit
+---------------------------------------
+
+``kill_rob_limit`` of ``make test-thread_sel`` runs thread 0 alone at its
+ROB floor of two segments with no checkpoints, its staging kept full and a
+fifth of its branches mispredicted. While no op of the thread is in RN1 or
+RN2, it is killed now and then at its oldest staged op. Such a kill needs no
+walk, so the thread is held only in the kill cycle, and the testbench offers
+a zero tail room in the cycle after every kill, as ``sf_rob`` does. The
+first fit after the kill is then formed from the allowance before the zero
+and picked in the cycle after it. The test counts the picks whose ROB
+allowance read zero in the cycle before the pick and fails when there are
+none. The thread select checker and the limit checks of the testbench judge
+every pick.
+
+The other threads stay offline. A thread that takes the rest of a fit at
+rank 0 reports slots, the reason that ended the whole fit, even when its
+next op needs a ROB segment past its limit, and the testbench expects ROB
+there.
+
 6 Starvation Bound
 ==================
 
