@@ -101,8 +101,18 @@ module sf_cfg_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (mode == 3'd1 || mode == 3'd2 || mode == 3'd4) && int'(mode) <= NUM_THREADS);
 
+  // The values sampled at the reset edge are power-up values, so the first
+  // cycle after a reset is not compared with them.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
   a_mode_change_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) mode != $past(mode) |-> $past(!busy));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_of_reset_q && mode != $past(mode) |-> $past(!busy));
 
   a_partitions :
   assert property (@(posedge clk) disable iff (!rst_n) partitions_ok);

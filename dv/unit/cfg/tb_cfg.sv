@@ -940,6 +940,20 @@ module tb_cfg;
     wr(A_IRQ_STATUS, 32'd1);
   endtask
 
+  // Power-up reset of n cycles from the flop values drawn at start. The
+  // registers must read their reset values, and a mode change must complete.
+  task automatic test_powerup(input int cycles);
+    reset_unit(cycles);
+    test_reset_values();
+    share_limits();
+    wr(A_MODE, 32'(NUM_THREADS));
+    wait_not_busy();
+    wr(A_MODE, 32'd1);
+    wait_not_busy();
+    repeat (50) @(negedge clk);
+    if (u_model.n_mode_done < 2) fail("mode changes after the power-up reset did not complete");
+  endtask
+
   // reset in the middle of a change and of a transfer
   task automatic test_reset_mid_traffic();
     wr(A_IRQ_ENABLE, 32'd3);
@@ -1091,9 +1105,13 @@ module tb_cfg;
   // ---------------------------------------------------------------------------
   initial begin
     int seed;
+    int powerup_cycles;
+    rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("reset_cycles=%d", powerup_cycles)) powerup_cycles = 0;
     void'($urandom(seed));
     errors           = 0;
+    waits_seen       = 0;
     psel             = 1'b0;
     penable          = 1'b0;
     pwrite           = 1'b0;
@@ -1111,10 +1129,18 @@ module tb_cfg;
     stat.int_free    = '0;
     stat.fp_free     = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      stuck[t] = 1'b0;
-      total[t] = '{default: 0};
+      stuck[t]         = 1'b0;
+      total[t]         = '{default: 0};
+      inflight[t]      = 0;
+      walk[t]          = 0;
+      ack_timer[t]     = -1;
+      release_timer[t] = -1;
     end
 
+    if (powerup_cycles > 0) begin
+      $display("power-up reset of %0d cycles", powerup_cycles);
+      test_powerup(powerup_cycles);
+    end
     test_first_cycle_access();
     reset_unit(3);
     test_reset_values();

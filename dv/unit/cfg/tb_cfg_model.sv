@@ -202,6 +202,22 @@ module tb_cfg_model
   int                                          n_report_flush;
   int                                          n_late_capture;
 
+  // counters start at zero when the simulator draws random initial values
+  initial begin
+    errors          = 0;
+    cycle           = 0;
+    n_refused       = '{default: 0};
+    n_mode_done     = 0;
+    n_fence_done    = 0;
+    n_apply         = 0;
+    n_parked        = 0;
+    n_offline       = 0;
+    n_online        = 0;
+    n_drain_timeout = 0;
+    n_report_flush  = 0;
+    n_late_capture  = 0;
+  end
+
   task automatic fail(string what);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);

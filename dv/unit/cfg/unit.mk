@@ -5,8 +5,12 @@
 UNIT_TESTS += test-cfg
 
 # The test runs for seconds, so its C++ is compiled without optimization.
-CFG_VFLAGS := $(VL_SIM) --assert
+# Flops start at zero unless a run asks for random values.
+CFG_VFLAGS := $(VL_SIM) --assert --x-initial unique
 CFG_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# Power-up resets of one and two cycles from random flop values
+CFG_POWERUP_SEEDS ?= 11 12 13 14
 
 CFG_UNIT_SRC := rtl/if/*.sv rtl/units/sf_cfg_apb.sv rtl/units/sf_cfg_thread.sv \
                 rtl/units/sf_cfg_limits.sv rtl/units/sf_cfg_counters.sv rtl/units/sf_cfg.sv \
@@ -26,3 +30,9 @@ test-cfg-main test-cfg-edge: test-cfg-%:
 	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/cfg/$* -f Vtb_cfg.mk $(CFG_OPT) \
 	  $(call VL_LOG,$(BUILD_DIR)/unit/cfg/$*/build.log)
 	$(BUILD_DIR)/unit/cfg/$*/Vtb_cfg +seed=1
+	@for n in 1 2; do for s in $(CFG_POWERUP_SEEDS); do \
+	  $(BUILD_DIR)/unit/cfg/$*/Vtb_cfg +seed=$$s +reset_cycles=$$n \
+	    +verilator+rand+reset+2 +verilator+seed+$$s > $(BUILD_DIR)/unit/cfg/$*/powerup_$${n}_$${s}.log 2>&1 \
+	    || { tail -20 $(BUILD_DIR)/unit/cfg/$*/powerup_$${n}_$${s}.log; exit 1; }; \
+	  echo "power-up reset of $$n cycles, seed $$s: $$(grep -h '^PASS' $(BUILD_DIR)/unit/cfg/$*/powerup_$${n}_$${s}.log)"; \
+	done; done
