@@ -198,13 +198,20 @@ module sf_freelist_prop_chk
     end
   end
 
-  // Reads give the references beyond the first, and zero for a free register
+  // Reads give the references beyond the first, and zero for a free register.
+  // A lane whose tag names no register of its file reads nothing, because an
+  // empty rename slot can hold any tag from before its first op.
   always_comb begin
     counts_ok = 1'b1;
     for (int i = 0; i < WIDTH; i++) begin
+      int  f;
       rc_t refs;
-      refs = count_q[rc_tag[i].fp][rc_tag[i].preg];
-      if (rc_extra[i] != ((refs == '0) ? rc_t'(0) : refs - 1'b1)) counts_ok = 1'b0;
+      f    = rc_tag[i].fp ? FILE_FP : FILE_INT;
+      refs = '0;
+      if (int'(rc_tag[i].preg) < file_pregs(f)) begin
+        refs = count_q[f][rc_tag[i].preg];
+        if (rc_extra[i] != ((refs == '0) ? rc_t'(0) : refs - 1'b1)) counts_ok = 1'b0;
+      end
     end
   end
 

@@ -248,13 +248,18 @@ module tb_freelist;
       end
     end
 
-    // count reads
+    // count reads, and lanes of empty slots holding any tag
     for (int i = 0; i < WIDTH; i++) begin
       f            = int'($urandom % FILES);
       s_rc_fp[i]   = f[0];
       s_rc_preg[i] = ($urandom % 4 == 0) ? int'($urandom % pregs[f]) : pick_mapped(f, 1);
+      if ($urandom % 8 == 0) s_rc_preg[i] = any_tag();
     end
   endtask
+
+  function automatic int any_tag();
+    return int'($urandom % (1 << PREG_W));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Checks against the model before the clock edge
@@ -285,7 +290,9 @@ module tb_freelist;
       int f;
       int extra;
       f = s_rc_fp[i] ? 1 : 0;
-      // references beyond the first, zero for a free register
+      // references beyond the first, zero for a free register, and no read
+      // for a tag past the file
+      if (s_rc_preg[i] >= pregs[f]) continue;
       extra = (count[f][s_rc_preg[i]] > 0) ? count[f][s_rc_preg[i]] - 1 : 0;
       if (int'(rename_bus.rc_extra[i]) != extra)
         fail($sformatf(
@@ -442,6 +449,35 @@ module tb_freelist;
     model_reset();
   endtask
 
+  // every tag of the rename and release lanes at any value, no lane valid
+  task automatic stale_tags();
+    clear_stimulus();
+    for (int i = 0; i < WIDTH; i++) begin
+      s_inc_fp[i]   = 1'($urandom);
+      s_inc_preg[i] = any_tag();
+      s_rc_fp[i]    = 1'($urandom);
+      s_rc_preg[i]  = any_tag();
+      s_rel_fp[i]   = 1'($urandom);
+      s_rel_preg[i] = any_tag();
+    end
+  endtask
+
+  // Power-up reset of n cycles from the flop values drawn at start, with the
+  // lanes of an engine whose rename slots are not yet written
+  task automatic powerup(int n);
+    rst_n = 1'b0;
+    stale_tags();
+    apply_stimulus();
+    repeat (n) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    model_reset();
+    repeat (16) begin
+      stale_tags();
+      cycle();
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Directed cases
   // ---------------------------------------------------------------------------
@@ -477,7 +513,7 @@ module tb_freelist;
     int value;
     int free_before;
 
-    // first cycle after reset: p1 upwards at the heads
+    // no allocation since reset: p1 upwards at the heads
     clear_stimulus();
     cycle();
     for (int i = 0; i < WIDTH; i++) begin
@@ -692,6 +728,7 @@ module tb_freelist;
   // ---------------------------------------------------------------------------
   int unsigned seed;
   int          cycles;
+  int          reset_cycles;
 
   initial begin
     pregs[0] = INT_PREGS;
@@ -701,6 +738,7 @@ module tb_freelist;
     pass_marks = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 32'd1234;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 0;
     seen_empty = 0;
     seen_full = 0;
     seen_multi_release = 0;
@@ -714,7 +752,8 @@ module tb_freelist;
       seton[f] = new[pregs[f]];
     end
 
-    do_reset();
+    if (reset_cycles > 0) powerup(reset_cycles);
+    else do_reset();
     directed();
     directed_offline();
 
@@ -756,8 +795,8 @@ module tb_freelist;
       cycle();
     end
 
-    $display("tb_freelist: seed %0d, %0d cycles checked, %0d directed checks, %0d errors", seed,
-             checks, pass_marks, errors);
+    $display("tb_freelist: seed %0d, reset %0d cycles, %0d cycles checked, %0d directed checks, %0d errors",
+             seed, (reset_cycles > 0) ? reset_cycles : 3, checks, pass_marks, errors);
     $display(
         "tb_freelist: cycles with an empty list %0d, full list %0d, multiple releases %0d, set with increment %0d, two pushes %0d",
         seen_empty, seen_full, seen_multi_release, seen_set_inc, seen_two_pushes);

@@ -17,7 +17,11 @@ FREELIST_SRC  := rtl/units/sf_freelist_read.sv \
                  dv/unit/freelist/tb_freelist.sv
 
 # Light C++ optimization keeps the build and the run each well under a minute.
-FREELIST_VFLAGS := $(VL_SIM) --assert --timescale 1ns/1ps --unroll-count 4
+# Flops start at zero unless a run asks for random values.
+FREELIST_VFLAGS := $(VL_SIM) --assert --timescale 1ns/1ps --unroll-count 4 --x-initial unique
+
+# Power-up resets of one and two cycles from random flop values
+FREELIST_POWERUP_SEEDS ?= 11 12 13 14
 FREELIST_OPT    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: test-freelist
@@ -32,3 +36,9 @@ test-freelist-%:
 	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/freelist/$* -f Vtb_freelist.mk $(FREELIST_OPT) \
 	  $(call VL_LOG,$(BUILD_DIR)/unit/freelist/$*/build.log)
 	$(BUILD_DIR)/unit/freelist/$*/tb_freelist +seed=$(FREELIST_SEED) +cycles=12000
+	@for n in 1 2; do for s in $(FREELIST_POWERUP_SEEDS); do \
+	  $(BUILD_DIR)/unit/freelist/$*/tb_freelist +seed=$$s +cycles=2000 +reset_cycles=$$n \
+	    +verilator+rand+reset+2 +verilator+seed+$$s > $(BUILD_DIR)/unit/freelist/$*/powerup_$${n}_$${s}.log 2>&1 \
+	    || { tail -20 $(BUILD_DIR)/unit/freelist/$*/powerup_$${n}_$${s}.log; exit 1; }; \
+	  grep -h "^tb_freelist: seed" $(BUILD_DIR)/unit/freelist/$*/powerup_$${n}_$${s}.log; \
+	done; done
