@@ -888,26 +888,26 @@ judged. Each test runs in under 10 s, and all three are in the CI list.
 9 Power-Up Reset in the Unit Tests
 ==================================
 
-``make test-cfg`` and ``make test-freelist`` run each build once more for
-every seed below with a power-up reset of one cycle and once with one of two
-cycles. The simulator draws every flop and testbench variable at random
-(``+verilator+rand+reset+2``), and the testbench clears its own state
-before the reset. The configuration test reads every register against its
-reset value, completes two mode changes and then runs its whole sequence.
-The free-list test drives every tag of the rename and release lanes at
-random with no lane valid through the reset and the 16 cycles after it,
-then runs its directed cases and 2,000 cycles of random traffic. In the
-random traffic of every run, one count-read lane in eight carries a tag that
-may lie past its file, as an empty rename slot can.
+``make test-cfg`` and ``make test-freelist`` run each build again with a
+power-up reset of one cycle and of two cycles, each on seeds 11 to 14. The
+simulator draws every flop and testbench variable at random, and the
+testbench clears its own state before the reset. The configuration test
+reads every register against its reset value, completes two mode changes
+and then runs its whole sequence. The free-list test drives every tag of the
+rename and release lanes at random with no lane valid through the reset and
+the 16 cycles after it, then runs its directed cases and 2,000 cycles of
+random traffic. In the random traffic of every run, one count-read lane in
+eight carries a tag that may lie past its file, as an empty rename slot can.
 
-The table below gives the options of the two testbenches.
+The table below gives the options of these runs.
 
-============================  ===========================  ==============
-Option                        Effect                       Seeds in CI
-============================  ===========================  ==============
-``+reset_cycles=<n>``         power-up reset of n cycles   11, 12, 13, 14
-``+verilator+seed+<s>``       seed of the drawn values     same as above
-============================  ===========================  ==============
+=============================  ================================================
+Option                         Effect
+=============================  ================================================
+``+reset_cycles=<n>``          power-up reset of n cycles
+``+verilator+rand+reset+2``    random initial value of every variable
+``+verilator+seed+<s>``        seed of the initial values, equal to ``+seed``
+=============================  ================================================
 
 The configuration checker compares a mode change with the busy flag of the
 cycle before only from the second cycle after a reset, because the values
