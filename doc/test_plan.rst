@@ -608,6 +608,26 @@ and 89.5% after an online on the main build. On the edge build thread 0
 kept 83.7% after an unpark and 80.0% after an online, which meets the rule
 with no margin.
 
+5.6 Picks After a Kill at the ROB Limit
+---------------------------------------
+
+``kill_rob_limit`` of ``make test-thread_sel`` runs thread 0 alone at its
+ROB floor of two segments with no checkpoints, its staging kept full and a
+fifth of its branches mispredicted. While no op of the thread is in RN1 or
+RN2, it is killed now and then at its oldest staged op. Such a kill needs no
+walk, so the thread is held only in the kill cycle, and the testbench offers
+a zero tail room in the cycle after every kill, as ``sf_rob`` does. The
+first fit after the kill is then formed from the allowance before the zero
+and picked in the cycle after it. The test counts the picks whose ROB
+allowance read zero in the cycle before the pick and fails when there are
+none. The thread select checker and the limit checks of the testbench judge
+every pick.
+
+The other threads stay offline. A thread that takes the rest of a fit at
+rank 0 reports slots, the reason that ended the whole fit, even when its
+next op needs a ROB segment past its limit, and the testbench expects ROB
+there.
+
 6 Starvation Bound
 ==================
 
@@ -864,3 +884,33 @@ Test                   In the walks  Before the kill  Share  Judged cycles  Long
 On the main build every window cycle in which another thread had ops staged
 and ``in_ready`` low was held by that thread's own limits, so no wait was
 judged. Each test runs in under 10 s, and all three are in the CI list.
+
+9 Power-Up Reset in the Unit Tests
+==================================
+
+``make test-cfg`` and ``make test-freelist`` run each build again with a
+power-up reset of one cycle and of two cycles, each on seeds 11 to 14. The
+simulator draws every flop and testbench variable at random, and the
+testbench clears its own state before the reset. The configuration test
+reads every register against its reset value, completes two mode changes
+and then runs its whole sequence. The free-list test drives every tag of the
+rename and release lanes at random with no lane valid through the reset and
+the 16 cycles after it, then runs its directed cases and 2,000 cycles of
+random traffic. In the random traffic of every run, one count-read lane in
+eight carries a tag that may lie past its file, as an empty rename slot can.
+
+The table below gives the options of these runs.
+
+=============================  ================================================
+Option                         Effect
+=============================  ================================================
+``+reset_cycles=<n>``          power-up reset of n cycles
+``+verilator+rand+reset+2``    random initial value of every variable
+``+verilator+seed+<s>``        seed of the initial values, equal to ``+seed``
+=============================  ================================================
+
+The configuration checker compares a mode change with the busy flag of the
+cycle before only from the second cycle after a reset, because the values
+sampled at the reset edge are power-up values. The free-list property
+checker compares only the count reads whose tag names a register of its
+file.
