@@ -420,7 +420,7 @@ module sf_rob_chk
       if (ds_valid_q[i]) hit_write[ds_rob_q[i]] = 1'b1;
       if (wk_clr_valid[i]) begin
         hit_walk[wk_clr_rob[i]] = 1'b1;
-        if (seg_owner[wk_clr_rob[i]>>OFF_W] != wk_chosen) walk_foreign = 1'b1;
+        if (seg_owner[wk_clr_rob[i][ROB_ID_W-1:OFF_W]] != wk_chosen) walk_foreign = 1'b1;
         if (ent_live[wk_clr_rob[i]]) walk_live = 1'b1;
       end
     end
@@ -453,7 +453,7 @@ module sf_rob_chk
       if (undo_q[e] && !ent_undo[e] && !hit_walk_q[e] && !hit_restore_q[e]) undo_stray = 1'b1;
     end
     for (int i = 0; i < WIDTH; i++) begin
-      if (ds_valid_q[i] && seg_owner[ds_rob_q[i]>>OFF_W] != ds_tid_q[i]) ds_foreign = 1'b1;
+      if (ds_valid_q[i] && seg_owner[ds_rob_q[i][ROB_ID_W-1:OFF_W]] != ds_tid_q[i]) ds_foreign = 1'b1;
     end
   end
 
