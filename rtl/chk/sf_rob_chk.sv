@@ -48,6 +48,15 @@ module sf_rob_chk
     input rob_id_t [      WIDTH-1:0] rt2_rob,
     input seq_t                      ent_seq   [ENTRIES],
 
+    // RT1 picks and branch resolutions
+    input logic [       WIDTH-1:0] pick_valid,
+    input tid_t [       WIDTH-1:0] pick_tid,
+    input seq_t [       WIDTH-1:0] pick_seq,
+    input logic [NUM_BR_PORTS-1:0] res_valid,
+    input tid_t [NUM_BR_PORTS-1:0] res_tid,
+    input seq_t [NUM_BR_PORTS-1:0] res_seq,
+    input logic [NUM_BR_PORTS-1:0] res_mispredict,
+
     // outputs
     input logic    [      WIDTH-1:0] rel_valid,
     input ptag_t   [      WIDTH-1:0] rel_tag,
@@ -336,6 +345,45 @@ module sf_rob_chk
   a_rel_not_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !rel_zero)
   else $error("release of register zero");
+
+  // ---------------------------------------------------------------------------
+  // No pick behind a mispredicted branch before its kill
+  // ---------------------------------------------------------------------------
+  // A resolution that recovery keeps raises the branch's kill for the next
+  // cycle, so the ops behind the branch may not be picked in the resolution
+  // cycle or the kill cycle. From the kill on, the ops behind it are of the
+  // new path.
+  logic [NUM_BR_PORTS-1:0] wrong_q;
+  tid_t [NUM_BR_PORTS-1:0] wrong_tid_q;
+  seq_t [NUM_BR_PORTS-1:0] wrong_seq_q;
+  logic                    pick_wrong;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wrong_q <= '0;
+    else wrong_q <= res_valid & res_mispredict;
+    wrong_tid_q <= res_tid;
+    wrong_seq_q <= res_seq;
+  end
+
+  always_comb begin
+    pick_wrong = 1'b0;
+    for (int s = 0; s < WIDTH; s++) begin
+      for (int p = 0; p < NUM_BR_PORTS; p++) begin
+        if (pick_valid[s] && res_valid[p] && res_mispredict[p] && res_tid[p] == pick_tid[s] &&
+            seq_at_or_after(pick_seq[s], res_seq[p] + 1'b1)) begin
+          pick_wrong = 1'b1;
+        end
+        if (pick_valid[s] && wrong_q[p] && wrong_tid_q[p] == pick_tid[s] &&
+            seq_at_or_after(pick_seq[s], wrong_seq_q[p] + 1'b1)) begin
+          pick_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_pick_before_branch_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) !pick_wrong)
+  else $error("retire picked an op that the kill of a mispredicted branch removes");
 
   // ---------------------------------------------------------------------------
   // Program order of each thread on the retire report
