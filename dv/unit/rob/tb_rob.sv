@@ -1566,6 +1566,10 @@ module tb_rob;
 
     if (cyc >= 2) model_retire(cyc - 2);
     else if (rt_valid != '0) fail("retire right after reset");
+    if (log_reports) begin
+      for (int l = 0; l < W; l++)
+        if (rt_valid[l] && rt[l].tid == tid_t'(0)) report_seq[cyc].push_back(rt[l].seq);
+    end
     check_releases();
     if (cyc >= 1) model_events(cyc - 1);
 
@@ -2612,6 +2616,142 @@ module tb_rob;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Full retire width past a mispredicted branch
+  // ---------------------------------------------------------------------------
+  // A divide at the head holds W-1 ops and a mispredicted branch behind it
+  // until the branch's new path has completed. From the report that holds the
+  // divide on, every report must be full until fewer than W ops of the burst
+  // remain, so the branch retires in the next report with the first W-1 ops
+  // of its new path. The first trial restores from a checkpoint and the
+  // second walks back.
+  localparam int BURST_PATH = 14 * W;
+
+  // retire report lanes of thread 0, by report cycle
+  bit   log_reports;
+  seq_t report_seq[int][$];
+
+  function automatic bit all_complete(RobOp ops[$]);
+    foreach (ops[i]) if (ops[i].ds_cycle == NEVER || ops[i].done_vis > cyc) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string seq_list(seq_t seqs[$]);
+    string text;
+    text = "";
+    foreach (seqs[i]) text = {text, $sformatf(" %0d", seqs[i])};
+    return text;
+  endfunction
+
+  task automatic burst_trial(int trial);
+    RobOp  setup[$];
+    RobOp  older[$];
+    RobOp  wrong[$];
+    RobOp  path[$];
+    RobOp  burst[$];
+    RobOp  div;
+    RobOp  b;
+    seq_t  expect_seq[$];
+    string what;
+    int    first;
+    int    next;
+    int    count;
+    int    shared;
+
+    what = $sformatf("mispredict burst trial %0d", trial);
+    report_seq.delete();
+    log_reports = 1'b1;
+
+    // li to x1 .. x7
+    for (int i = 1; i <= 7; i++) begin
+      setup.push_back(alu(0, 1));
+      setup[$].adst.idx = AREG_W'(i);
+      script[0].push_back(setup[$]);
+    end
+    wait_done(setup, {what, ", the setup ops"});
+
+    // divide, W-1 independent ops, branch, then the wrong path
+    div            = make_op(0, OC_DIV);
+    div.adst       = '{valid: 1'b1, fp: 1'b0, idx: AREG_W'(8)};
+    div.withhold   = 1'b1;
+    div.latency    = 1;
+    b              = branch(0, 1'b1, trial == 0);
+    script[0].push_back(div);
+    for (int i = 0; i < W - 1; i++) begin
+      older.push_back(alu(0, 1));
+      script[0].push_back(older[$]);
+    end
+    script[0].push_back(b);
+    for (int i = 0; i < W; i++) begin
+      wrong.push_back(alu(0, 1));
+      script[0].push_back(wrong[$]);
+    end
+    add_path(0, BURST_PATH, 1, path);
+    wait_written(wrong[$], what);
+    for (int n = 0; n < 40 && !(all_complete(older) && all_complete(wrong)); n++) step();
+
+    // resolution and kill
+    let_go(b);
+    for (int n = 0; n < 40 && wrong[0].kill_cycle == NEVER; n++) step();
+    if (wrong[0].kill_cycle == NEVER) begin
+      fail($sformatf("%s: the wrong path was not killed", what));
+      return;
+    end
+    if (wrong[0].kill_cycle != b.resolve_pin + 2)
+      fail($sformatf("%s: kill in cycle %0d for a resolution on the pins in cycle %0d", what,
+                     wrong[0].kill_cycle, b.resolve_pin));
+
+    // The divide completes only after the whole new path.
+    for (int n = 0; n < 600 && !all_complete(path); n++) step();
+    if (!all_complete(path)) fail($sformatf("%s: the new path did not complete", what));
+    if (b.retire_cycle != NEVER || div.done_vis != NEVER)
+      fail($sformatf("%s: the divide or the branch is no longer held", what));
+    let_go(div);
+
+    burst = {div};
+    foreach (older[i]) burst.push_back(older[i]);
+    burst.push_back(b);
+    foreach (path[i]) burst.push_back(path[i]);
+    wait_done(burst, {what, ", the burst"});
+    log_reports = 1'b0;
+
+    // reports of the burst on the retire lanes
+    first = -1;
+    foreach (report_seq[c]) begin
+      foreach (report_seq[c][l]) if (first < 0 && report_seq[c][l] == div.seq) first = c;
+    end
+    if (first < 0) begin
+      fail($sformatf("%s: no retire report held the divide", what));
+      return;
+    end
+    next = 0;
+    for (int c = first; next < burst.size(); c++) begin
+      count      = (burst.size() - next < W) ? burst.size() - next : W;
+      expect_seq = {};
+      for (int k = next; k < next + count; k++) expect_seq.push_back(burst[k].seq);
+      if (!report_seq.exists(c) || report_seq[c] != expect_seq) begin
+        fail($sformatf("%s: report of cycle %0d held [%s ], expected [%s ]", what, c,
+                       report_seq.exists(c) ? seq_list(report_seq[c]) : "", seq_list(expect_seq)));
+        break;
+      end
+      next += count;
+    end
+
+    // the branch and W-1 new-path ops in the cycle after the divide's group
+    shared = 0;
+    foreach (path[i]) if (path[i].retire_cycle == b.retire_cycle) shared++;
+    if (b.retire_cycle != div.retire_cycle + 1 || shared != W - 1)
+      fail($sformatf("%s: the branch retired %0d cycles after the divide with %0d new-path ops, expected 1 and %0d",
+                     what, b.retire_cycle - div.retire_cycle, shared, W - 1));
+    $display("%s: divide reported in cycle %0d, branch with %0d new-path ops in cycle %0d, %0d ops in %0d reports",
+             what, first, shared, b.retire_cycle + 2, burst.size(),
+             burst[$].retire_cycle - div.retire_cycle + 1);
+  endtask
+
+  task automatic test_mispredict_burst();
+    for (int trial = 0; trial < 2; trial++) burst_trial(trial);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Drain, park, offline release and bring-up
   // ---------------------------------------------------------------------------
   task automatic drain_and_release();
@@ -2813,9 +2953,9 @@ module tb_rob;
       p_irq = 0;
       p_flush = 0;
       scripted[0] = 1'b1;
-      // In the R3 case thread 0 runs alone, so that it owns every retire slot
-      // when the resolution lands.
-      if (test_name == "r3") for (int t = 1; t < T_N; t++) scripted[t] = 1'b1;
+      // In the R3 and burst cases thread 0 runs alone, so that it owns every
+      // retire slot when the resolution lands.
+      if (test_name inside {"r3", "mispredict_burst"}) for (int t = 1; t < T_N; t++) scripted[t] = 1'b1;
     end
 
     for (int t = 0; t < T_N; t++) ctl.state[t] = TS_ACTIVE;
@@ -2856,6 +2996,7 @@ module tb_rob;
       "kill_online": test_kill_online();
       "stop_idle": test_stop_idle();
       "stop_walks": test_stop_walks();
+      "mispredict_burst": test_mispredict_burst();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 

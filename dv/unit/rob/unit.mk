@@ -32,7 +32,7 @@ ROB_OPT    := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # test:seed:cycles
 ROB_UNIT_RUNS := random:1:15000 random:2:15000 r3:1:0 r4:1:0 r10:1:0 exc_irq:1:0 offline_turn:1:0 head_hold:1:0 \
-                 kill_twice:1:0 kill_online:1:0 stop_idle:1:0 stop_walks:1:0
+                 kill_twice:1:0 kill_online:1:0 stop_idle:1:0 stop_walks:1:0 mispredict_burst:1:0
 
 .PHONY: test-rob test-rob-main test-rob-edge
 test-rob: test-rob-main test-rob-edge
