@@ -615,6 +615,36 @@ releases. The sequence number of a retired op is formed in RT1 from the next
 sequence number of its thread and the op's place in the window, not read. The
 committed alias table of each thread is an instance of ``sf_rob_cmt_table``.
 
+The column word of each window slot carries the entry fields below.
+
+==============  ==============================================================
+Field           Use in RT1
+==============  ==============================================================
+``done``        the op has completed (a branch only through its resolution)
+``exc``         a completion raised an exception
+``serial``      the op serializes and retires only as the oldest of its thread
+``load``        the pick frees a load credit (an atomic included)
+``store``       the pick frees a store credit
+lane            the op needs a release lane (section 2.12)
+``cause``       read for the oldest op only, for the exception event
+``br_tag``      read for the oldest op only, for the trap report
+==============  ==============================================================
+
+The ready run of a thread is the longest prefix of its window whose ops have
+completed without an exception, lie before the kill point of the cycle and
+serialize only in the first slot. The picks then take the runs of the
+threads in rotation up to the retire width.
+
+A mispredicted branch has no flag of its own. It completes in the cycle in
+which its resolution raises its kill, so RT1 first sees it complete in the
+kill cycle, when the kill point masks every op behind it. From the next
+cycle on, the ops behind the branch belong to the new path, and the branch
+retires in one report with those of them that have completed and fit. When
+an older event of the thread wins in the resolution cycle, its kill point is
+at or before the branch, which is removed with the ops behind it. The bound
+checker asserts that no pick of a thread lies behind a mispredicted branch
+whose resolution went out on ``res_*`` in that cycle or the one before.
+
 Entries retired in RT1 are cleared in the banks from the RT2 lane registers,
 one cycle after the pick. A retired entry therefore stays live for one more
 cycle, which is safe because retire stops short of every op that a kill of
