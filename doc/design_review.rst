@@ -42,9 +42,11 @@ The table below lists the findings of the first review.
      - A mispredicted branch completes at the head with completed wrong-path
        ops behind it, and all of them retire before the kill.
      - High
-     - A retire prefix ends after a mispredicted branch, and the kill also
-       clears both retire stages.
-     - ``test-rob`` directed test ``r3``
+     - A mispredicted branch completes in the cycle in which its resolution
+       raises its kill, so the kill point masks every op behind it from the
+       first cycle in which retire can pick the branch, and retire stops
+       short of every kill raised in its pick cycle.
+     - ``test-rob`` directed tests ``r3`` and ``mispredict_burst``, assertions ``a_pick_before_branch_kill`` and ``a_rt2_not_killed``
    * - R4
      - An older branch mispredicts during the forward walk of a younger one
        while new ops reuse entries behind the walker, so entries are walked
