@@ -2,6 +2,9 @@
 // sf_busy_bind.sv : binds the busy table checker
 // =============================================================================
 
+// The busy table has no lane valid bits of its own. They come from the
+// renamed group of the enclosing level (rn_grp in the engine and in the unit
+// testbench), so that an empty DS lane is not judged.
 bind sf_busy sf_busy_chk u_sf_busy_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -13,6 +16,7 @@ bind sf_busy sf_busy_chk u_sf_busy_chk (
     .wk_valid      (lane_valid),
     .wk_tag        (lane_tag),
     .wk_shadow     (lane_shadow),
+    .ds_valid      (rn_grp.valid),
     .dst_valid     (busy_ds.dst_valid),
     .dst_tag       (busy_ds.dst_tag),
     .dst_prod_valid(busy_ds.dst_prod_valid),

@@ -18,6 +18,7 @@ module sf_busy_chk
     input ptag_t   [NUM_WK-1:0] wk_tag,
     input shadow_t [NUM_WK-1:0] wk_shadow,
 
+    input logic  [WIDTH-1:0]      ds_valid,
     input logic  [WIDTH-1:0]      dst_valid,
     input ptag_t [WIDTH-1:0]      dst_tag,
     input logic  [WIDTH-1:0]      dst_prod_valid,
@@ -53,13 +54,16 @@ module sf_busy_chk
   // ---------------------------------------------------------------------------
   // Wakeup lanes
   // ---------------------------------------------------------------------------
+  // Register 0 is left out, because the refills of two loads to x0 may both
+  // name it in one cycle. It is never written, so its wakeups wake nothing.
   logic lanes_distinct;
 
   always_comb begin
     lanes_distinct = 1'b1;
     for (int a = 0; a < NUM_WK; a++) begin
       for (int b = a + 1; b < NUM_WK; b++) begin
-        if (wk_valid[a] && wk_valid[b] && wk_tag[a] == wk_tag[b]) lanes_distinct = 1'b0;
+        if (wk_valid[a] && wk_valid[b] && wk_tag[a] == wk_tag[b] && wk_tag[a].preg != '0)
+          lanes_distinct = 1'b0;
       end
     end
   end
@@ -109,9 +113,10 @@ module sf_busy_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       dst_valid[i] && dst_prod_valid[i] |-> !dst_tag[i].fp);
 
+    // an empty lane holds whatever payload reset left in the DS registers
     a_ds_third_source_fp :
     assert property (@(posedge clk) disable iff (!rst_n)
-      src_tag[i][2].fp || src_tag[i][2].preg == '0);
+      ds_valid[i] |-> src_tag[i][2].fp || src_tag[i][2].preg == '0);
   end
 
   // ---------------------------------------------------------------------------

@@ -23,6 +23,7 @@ package sched_ref_pkg;
     logic [NUM_THREADS-1:0]      kill_valid;
     seq_t [NUM_THREADS-1:0]      kill_seq;
     ptag_t [WIDTH-1:0][NSRC-1:0] src_tag;
+    logic [WIDTH-1:0]            ds_valid;
     logic [WIDTH-1:0]            dst_valid;
     ptag_t [WIDTH-1:0]           dst_tag;
     logic [WIDTH-1:0]            dst_prod_valid;
@@ -524,8 +525,9 @@ package sched_ref_pkg;
       return (int'(rep_lat[d]) < lat_min(d)) ? lat_min(d) : int'(rep_lat[d]);
     endfunction
 
+    // register 0 is never written, so two refills of loads to x0 may name it
     function void add_wake(sched_out out, ptag_t tag, shadow_t shadow);
-      if (out.wake.exists(tag))
+      if (out.wake.exists(tag) && tag.preg != '0)
         $error("reference: two wakeups of tag %0d/%0d in one cycle", tag.fp, tag.preg);
       out.wake[tag] = shadow;
     endfunction

@@ -22,6 +22,9 @@ module tb_sched;
   sf_ctl_if ctl ();
   sf_stat_if stat ();
 
+  // only its lane valid bits are driven, for the busy checker
+  sf_rn_if rn_grp ();
+
   stim_t   cur;
   shadow_t skill_mask;
 
@@ -30,6 +33,7 @@ module tb_sched;
   assign kill.valid             = cur.kill_valid;
   assign kill.seq               = cur.kill_seq;
   assign busy_ds.src_tag        = cur.src_tag;
+  assign rn_grp.valid           = cur.ds_valid;
   assign busy_ds.dst_valid      = cur.dst_valid;
   assign busy_ds.dst_tag        = cur.dst_tag;
   assign busy_ds.dst_prod_valid = cur.dst_prod_valid;
@@ -105,6 +109,7 @@ module tb_sched;
   int             checks;
   string          test_name;
   bit             random_mode;
+  int             reset_cycles;
   stim_t          nxt;
   logic     [7:0] thresh;
 
@@ -156,7 +161,7 @@ module tb_sched;
 
     for (int l = 0; l < NUM_WK; l++) begin
       if (!o.wk_valid[l]) continue;
-      if (got.exists(o.wk_tag[l]))
+      if (got.exists(o.wk_tag[l]) && o.wk_tag[l].preg != '0)
         fail($sformatf("two lanes wake tag %0d/%0d", o.wk_tag[l].fp, o.wk_tag[l].preg));
       got[o.wk_tag[l]] = o.wk_shadow[l];
     end
@@ -197,6 +202,8 @@ module tb_sched;
     for (int i = 0; i < WIDTH; i++) begin
       for (int j = 0; j < NSRC; j++) begin
         if ($isunknown(exp.src_ready[i][j])) continue;
+        // only the FP table serves a third source, so an integer one reads nothing
+        if (j == 2 && !cur.src_tag[i][j].fp && cur.src_tag[i][j].preg != '0) continue;
         checks++;
         if (o.src_ready[i][j] !== exp.src_ready[i][j] || o.src_shadow[i][j] !== exp.src_shadow[i][j])
           fail($sformatf(
@@ -270,7 +277,7 @@ module tb_sched;
     rst_n       = 1'b0;
     cur         = idle();
     nxt         = idle();
-    repeat (3) @(negedge clk);
+    repeat (reset_cycles) @(negedge clk);
     rst_n = 1'b1;
     model.reset();
     hist.delete();
@@ -344,6 +351,7 @@ module tb_sched;
   endfunction
 
   function automatic void lookup(int slot, int src, ptag_t tag);
+    cur.ds_valid[slot]     = 1'b1;
     cur.src_tag[slot][src] = tag;
   endfunction
 
@@ -409,6 +417,7 @@ module tb_sched;
     rst_n  = 1'b0;
     cur    = idle();
     nxt    = idle();
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 3;
 
     test_wake_timing();
     test_load_outcomes(LR_HIT);
@@ -437,6 +446,8 @@ module tb_sched;
     test_atomic(LR_HIT);
     test_atomic(LR_MISS);
     test_atomic(LR_BANK);
+    test_refill_x0_pair();
+    test_ds_empty_lanes();
     test_random(32'd1, 4000);
     test_random(32'd7, 4000);
 

@@ -742,3 +742,62 @@ task automatic test_atomic(ld_resp_e kind);
   expect_that(hist[c0+4].done[b] == (kind != LR_BANK), "atomic freed on hit or miss");
   expect_that(hist[c0+4].replay[b] == (kind == LR_BANK), "atomic re-armed on bank conflict");
 endtask
+
+// ---------------------------------------------------------------------------
+// Refills of two loads to x0 in one cycle
+// ---------------------------------------------------------------------------
+localparam int REFILL_LANE = sf_busy_wake_pkg::L_REFILL;
+
+task automatic test_refill_x0_pair();
+  int     ld0;
+  int     ld1;
+  longint c0;
+  longint c5;
+  longint cr;
+
+  ld0 = LD_PORT[0];
+  ld1 = LD_PORT[1];
+  start("refills of two loads to x0 in one cycle");
+  run(2);
+  c0 = cyc;
+  issue(ld0, op(OC_LOAD, 0, 1, itag(0), '0, 1'b0));
+  issue(ld1, op(OC_LOAD, 0, 2, itag(0), '0, 1'b0));
+  run(3);
+  respond(0, LR_MISS);
+  respond(1, LR_MISS);
+  tick();
+  c5 = cyc;
+  run(5);
+
+  // each refill names the destination of its load's packet
+  cr = cyc;
+  cur.refill_valid = '1;
+  cur.refill_tag   = '0;
+  run(4);
+
+  expect_that(hist[c5].done[own_bit(ld0, c0)] && hist[c5].done[own_bit(ld1, c0)],
+              "both loads handed to the load-store queue");
+  expect_that(hist[cr+1].wk_valid[REFILL_LANE+:2] == 2'b11 &&
+              hist[cr+1].wk_tag[REFILL_LANE] == itag(0) && hist[cr+1].wk_tag[REFILL_LANE+1] == itag(0),
+              "both refill lanes name register 0 in the cycle after the refills");
+endtask
+
+// ---------------------------------------------------------------------------
+// Empty DS lanes with stale payload
+// ---------------------------------------------------------------------------
+task automatic test_ds_empty_lanes();
+  start("empty DS lanes with an integer third source");
+  run(1);
+  ds_write(0, ftag(52));
+  tick();
+  for (int n = 0; n < 4; n++) begin
+    for (int i = 1; i < WIDTH; i++) begin
+      cur.src_tag[i][0] = ftag(40 + i);
+      cur.src_tag[i][2] = itag(40 + i);
+    end
+    lookup(0, 2, ftag(52));
+    tick();
+  end
+  run(1);
+  expect_that(!hist[cyc-2].src_ready[0][2], "third source of the valid lane looked up in the FP table");
+endtask

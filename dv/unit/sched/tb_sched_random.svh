@@ -147,6 +147,12 @@ function automatic void random_inputs();
       if (chance(5)) lookup(i, j, (j < 2 && chance(50)) ? itag(0) : ftag(0));
       else lookup(i, j, pool_tag($urandom % NUM_THREADS, (j < 2 && chance(70)) ? 0 : 1));
     end
+
+    // an empty lane keeps stale payload, which may name any file
+    if (chance(15)) begin
+      cur.ds_valid[i]   = 1'b0;
+      cur.src_tag[i][2] = pool_tag($urandom % NUM_THREADS, $urandom % 2);
+    end
   end
 
   // load-store queue answers every load it still holds

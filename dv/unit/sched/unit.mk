@@ -14,6 +14,9 @@ SCHED_FLAGS := $(VL_SIM) --assert \
                --output-split-cfuncs 500
 SCHED_OPT   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
+# second run from random flop values, with a reset of one cycle
+SCHED_RAND  := +verilator+rand+reset+2 +verilator+seed+11 +reset_cycles=1
+
 .PHONY: test-sched test-sched-main test-sched-edge
 test-sched: test-sched-main test-sched-edge
 
@@ -29,3 +32,4 @@ test-sched-main test-sched-edge: test-sched-%:
 	$(VL_DRY)$(MAKE) -C $(BUILD_DIR)/unit/sched/$* -f Vtb_sched.mk $(SCHED_OPT) \
 	  $(call VL_LOG,$(BUILD_DIR)/unit/sched/$*/build.log)
 	$(BUILD_DIR)/unit/sched/$*/Vtb_sched +replay_free_packets
+	$(BUILD_DIR)/unit/sched/$*/Vtb_sched +replay_free_packets $(SCHED_RAND)
