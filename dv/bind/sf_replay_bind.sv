@@ -2,6 +2,8 @@
 // sf_replay_bind.sv : binds the replay checker
 // =============================================================================
 
+// The wakeup lanes are not inputs of the replay unit. They come from the busy
+// table beside it, named u_busy in the engine and in the unit testbench.
 bind sf_replay sf_replay_chk u_sf_replay_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -24,5 +26,8 @@ bind sf_replay sf_replay_chk u_sf_replay_chk (
     .iss_pkt      (sched.iss_pkt),
     .kill_valid   (kill.valid),
     .kill_seq     (kill.seq),
-    .clear_prev   (clear_prev_q)
+    .clear_prev   (clear_prev_q),
+    .wk_valid     (u_busy.sched.wk_valid),
+    .wk_tag       (u_busy.sched.wk_tag),
+    .wk_shadow    (u_busy.sched.wk_shadow)
 );

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module sf_replay_chk
-  import sf_build_pkg::*, sf_pkg::*;
+  import sf_build_pkg::*, sf_pkg::*, sf_busy_wake_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -32,7 +32,12 @@ module sf_replay_chk
     input pkt_t    [  NUM_PORTS-1:0] iss_pkt,
     input logic    [NUM_THREADS-1:0] kill_valid,
     input seq_t    [NUM_THREADS-1:0] kill_seq,
-    input shadow_t                   clear_prev
+    input shadow_t                   clear_prev,
+
+    // wakeup lanes, which make the sources of a cancelled op ready again
+    input logic    [NUM_WK-1:0] wk_valid,
+    input ptag_t   [NUM_WK-1:0] wk_tag,
+    input shadow_t [NUM_WK-1:0] wk_shadow
 );
 
   // ---------------------------------------------------------------------------
@@ -114,10 +119,18 @@ module sf_replay_chk
   // kill in the same cycle or later drops the op and clears what it owes.
   // These rules hold only behind a real issue queue, so a testbench that
   // drives free-form packets turns them off with +replay_free_packets.
+  //
+  // The queue holds a cancelled op until its sources are ready again, and a
+  // refill may come any number of cycles after its miss, so the bound counts
+  // only the cycles in which every source of the owed op is ready. A
+  // register named on a wakeup lane is followed with the lane's mask, and a
+  // cancel of one of those bits leaves it not ready until its next wakeup. A
+  // lane whose mask meets the cancel of its own cycle wakes nothing.
   localparam int OWED_BOUND = 2048;
   localparam int KILL_WINDOW = 3;
 
   typedef logic [TID_W+SEQ_W:0] op_key_t;
+  typedef psrc_t [2:0] srcs_t;
 
   function automatic op_key_t key_of(tid_t tid, seq_t seq, op_class_e cls);
     return {tid, seq, cls == OC_STD};
@@ -139,11 +152,23 @@ module sf_replay_chk
     return 1'b0;
   endfunction
 
+  shadow_t reg_mask   [ptag_t];
+  bit      reg_waiting[ptag_t];
+
+  function automatic logic sources_waiting(srcs_t srcs);
+    for (int j = 0; j < 3; j++) begin
+      if (srcs[j].valid && reg_waiting.exists(srcs[j].tag) && reg_waiting[srcs[j].tag]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   bit      queue_rules;
   shadow_t wait_mask    [op_key_t];
   bit      wait_own     [op_key_t];
   longint  wait_since   [op_key_t];
+  srcs_t   wait_srcs    [op_key_t];
   longint  owed_since   [op_key_t];
+  srcs_t   owed_srcs    [op_key_t];
   longint  cycle_count;
 
   logic    [NUM_THREADS-1:0] kill_hist_valid[KILL_WINDOW];
@@ -166,7 +191,11 @@ module sf_replay_chk
     if (!rst_n || !queue_rules) begin
       wait_mask.delete();
       wait_own.delete();
+      wait_srcs.delete();
       owed_since.delete();
+      owed_srcs.delete();
+      reg_mask.delete();
+      reg_waiting.delete();
       cycle_count <= 0;
       for (int k = 0; k < KILL_WINDOW; k++) kill_hist_valid[k] <= '0;
     end else begin
@@ -182,16 +211,20 @@ module sf_replay_chk
           if ((wait_mask[key] & cancel_mask) != '0) kill_drop_seen <= 1'b1;
           wait_mask.delete(key);
           wait_own.delete(key);
+          wait_srcs.delete(key);
         end else if ((wait_mask[key] & cancel_mask) != '0) begin
+          owed_since[key] = cycle_count;
+          owed_srcs[key]  = wait_srcs[key];
           wait_mask.delete(key);
           wait_own.delete(key);
-          owed_since[key] = cycle_count;
+          wait_srcs.delete(key);
           rearm_seen <= 1'b1;
         end else begin
           wait_mask[key] = wait_mask[key] & ~clear_mask;
           if (wait_mask[key] == '0 && !wait_own[key]) begin
             wait_mask.delete(key);
             wait_own.delete(key);
+            wait_srcs.delete(key);
           end
         end
       end
@@ -205,30 +238,63 @@ module sf_replay_chk
           key = key_of(rec_tid[p][s], rec_seq[p][s], OC_LOAD);
           if (!rec_valid[p][s] || !wait_own.exists(key)) continue;
           if (ld_replay[bit_idx]) begin
+            owed_since[key] = cycle_count;
+            owed_srcs[key]  = wait_srcs[key];
             wait_mask.delete(key);
             wait_own.delete(key);
-            owed_since[key] = cycle_count;
+            wait_srcs.delete(key);
             rearm_seen <= 1'b1;
           end else if (ld_done[bit_idx]) begin
             wait_own[key] = 1'b0;
             if (wait_mask[key] == '0) begin
               wait_mask.delete(key);
               wait_own.delete(key);
+              wait_srcs.delete(key);
             end
           end
         end
       end
 
-      // ops owed a packet
+      // registers woken with a mask, cancels first and then this cycle's lanes
+      begin
+        ptag_t tags[$];
+        foreach (reg_mask[tag]) tags.push_back(tag);
+        foreach (tags[i]) begin
+          if ((reg_mask[tags[i]] & cancel_mask) != '0) begin
+            reg_mask[tags[i]]    = '0;
+            reg_waiting[tags[i]] = 1'b1;
+          end else begin
+            reg_mask[tags[i]] = reg_mask[tags[i]] & ~clear_mask;
+            if (reg_mask[tags[i]] == '0 && !reg_waiting[tags[i]]) begin
+              reg_mask.delete(tags[i]);
+              reg_waiting.delete(tags[i]);
+            end
+          end
+        end
+      end
+      for (int l = 0; l < NUM_WK; l++) begin
+        if (!wk_valid[l] || wk_tag[l].preg == '0) continue;
+        reg_waiting[wk_tag[l]] = (wk_shadow[l] & cancel_mask) != '0;
+        reg_mask[wk_tag[l]]    = reg_waiting[wk_tag[l]] ? '0 : wk_shadow[l] & ~clear_mask;
+      end
+
+      // ops owed a packet, timed while every source is ready
       keys.delete();
       foreach (owed_since[key]) keys.push_back(key);
       foreach (keys[i]) begin
-        if (key_killed(keys[i])) owed_since.delete(keys[i]);
-        else if (cycle_count - owed_since[keys[i]] > OWED_BOUND) begin
+        op_key_t key;
+        key = keys[i];
+        if (key_killed(key)) begin
+          owed_since.delete(key);
+          owed_srcs.delete(key);
+          continue;
+        end
+        if (sources_waiting(owed_srcs[key])) owed_since[key] = cycle_count;
+        if (cycle_count - owed_since[key] > longint'(OWED_BOUND)) begin
           rearm_lost <= 1'b1;
-          $display("sf_replay_chk: cycle %0d thread %0d seq %0d owed a packet since %0d", cycle_count,
-                   keys[i][TID_W+SEQ_W:SEQ_W+1], keys[i][SEQ_W:1], owed_since[keys[i]]);
-          owed_since[keys[i]] = cycle_count;
+          $display("sf_replay_chk: cycle %0d thread %0d seq %0d owed a packet, counted from cycle %0d",
+                   cycle_count, key[TID_W+SEQ_W:SEQ_W+1], key[SEQ_W:1], owed_since[key]);
+          owed_since[key] = cycle_count;
         end
       end
 
@@ -236,15 +302,19 @@ module sf_replay_chk
       for (int p = 0; p < NUM_PORTS; p++) begin
         op_key_t key;
         shadow_t mask;
+        srcs_t   srcs;
         if (!iss_valid[p]) continue;
-        key = key_of(iss_pkt[p].tid, iss_pkt[p].seq, iss_pkt[p].cls);
+        key  = key_of(iss_pkt[p].tid, iss_pkt[p].seq, iss_pkt[p].cls);
+        srcs = {iss_pkt[p].src3, iss_pkt[p].src2, iss_pkt[p].src1};
         for (int k = 0; k < KILL_WINDOW; k++) begin
           if (kill_hist_valid[k][iss_pkt[p].tid] &&
               seq_at_or_after(iss_pkt[p].seq, kill_hist_seq[k][iss_pkt[p].tid]))
             killed_issued <= 1'b1;
         end
-        if (owed_since.exists(key)) owed_since.delete(key);
-        else if (wait_mask.exists(key) && !(iss_pkt[p].cls inside {OC_DIV, OC_FDIV})) begin
+        if (owed_since.exists(key)) begin
+          owed_since.delete(key);
+          owed_srcs.delete(key);
+        end else if (wait_mask.exists(key) && !(iss_pkt[p].cls inside {OC_DIV, OC_FDIV})) begin
           issued_twice <= 1'b1;
           $display("sf_replay_chk: cycle %0d port %0d thread %0d seq %0d class %0d issued at %0d, mask %h own %0b", cycle_count,
                    p, iss_pkt[p].tid, iss_pkt[p].seq, iss_pkt[p].cls, wait_since[key],
@@ -252,9 +322,11 @@ module sf_replay_chk
         end
         wait_mask.delete(key);
         wait_own.delete(key);
+        wait_srcs.delete(key);
         if (key_killed(key)) continue;
         if ((iss_pkt[p].shadow & cancel_mask) != '0) begin
           owed_since[key] = cycle_count;
+          owed_srcs[key]  = srcs;
           rearm_seen <= 1'b1;
           continue;
         end
@@ -263,9 +335,11 @@ module sf_replay_chk
           wait_mask[key]  = mask;
           wait_own[key]   = is_mem_read(iss_pkt[p].cls) && is_ld_port(p);
           wait_since[key] = cycle_count;
+          wait_srcs[key]  = srcs;
           if (!wait_own[key] && mask == '0) begin
             wait_mask.delete(key);
             wait_own.delete(key);
+            wait_srcs.delete(key);
           end
         end
       end
@@ -290,7 +364,7 @@ module sf_replay_chk
 
   a_reissue_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !rearm_lost)
-  else $error("a cancelled op was not issued again within %0d cycles", OWED_BOUND);
+  else $error("a cancelled op was not issued again within %0d cycles of becoming ready", OWED_BOUND);
 
   c_rearm :
   cover property (@(posedge clk) disable iff (!rst_n) rearm_seen);

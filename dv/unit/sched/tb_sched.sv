@@ -401,6 +401,12 @@ module tb_sched;
     seen_throttle += $countones(o.throttle);
   endfunction
 
+  // The replay checker's re-issue rules hold only where the testbench issues
+  // as a queue would, so a case turns them on for itself.
+  function automatic void set_queue_rules(bit on);
+    u_replay.u_sf_replay_chk.queue_rules = on;
+  endfunction
+
   `include "tb_sched_directed.svh"
   `include "tb_sched_random.svh"
 
@@ -447,6 +453,7 @@ module tb_sched;
     test_atomic(LR_MISS);
     test_atomic(LR_BANK);
     test_refill_x0_pair();
+    test_refill_late();
     test_ds_empty_lanes();
     test_random(32'd1, 4000);
     test_random(32'd7, 4000);

@@ -783,6 +783,68 @@ task automatic test_refill_x0_pair();
 endtask
 
 // ---------------------------------------------------------------------------
+// Refill long after a miss, with the replay checker's re-issue rules on
+// ---------------------------------------------------------------------------
+// The testbench plays the issue queue here: each cancelled dependent is
+// issued once more, in the cycle after the refill wakes its source.
+localparam int REFILL_GAP = 2500;
+
+task automatic test_refill_late();
+  int     ld;
+  int     b;
+  int     ports[$];
+  longint c0;
+  longint c5;
+  longint cr;
+  pkt_t   dep;
+
+  ld = LD_PORT[0];
+  for (int p = 0; p < NUM_PORTS && ports.size() < 4; p++) begin
+    if (p != ld && (PORT_CLASSES[p][OC_ALU] || PORT_CLASSES[p][OC_LOAD])) ports.push_back(p);
+  end
+
+  start("refill long after a miss, dependents issued again after it");
+  set_queue_rules(1'b1);
+  run(2);
+  c0 = cyc;
+  b  = own_bit(ld, c0);
+  issue(ld, op(OC_LOAD, 0, 10, itag(20), '0));
+  run(3);
+  respond(0, LR_MISS);
+  tick();
+
+  c5 = cyc;
+  foreach (ports[k]) begin
+    dep = op(PORT_CLASSES[ports[k]][OC_ALU] ? OC_ALU : OC_LOAD, 0, 11 + k, itag(21 + k), bit_mask(b));
+    dep.src1 = '{valid: 1'b1, tag: itag(20)};
+    issue(ports[k], dep);
+  end
+  tick();
+
+  // the miss answer came in c5 - 1
+  while (cyc < c5 - 1 + 64'(REFILL_GAP)) tick();
+  cr = cyc;
+  cur.refill_valid[0] = 1'b1;
+  cur.refill_tag[0]   = itag(20);
+  run(2);
+
+  foreach (ports[k]) begin
+    dep = op(PORT_CLASSES[ports[k]][OC_ALU] ? OC_ALU : OC_LOAD, 0, 11 + k, itag(21 + k), '0);
+    dep.src1 = '{valid: 1'b1, tag: itag(20)};
+    issue(ports[k], dep);
+  end
+  for (int n = 0; n < 8; n++) begin
+    for (int k = 0; k < NUM_LD_PORTS; k++) if (model.load_due[k]) respond(k, LR_HIT);
+    tick();
+  end
+  set_queue_rules(1'b0);
+
+  expect_that(hist[c5].cancel[b] && hist[c5].done[b], "load handed to the load-store queue");
+  expect_that(int'(hist[c5+1].replayed[0]) == ports.size(), "every dependent dropped and counted");
+  expect_wake_once(itag(20), cr + 1, c5, cyc - 1, "refill");
+endtask
+
+// ---------------------------------------------------------------------------
 // Empty DS lanes with stale payload
 // ---------------------------------------------------------------------------
 task automatic test_ds_empty_lanes();

@@ -21,8 +21,9 @@ SCHED_RAND  := +verilator+rand+reset+2 +verilator+seed+11 +reset_cycles=1
 test-sched: test-sched-main test-sched-edge
 
 # The testbench drives packets of its own making, not those of an issue
-# queue, so the replay checker's re-issue rules are turned off here. They are
-# checked wherever sf_replay runs behind sf_iq.
+# queue, so the replay checker's re-issue rules are turned off here, except
+# in the one case that issues as a queue would. They are checked wherever
+# sf_replay runs behind sf_iq.
 test-sched-main test-sched-edge: test-sched-%:
 	@mkdir -p $(BUILD_DIR)/unit/sched/$*
 	$(VERILATOR) $(SCHED_FLAGS) -Mdir $(BUILD_DIR)/unit/sched/$* \
