@@ -452,6 +452,7 @@ module tb_sched;
     test_atomic(LR_HIT);
     test_atomic(LR_MISS);
     test_atomic(LR_BANK);
+    test_replay_count_wide();
     test_refill_x0_pair();
     test_refill_late();
     test_ds_empty_lanes();

@@ -744,6 +744,66 @@ task automatic test_atomic(ld_resp_e kind);
 endtask
 
 // ---------------------------------------------------------------------------
+// Replay count and throttle with more replays in a cycle than three bits hold
+// ---------------------------------------------------------------------------
+// the lowest class a port executes, writing a register of its file
+function automatic pkt_t port_op(int port, int tid, int seq, shadow_t mask);
+  op_class_e cls;
+  bit        has_dst;
+  cls = OC_ALU;
+  for (int c = NUM_CLASSES - 1; c >= 0; c--) if (PORT_CLASSES[port][c]) cls = op_class_e'(c);
+  has_dst = !(cls inside {OC_STA, OC_STD, OC_STORE});
+  return op(cls, tid, seq, (cls inside {OC_FPU, OC_FDIV}) ? ftag(90 + port) : itag(90 + port),
+            mask, has_dst);
+endfunction
+
+task automatic test_replay_count_wide();
+  int     ld0;
+  int     ld1;
+  int     b0;
+  int     b1;
+  int     events;
+  longint c0;
+  longint c5;
+
+  ld0    = LD_PORT[0];
+  ld1    = LD_PORT[1];
+  events = NUM_PORTS + NUM_LD_PORTS;
+
+  // the window sum of this one cycle is one above the threshold
+  thresh = 8'(events - 1);
+  start("replays on every port and every load port in one cycle");
+  run(3);
+
+  c0 = cyc;
+  b0 = own_bit(ld0, c0);
+  b1 = own_bit(ld1, c0);
+  issue(ld0, op(OC_LOAD, 0, 1, itag(80), '0));
+  issue(ld1, op(OC_LOAD, 0, 2, itag(81), '0));
+  run(3);
+  respond(0, LR_BANK);
+  respond(1, LR_BANK);
+  tick();
+
+  // both conflicts act as a dependent of the first load leaves on every port
+  c5 = cyc;
+  for (int p = 0; p < NUM_PORTS; p++) issue(p, port_op(p, 0, 10 + p, bit_mask(b0)));
+  run(3);
+  while (cyc < 64'(WINDOW) + 2) tick();
+
+  expect_that(hist[c5].replay[b0] && hist[c5].replay[b1], "both loads sent back by bank conflicts");
+  expect_that(int'(hist[c5+1].replayed[0]) == events, $sformatf(
+              "every dropped packet and both conflicts counted: %0d, expected %0d",
+              hist[c5+1].replayed[0], events));
+  for (int t = 1; t < NUM_THREADS; t++)
+    expect_that(hist[c5+1].replayed[t] == '0, $sformatf("no replay of thread %0d", t));
+  expect_that(hist[64'(WINDOW)-1].throttle == '0, "no thread throttled in the first window");
+  expect_that(hist[64'(WINDOW)+1].throttle == NUM_THREADS'(1),
+              "thread 0 throttled for the next window, one replay above the threshold");
+  thresh = 8'd255;
+endtask
+
+// ---------------------------------------------------------------------------
 // Refills of two loads to x0 in one cycle
 // ---------------------------------------------------------------------------
 localparam int REFILL_LANE = sf_busy_wake_pkg::L_REFILL;
