@@ -444,6 +444,29 @@ other source is integer, so only those sources that may be integer keep a
 producer entry. The checkers of ``sf_busy`` and ``sf_iq`` assert each of these
 rules at the interfaces.
 
+The ``sf_busy`` checker also asserts that two lanes never name the same
+register in one cycle. Register 0 is exempt, because the refills of two
+loads to ``x0`` may name it together and it is never written. The third
+source of a DS lane is judged only while the lane is valid, because an
+empty lane holds whatever payload reset left in the DS registers.
+
+``sf_replay`` counts the replays of each thread in every cycle: each packet
+that the shadow kill drops without a kill, and each load or atomic that a
+bank conflict sends back. A cycle can hold one on every port and one more
+on every load port, 12 on the main build and 9 on the edge build, so the
+count is ``REPLAY_W`` bits wide (4 on both builds) and never saturates. The
+registered count feeds event counter 2 of the Safi-SMT Engine Configuration
+Registers and the throttle. The throttle sums it over windows of 256
+cycles, saturating at 255, and throttles a thread for the next window when
+its sum exceeds ``REPLAY_THRESH``.
+
+The ``sf_replay`` checker requires a cancelled or bank-conflicted op to be
+issued again exactly once, unless a kill removes it, and within 2,048 cycles
+of becoming ready. A refill has no bound, so the checker follows every
+register named on a wakeup lane together with the lane's mask. A cancel of
+one of those bits leaves the register not ready until its next wakeup, and
+the 2,048 cycles count only while every source of the op is ready.
+
 2.9 Load and Store Credits
 --------------------------
 

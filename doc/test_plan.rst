@@ -502,8 +502,9 @@ Knob              Effect
 ``+hold_gap``     cycles from the end of one hold to the next
 ================  ======================================================
 
-The hold must stay below the 2,048 cycles within which the replay checker
-requires a cancelled op to be issued again.
+A hold may be of any length. The replay checker requires a cancelled op to
+be issued again within 2,048 cycles, but it counts only the cycles in which
+every source of the op is ready, so the time before the refill is left out.
 
 5.4 A Thread Parked With Ops Staged
 -----------------------------------
