@@ -742,3 +742,184 @@ task automatic test_atomic(ld_resp_e kind);
   expect_that(hist[c0+4].done[b] == (kind != LR_BANK), "atomic freed on hit or miss");
   expect_that(hist[c0+4].replay[b] == (kind == LR_BANK), "atomic re-armed on bank conflict");
 endtask
+
+// ---------------------------------------------------------------------------
+// Replay count and throttle with more replays in a cycle than three bits hold
+// ---------------------------------------------------------------------------
+// the lowest class a port executes, writing a register of its file
+function automatic pkt_t port_op(int port, int tid, int seq, shadow_t mask);
+  op_class_e cls;
+  bit        has_dst;
+  cls = OC_ALU;
+  for (int c = NUM_CLASSES - 1; c >= 0; c--) if (PORT_CLASSES[port][c]) cls = op_class_e'(c);
+  has_dst = !(cls inside {OC_STA, OC_STD, OC_STORE});
+  return op(cls, tid, seq, (cls inside {OC_FPU, OC_FDIV}) ? ftag(90 + port) : itag(90 + port),
+            mask, has_dst);
+endfunction
+
+task automatic test_replay_count_wide();
+  int     ld0;
+  int     ld1;
+  int     b0;
+  int     b1;
+  int     events;
+  longint c0;
+  longint c5;
+
+  ld0    = LD_PORT[0];
+  ld1    = LD_PORT[1];
+  events = NUM_PORTS + NUM_LD_PORTS;
+
+  // the window sum of this one cycle is one above the threshold
+  thresh = 8'(events - 1);
+  start("replays on every port and every load port in one cycle");
+  run(3);
+
+  c0 = cyc;
+  b0 = own_bit(ld0, c0);
+  b1 = own_bit(ld1, c0);
+  issue(ld0, op(OC_LOAD, 0, 1, itag(80), '0));
+  issue(ld1, op(OC_LOAD, 0, 2, itag(81), '0));
+  run(3);
+  respond(0, LR_BANK);
+  respond(1, LR_BANK);
+  tick();
+
+  // both conflicts act as a dependent of the first load leaves on every port
+  c5 = cyc;
+  for (int p = 0; p < NUM_PORTS; p++) issue(p, port_op(p, 0, 10 + p, bit_mask(b0)));
+  run(3);
+  while (cyc < 64'(WINDOW) + 2) tick();
+
+  expect_that(hist[c5].replay[b0] && hist[c5].replay[b1], "both loads sent back by bank conflicts");
+  expect_that(int'(hist[c5+1].replayed[0]) == events, $sformatf(
+              "every dropped packet and both conflicts counted: %0d, expected %0d",
+              hist[c5+1].replayed[0], events));
+  for (int t = 1; t < NUM_THREADS; t++)
+    expect_that(hist[c5+1].replayed[t] == '0, $sformatf("no replay of thread %0d", t));
+  expect_that(hist[64'(WINDOW)-1].throttle == '0, "no thread throttled in the first window");
+  expect_that(hist[64'(WINDOW)+1].throttle == NUM_THREADS'(1),
+              "thread 0 throttled for the next window, one replay above the threshold");
+  thresh = 8'd255;
+endtask
+
+// ---------------------------------------------------------------------------
+// Refills of two loads to x0 in one cycle
+// ---------------------------------------------------------------------------
+localparam int REFILL_LANE = sf_busy_wake_pkg::L_REFILL;
+
+task automatic test_refill_x0_pair();
+  int     ld0;
+  int     ld1;
+  longint c0;
+  longint c5;
+  longint cr;
+
+  ld0 = LD_PORT[0];
+  ld1 = LD_PORT[1];
+  start("refills of two loads to x0 in one cycle");
+  run(2);
+  c0 = cyc;
+  issue(ld0, op(OC_LOAD, 0, 1, itag(0), '0, 1'b0));
+  issue(ld1, op(OC_LOAD, 0, 2, itag(0), '0, 1'b0));
+  run(3);
+  respond(0, LR_MISS);
+  respond(1, LR_MISS);
+  tick();
+  c5 = cyc;
+  run(5);
+
+  // each refill names the destination of its load's packet
+  cr = cyc;
+  cur.refill_valid = '1;
+  cur.refill_tag   = '0;
+  run(4);
+
+  expect_that(hist[c5].done[own_bit(ld0, c0)] && hist[c5].done[own_bit(ld1, c0)],
+              "both loads handed to the load-store queue");
+  expect_that(hist[cr+1].wk_valid[REFILL_LANE+:2] == 2'b11 &&
+              hist[cr+1].wk_tag[REFILL_LANE] == itag(0) && hist[cr+1].wk_tag[REFILL_LANE+1] == itag(0),
+              "both refill lanes name register 0 in the cycle after the refills");
+endtask
+
+// ---------------------------------------------------------------------------
+// Refill long after a miss, with the replay checker's re-issue rules on
+// ---------------------------------------------------------------------------
+// The testbench plays the issue queue here: each cancelled dependent is
+// issued once more, in the cycle after the refill wakes its source.
+localparam int REFILL_GAP = 2500;
+
+task automatic test_refill_late();
+  int     ld;
+  int     b;
+  int     ports[$];
+  longint c0;
+  longint c5;
+  longint cr;
+  pkt_t   dep;
+
+  ld = LD_PORT[0];
+  for (int p = 0; p < NUM_PORTS && ports.size() < 4; p++) begin
+    if (p != ld && (PORT_CLASSES[p][OC_ALU] || PORT_CLASSES[p][OC_LOAD])) ports.push_back(p);
+  end
+
+  start("refill long after a miss, dependents issued again after it");
+  set_queue_rules(1'b1);
+  run(2);
+  c0 = cyc;
+  b  = own_bit(ld, c0);
+  issue(ld, op(OC_LOAD, 0, 10, itag(20), '0));
+  run(3);
+  respond(0, LR_MISS);
+  tick();
+
+  c5 = cyc;
+  foreach (ports[k]) begin
+    dep = op(PORT_CLASSES[ports[k]][OC_ALU] ? OC_ALU : OC_LOAD, 0, 11 + k, itag(21 + k), bit_mask(b));
+    dep.src1 = '{valid: 1'b1, tag: itag(20)};
+    issue(ports[k], dep);
+  end
+  tick();
+
+  // the miss answer came in c5 - 1
+  while (cyc < c5 - 1 + 64'(REFILL_GAP)) tick();
+  cr = cyc;
+  cur.refill_valid[0] = 1'b1;
+  cur.refill_tag[0]   = itag(20);
+  run(2);
+
+  foreach (ports[k]) begin
+    dep = op(PORT_CLASSES[ports[k]][OC_ALU] ? OC_ALU : OC_LOAD, 0, 11 + k, itag(21 + k), '0);
+    dep.src1 = '{valid: 1'b1, tag: itag(20)};
+    issue(ports[k], dep);
+  end
+  for (int n = 0; n < 8; n++) begin
+    for (int k = 0; k < NUM_LD_PORTS; k++) if (model.load_due[k]) respond(k, LR_HIT);
+    tick();
+  end
+  set_queue_rules(1'b0);
+
+  expect_that(hist[c5].cancel[b] && hist[c5].done[b], "load handed to the load-store queue");
+  expect_that(int'(hist[c5+1].replayed[0]) == ports.size(), "every dependent dropped and counted");
+  expect_wake_once(itag(20), cr + 1, c5, cyc - 1, "refill");
+endtask
+
+// ---------------------------------------------------------------------------
+// Empty DS lanes with stale payload
+// ---------------------------------------------------------------------------
+task automatic test_ds_empty_lanes();
+  start("empty DS lanes with an integer third source");
+  run(1);
+  ds_write(0, ftag(52));
+  tick();
+  for (int n = 0; n < 4; n++) begin
+    for (int i = 1; i < WIDTH; i++) begin
+      cur.src_tag[i][0] = ftag(40 + i);
+      cur.src_tag[i][2] = itag(40 + i);
+    end
+    lookup(0, 2, ftag(52));
+    tick();
+  end
+  run(1);
+  expect_that(!hist[cyc-2].src_ready[0][2], "third source of the valid lane looked up in the FP table");
+endtask
