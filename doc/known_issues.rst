@@ -576,12 +576,10 @@ are not yet removed:
 * the shared lint waivers for interface signals that no unit reads hide such
   signals in the whole-engine lint;
 * the reorder buffer and scheduler unit tests and the top-level testbench of
-  both builds compile with every Verilator warning an error. Nine warnings
+  both builds compile with every Verilator warning an error. Six warnings
   of the checkers in ``rtl/chk`` are waived line by line in
-  ``dv/tb/sf_tb.vlt`` until the checkers are fixed. They are the index
-  widths of ``sf_rob_chk`` (lines 423 and 456) and of
-  ``sf_iq_reissue_prop_chk`` (lines 75 and 106 to 111), and the 32-bit
-  bound compared with a 64-bit count in ``sf_replay_chk`` (line 227). The
+  ``dv/tb/sf_tb.vlt`` until the checker is fixed. They are the index
+  widths of ``sf_iq_reissue_prop_chk`` (lines 75 and 106 to 111). The
   issue-queue and thread select unit tests still accept warnings, and the
   gate-level build of the top level accepts those of the netlist. The
   coverage build also waives a loop report on the retire head flags of

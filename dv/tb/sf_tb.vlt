@@ -6,8 +6,6 @@
 // -----------------------------------------------------------------------------
 // Checkers under rtl/chk, waived line by line until the designers fix them
 // -----------------------------------------------------------------------------
-// The owed-cycle count is 64 bits wide and is compared with a 32-bit bound.
-lint_off -rule WIDTHEXPAND -file "*rtl/chk/sf_replay_chk.sv"           -lines 227
 // The queue entry index is one bit wider than the 16-entry vectors it selects.
 lint_off -rule WIDTHTRUNC  -file "*rtl/chk/sf_iq_reissue_prop_chk.sv"  -lines 75
 lint_off -rule WIDTHTRUNC  -file "*rtl/chk/sf_iq_reissue_prop_chk.sv"  -lines 106

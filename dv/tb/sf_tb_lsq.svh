@@ -24,9 +24,7 @@ class sf_tb_lsq;
   longint          short_at = -1;
 
   // Long refill of one missed load of hold_thread at a time (+hold_thread,
-  // +hold_cycles, +hold_gap), hold_gap cycles apart. The load's cancelled
-  // dependents wait for the refill, so hold_cycles stays below the replay
-  // checker's bound of 2,048 cycles for a reissue.
+  // +hold_cycles, +hold_gap), hold_gap cycles apart
   int              hold_thread = -1;
   int              hold_cycles = 1000;
   int              hold_gap    = 200;

@@ -1708,8 +1708,6 @@ class sf_tb_reconfig;
   // limit, and once the counts read through APB stand still, threads 1 and
   // 2 get limits whose summed headroom is exactly FREE_IREG. The partition
   // then offers them the whole shared part, and they take the last register.
-  // Every hold ends within 1,600 cycles of the first, inside the replay
-  // checker's bound of 2,048 cycles for the reissue of a cancelled op.
   //
   // The edge build cannot run it. Thread 0 is its only active thread and
   // holds at most the widest limit that an apply allows beside the parked
