@@ -17,6 +17,7 @@ bind sf_iq_age sf_iq_age_prop_chk #(
 bind sf_iq_pick sf_iq_pick_prop_chk #(
     .ENTRIES(ENTRIES)
 ) u_pick_prop_chk (
+    .rst_n      (u_queue.rst_n),
     .req        (req),
     .spare_req  (spare_req),
     .sibling_req(sibling_req),

@@ -7,6 +7,7 @@ module sf_iq_pick_prop_chk
 #(
     parameter int ENTRIES = 32
 ) (
+    input logic                              rst_n,
     input logic [ENTRIES-1:0]                req,
     input logic [ENTRIES-1:0]                spare_req,
     input logic [ENTRIES-1:0]                sibling_req,
@@ -67,32 +68,38 @@ module sf_iq_pick_prop_chk
   assign spare_pick_ok = (req != '0) || (grant == youngest_spare);
   assign apart_ok      = (grant & sibling_oldest) == '0;
 
-// The picker has no clock, so its properties are immediate, and deferred in
-  // simulation to see settled inputs.
+  // The picker has no clock, so its properties are immediate, and deferred in
+  // simulation to see settled inputs. They are judged out of reset only,
+  // because the valid flops that form the requests hold power-up values
+  // until the first clock edge of the reset.
 `ifdef FORMAL
   always_comb begin
-    assume (inputs_ok);
-    assert (own_ok);
-    assert (spare_pick_ok);
-    assert (apart_ok);
+    if (rst_n) begin
+      assume (inputs_ok);
+      assert (own_ok);
+      assert (spare_pick_ok);
+      assert (apart_ok);
+    end
   end
 `else
   always_comb begin
-    a_pick_inputs :
-    assert final (inputs_ok)
-    else $error("requests of both ports name one entry, or the matrix is no order");
+    if (rst_n) begin
+      a_pick_inputs :
+      assert final (inputs_ok)
+      else $error("requests of both ports name one entry, or the matrix is no order");
 
-    a_pick_oldest :
-    assert final (own_ok)
-    else $error("grant %h is not the oldest request of %h", grant, req);
+      a_pick_oldest :
+      assert final (own_ok)
+      else $error("grant %h is not the oldest request of %h", grant, req);
 
-    a_pick_spare :
-    assert final (spare_pick_ok)
-    else $error("spare grant %h is not the youngest op behind an older sibling request", grant);
+      a_pick_spare :
+      assert final (spare_pick_ok)
+      else $error("spare grant %h is not the youngest op behind an older sibling request", grant);
 
-    a_pick_apart :
-    assert final (apart_ok)
-    else $error("grant %h names the oldest request of the sibling", grant);
+      a_pick_apart :
+      assert final (apart_ok)
+      else $error("grant %h names the oldest request of the sibling", grant);
+    end
   end
 `endif
 

@@ -115,6 +115,7 @@ module sf_iq_pick_fv
   sf_iq_pick_prop_chk #(
       .ENTRIES(ENTRIES)
   ) u_pick_a_prop (
+      .rst_n      (1'b1),
       .req        (req_a),
       .spare_req  (spare_a),
       .sibling_req(req_b),
@@ -125,6 +126,7 @@ module sf_iq_pick_fv
   sf_iq_pick_prop_chk #(
       .ENTRIES(ENTRIES)
   ) u_pick_b_prop (
+      .rst_n      (1'b1),
       .req        (req_b),
       .spare_req  (spare_b),
       .sibling_req(req_a),
