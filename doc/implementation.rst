@@ -1099,6 +1099,58 @@ top                                                                             
 path runs from an input op into the fit register of thread 0. The edge
 parts all meet, the closest ``sf_rob`` at +168.5 ps reg-to-out.
 
+7.5 Retire Past a Mispredicted Branch and Whole Replay Counts
+-------------------------------------------------------------
+
+Revision b7e56c9 removes the entry flag that ended every retire run at a
+mispredicted branch, with the column bit that RT1 read for it, and widens
+the per-thread replay count of ``sf_replay`` and its input to ``sf_cfg``
+from three bits to ``REPLAY_W`` (four in both builds). ``make synth-rob``,
+``make synth`` and ``make synth-edge`` were run on that revision, three
+parts at a time with a limit of 7,200 s a part, beside a layout run and
+simulation jobs at a load average of 4 to 8. Every part finished. The table
+below gives the whole engine.
+
+=================================  =====================  =====================
+Figure                             Main                   Edge
+=================================  =====================  =====================
+Cells                              2,076,013              948,363
+Flops                              112,924                60,419
+Worst setup slack                  -331.5 ps              +367.7 ps
+Reg-to-reg                         -331.5 ps              +480.0 ps
+In-to-reg                          +30.1 ps               +367.7 ps
+Reg-to-out                         +536.1 ps              +770.9 ps
+Move-elimination count path        +637.5 ps              none
+Closest path leaving a unit        +115.1 ps              +609.2 ps
+                                   (``sf_rob``)           (``sf_rob``)
+Sum of the part synthesis times    3,460 s                1,145 s
+Engine timing                      493 s                  203 s
+Wall-clock time in the report      1,991 s                693 s
+=================================  =====================  =====================
+
+The worst main path stays inside ``sf_rob``, 32 cells deep with 15
+buffers. It runs from the idle flag of a thread (``thr.idle``) through the
+walker's choice of the entry to clear into the pending flag of the first
+bank (``u_entries/g_bank[0].u_bank/ent_pend``), the fanout of section 7.3.
+The closest path leaving a unit runs from a registered branch resolution of
+recovery (``u_recov/br_cpl_rob``) into the checkpoint store. The
+``sf_rob`` part alone gives 682,950 cells, -334.1 ps reg-to-reg, -19.6 ps
+in-to-reg, -230.2 ps reg-to-out and -51.4 ps in-to-out with the unit
+constraints, in 471 s of synthesis. Every other main part and every edge
+part meets, and ``sf_replay`` holds 3,765 cells and 252 flops (main) and
+2,289 cells and 210 flops (edge).
+
+``make synth-rob`` gives 696,902 cells and 32,472 flops, -271.6 ps
+reg-to-reg (63 cells deep with 16 buffers, from the segment head
+``u_segs/head_seg`` into itself), +42.3 ps in-to-reg, -71.4 ps reg-to-out
+and -22.4 ps in-to-out, in 481 s of synthesis and 121 s of timing. The
+walker's clear fanout, the worst path of the earlier run, now meets in the
+unit run. ``sf_rob`` still misses 400 MHz, and the whole main engine with it.
+
+``make synth-replay`` and ``make synth-cfg`` on the same revision give 4,209
+and 39,841 cells, +389.3 ps and +252.8 ps worst, and ``make gl-reset-unit``
+passes on both netlists (section 11.1).
+
 8 Runs Without a Result
 =======================
 
@@ -1244,7 +1296,7 @@ configuration (``syn/orfs/config.mk``) and one constraint file
 and ``GDS_ALLOW_EMPTY = fake.*``. The 400 MHz clock and separate minimum and
 maximum delays apply to every port, and no timing exception is declared.
 
-``sf_replay`` has 1,946 ports, more than the die edge of a 40% core holds,
+``sf_replay`` has 1,950 ports, more than the die edge of a 40% core holds,
 so its core utilization is set to 20% (``PNR_UTIL_sf_replay``). A run has a
 wall-clock limit (``PNR_TIME_LIMIT``). ``make pnr-check`` (``scripts/pnr_check.py``)
 reads the flow's reports and fails when a figure or report section is
@@ -1299,7 +1351,9 @@ Unit             Commit    Result       Note
                                         40% utilization
 ``sf_replay``    ea764d7   stopped      3,600 s limit in detailed routing, iteration 1,
                                         622 violations
-``sf_replay``    a25b8d3   pass         figures below, 6,773 s, peak memory 2.19 GB
+``sf_replay``    a25b8d3   pass         6,773 s, peak memory 2.19 GB, three-bit replay
+                                        counts
+``sf_replay``    b7e56c9   pass         figures below, 543 s, peak memory 3.50 GB
 ``sf_ckpt``      ffcd817   stopped      reduced build, clock tree step at 2,803 s, hold
                                         repair reached the cap of 20% buffers
 ``sf_dispatch``  da0a8a1   stopped      reduced build, pin placement at 400 s, 3,264
@@ -1466,21 +1520,27 @@ Run time                           1,290 s                 3,335 s
 Peak memory                        5.39 GB                 5.70 GB
 =================================  ======================  ======================
 
-The table below gives the figures of the passing run of ``sf_replay``
-(``make pnr UNIT=sf_replay PNR_TIME_LIMIT=7500``, then ``make pnr-check``).
+The table below gives the figures of the layout of ``sf_replay`` at
+revision b7e56c9, with the four-bit replay counts and 1,950 ports
+(``make pnr UNIT=sf_replay PNR_TIME_LIMIT=9000 SYN_CORES=3``, which ends
+with ``make pnr-check``). The run started from a new synthesis of the unit,
+and no ECO or metal change was applied. It ran beside the engine synthesis
+at a load average of 4 to 8. The earlier run of a25b8d3, with three-bit
+counts, took 6,773 s and gave 3,983 cells, +154.8 ps and +50.8 ps at WC and
++624.0 ps and +49.4 ps at BC.
 
 =================================  ======================
 Figure                             Value
 =================================  ======================
-Cells, without fill and tap cells  3,983
-Area                               476 um2
+Cells, without fill and tap cells  4,311
+Area                               508 um2
 Utilization                        21%
-Setup and hold slack, WC           +154.8 ps, +50.8 ps
-Setup and hold slack, BC           +624.0 ps, +49.4 ps
-Nets not routed                    0 of 4,229
+Setup and hold slack, WC           +178.4 ps, +59.3 ps
+Setup and hold slack, BC           +633.5 ps, +49.4 ps
+Nets not routed                    0 of 4,556
 Router DRC violations              0
-Run time                           6,773 s
-Peak memory                        2.19 GB
+Run time                           543 s
+Peak memory                        3.50 GB
 =================================  ======================
 
 11 Gate Level

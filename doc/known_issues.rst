@@ -128,24 +128,24 @@ Engine Implementation Data Sheet with their revisions.
        and the edge park stream pass
    * - ``sf_rob`` worst setup slack
      - 0 ps or more
-     - -410.3 ps at best, after two attempts of the registered kill and
-       the lagged free sum (-958.5 ps at b259091); -924.4 ps as a part of
-       the engine run at 98dae76 (-681.6 ps at c0486c9 before
-       the change)
-     - ``make synth-rob`` at ba2d2a3, worst path the walker's clear of an
-       entry, whose number fans out to 241 loads in the banks, then the
-       segment head (-211 ps) and the free segment count (-184 ps). The
-       kill no longer reaches the tail room in one cycle (Data Sheet,
-       sections 7.3 and 7.4)
+     - -271.6 ps at best (-958.5 ps at b259091 and -410.3 ps at ba2d2a3,
+       the two attempts of the registered kill and the lagged free sum);
+       -334.1 ps as a part of the engine run at b7e56c9 (-924.4 ps at
+       98dae76)
+     - ``make synth-rob`` at b7e56c9, worst path the segment head into
+       itself, 63 cells deep. As a part of the engine the worst path is
+       still the walker's clear of an entry, whose number fans out to the
+       banks. The kill no longer reaches the tail room in one cycle (Data
+       Sheet, sections 7.3 and 7.5)
    * - Whole engine at 400 MHz, slow corner, main build
      - 0 ps or more
-     - -924.8 ps (-960.5 ps at afc761a, -913.5 ps with the ``sf_rob`` part
-       of c0486c9, -2,507.2 ps on the RTL of ffcd817)
-     - ``make synth`` at 98dae76, every part from that revision; worst
-       path inside ``sf_rob``, from the walker's backward flag through the
-       clear of an entry into a bank flag. Every path that leaves a unit meets, the closest +131.8 ps
-       from ``sf_thread_sel``. The edge build meets, +297.2 ps in
-       ``make synth-edge`` at the same revision
+     - -331.5 ps (-924.8 ps at 98dae76, -960.5 ps at afc761a, -2,507.2 ps
+       on the RTL of ffcd817)
+     - ``make synth`` at b7e56c9, every part from that revision; worst
+       path inside ``sf_rob``, from a thread's idle flag through the
+       walker's clear of an entry into a bank flag. Every path that leaves
+       a unit meets, the closest +115.1 ps from ``sf_rob``. The edge build
+       meets, +367.7 ps in ``make synth-edge`` at the same revision
    * - Layout of ``sf_cfg``
      - every net routed, no DRC, no negative slack
      - no figure, stopped in detailed routing twice

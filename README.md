@@ -186,12 +186,12 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Same, a stream of changes of one or two named threads, back to back for 4,096 cycles: integer limit and reserve applies, weight applies, parks and unparks (Safi-SMT Engine Test Plan, section 3.4) | at least 80% | weight applies 97.3%; limit and reserve applies 70.8%, parks 63.1% (missed) | parks 97.4%; limit and reserve applies 68.0% (missed) | `make regress` at d353ad2, tests `reconf_*_stream*` |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.51 | 3.13 (3.27 before the larger edge queues, see the Safi-SMT Known Issues) | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +875 ps | not run | `make synth-iq` at f244f9b |
-| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +212, +372, +330, +720, +428, +138 ps | +267, +403, +461, +891, +454, +609 ps | the parts of `make synth` and `make synth-edge` at 98dae76 |
-| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +148 ps (456,041 cells), +215 ps as a part (457,288 cells); `sf_dispatch` +290 ps | +383, +410 ps | `make synth-iq` at f244f9b; the parts of the engine runs at 98dae76 |
-| Worst setup slack of `sf_rob` alone | 0 ps or more | -410.3 ps at best (missed after two attempts of the registered kill and lagged free sum: -958.5 ps at b259091, -410.3 ps at ba2d2a3 with 702,022 cells); -924.4 ps as a part of the engine run at 98dae76 (687,527 cells), from the walker's clear of an entry into the bank flags | +168.5 ps, 269,359 cells (its part of the edge engine run) | `make synth-rob` at b259091 and ba2d2a3; the parts of the engine runs at 98dae76 |
-| Worst setup slack and size of `sf_thread_sel` alone, with up to four threads a group | 0 ps or more, well under 173,249 cells | +206.1 ps, 148,805 cells; +30.1 ps in-to-reg as a part of the engine run (163,354 cells) | +367.7 ps | `make synth-thread_sel` at 4ce3f23 (synthesized without resource sharing, the RTL of 98dae76); the parts of the engine runs at 98dae76 |
-| Whole engine, linked unit netlists | 0 ps or more, in three hours | -924.8 ps (missed, inside `sf_rob`, from the walker's backward flag through the clear of an entry into a bank flag), 2,080,385 cells; every path leaving a unit meets, the closest +131.8 ps from `sf_thread_sel`; move-elimination count path +637.5 ps; 4,245 s from start to report | +297.2 ps, 947,778 cells, 1,413 s | `make synth` and `make synth-edge` at 98dae76, every part from that revision (Safi-SMT Engine Implementation Data Sheet, section 7.4) |
-| Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 3,983 cells, 21%, WC +155 / +51 ps, BC +624 / +49 ps, 0 DRC, 6,773 s, 2.2 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=<module>`, `make pnr-check UNIT=<module>` |
+| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +212, +372, +330, +720, +426, +138 ps | +267, +403, +461, +891, +456, +609 ps | the parts of `make synth` and `make synth-edge` at b7e56c9 |
+| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +148 ps (456,041 cells), +215 ps as a part (457,288 cells); `sf_dispatch` +290 ps | +383, +410 ps | `make synth-iq` at f244f9b; the parts of the engine runs at b7e56c9 |
+| Worst setup slack of `sf_rob` alone | 0 ps or more | -271.6 ps at best, 696,902 cells (missed: -958.5 ps at b259091 and -410.3 ps at ba2d2a3 after two attempts of the registered kill and lagged free sum, then -271.6 ps at b7e56c9 without the mispredict flag of retire), worst path the segment head into itself; -334.1 ps as a part of the engine run (682,950 cells), from the walker's clear of an entry into the bank flags | +212.3 ps, 269,890 cells (its part of the edge engine run) | `make synth-rob` at b259091, ba2d2a3 and b7e56c9; the parts of the engine runs at b7e56c9 |
+| Worst setup slack and size of `sf_thread_sel` alone, with up to four threads a group | 0 ps or more, well under 173,249 cells | +206.1 ps, 148,805 cells; +30.1 ps in-to-reg as a part of the engine run (163,354 cells) | +367.7 ps | `make synth-thread_sel` at 4ce3f23 (synthesized without resource sharing, the RTL of 98dae76); the parts of the engine runs at b7e56c9 |
+| Whole engine, linked unit netlists | 0 ps or more, in three hours | -331.5 ps (missed, inside `sf_rob`, from a thread's idle flag through the walker's clear of an entry into a bank flag), 2,076,013 cells; every path leaving a unit meets, the closest +115.1 ps from `sf_rob`; move-elimination count path +637.5 ps; 1,991 s from start to report | +367.7 ps, 948,363 cells, 693 s | `make synth` and `make synth-edge` at b7e56c9, every part from that revision (Safi-SMT Engine Implementation Data Sheet, section 7.5) |
+| Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 4,311 cells, 21%, WC +178 / +59 ps, BC +634 / +49 ps, 0 DRC, 543 s, 3.5 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=sf_replay` at b7e56c9 (Safi-SMT Engine Implementation Data Sheet, section 10), `make pnr-check UNIT=<module>` |
 | Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` and `sf_freelist` stopped twice each (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
 | Line and branch coverage of the RTL, both builds merged | 90% each | 98.5% of lines, 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches; 62 of 63 cover points hit, the other listed | both builds merged | `make regress` at 4b241b0 |
 | Mutants killed | every row, at most two waived | 56 rows: 54 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make regress` (`make mutants-ci`) at 4b241b0 |
