@@ -1191,6 +1191,20 @@ int sfm_is_oldest(int tid, int seq)
   return ((uint32_t)seq & m.seq_mask) == t->rt_seq && t->rt_seq != t->fe_seq;
 }
 
+// Class and destination of an op in flight, zero when none is
+int sfm_op_uop(int tid, int seq, int *cls, int *dst)
+{
+  thread_t *t = &m.thread[tid];
+  uint32_t s = (uint32_t)seq & m.seq_mask;
+
+  *cls = -1;
+  *dst = 0;
+  if (tid < 0 || tid >= m.threads || !seq_in_flight(t, s) || !t->sent[s].valid) return 0;
+  *cls = t->sent[s].inst.cls;
+  *dst = areg_bits(&t->sent[s].inst.rd);
+  return 1;
+}
+
 int sfm_rec_mispredict(int id) { return m.rec[id].mispredict; }
 int sfm_rec_latency(int id)    { return m.rec[id].latency; }
 int sfm_rec_exc(int id)        { return m.rec[id].exc_cause; }

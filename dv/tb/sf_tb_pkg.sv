@@ -43,6 +43,7 @@ package sf_tb_pkg;
   import "DPI-C" function int  sfm_rec_mispredict(int id);
   import "DPI-C" function int  sfm_force_mispredict(int id);
   import "DPI-C" function int  sfm_is_oldest(int tid, int seq);
+  import "DPI-C" function int  sfm_op_uop(int tid, int seq, output int cls, output int dst);
   import "DPI-C" function void sfm_branch_ckpt(int tid, int seq, int ckpt_valid);
   import "DPI-C" function int  sfm_fallbacks(int tid);
   import "DPI-C" function int  sfm_killed_issued(int tid);
@@ -138,6 +139,8 @@ package sf_tb_pkg;
   `include "sf_tb_starve.svh"
   `include "sf_tb_walk_long.svh"
   `include "sf_tb_replay_mon.svh"
+  `include "sf_tb_retire_mispredict.svh"
+  `include "sf_tb_replay_count.svh"
   `include "sf_tb_stall.svh"
   `include "sf_tb_reconfig.svh"
   `include "sf_tb_kill_cancel.svh"

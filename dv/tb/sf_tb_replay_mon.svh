@@ -43,6 +43,7 @@ class sf_tb_replay_mon;
   longint          cancels;
   longint          cancels_of [NUM_THREADS];
   longint          reissues;
+  longint          reissues_of [NUM_THREADS];
   longint          escapes;
 
   function new(virtual sf_tb_if vif);
@@ -61,6 +62,7 @@ class sf_tb_replay_mon;
     cancels  = 0;
     foreach (cancels_of[t]) cancels_of[t] = 0;
     reissues = 0;
+    foreach (reissues_of[t]) reissues_of[t] = 0;
     escapes  = 0;
   endfunction
 
@@ -148,6 +150,7 @@ class sf_tb_replay_mon;
       if (owed.exists(key) && owed[key] > 0) begin
         owed[key]--;
         reissues++;
+        reissues_of[tid]++;
       end else begin
         tb_error($sformatf("port %0d: thread %0d seq %0d issued again with no cancel owed", p,
                            tid, k.seq));
