@@ -440,6 +440,37 @@ the 123 registers that an apply allows beside the parked thread's floor of
 6, which leaves 6 of the pool of 129 free, so the test runs on the main
 build only.
 
+4.5 Replayed Count of a Full Cancel Cycle
+-----------------------------------------
+
+``replay_count_full`` runs ``replay_burst`` on thread 0 of the main build
+in mode 1 and checks counter index 2 of the Safi-SMT Engine Configuration
+Registers, section 8, when a packet on every port is cancelled in one
+cycle. Each of the four rounds starts with a fence, so nothing
+older is in flight. A load of x3 from x1 is made to miss on its first
+packet, and its refill comes 40 cycles after the miss answer. Behind it
+are nine ops that read x3: a multiply, two ALU ops, two branches, two loads
+with x3 as base, a store with x3 as base and data, and two conversions of
+x3 to FP. They are selected in the load's speculative wakeup, and the
+shadow kill drops their packets in the cycle after the miss answer. One of
+the two ALU ops finds no free port in that cycle and waits for the refill,
+so the packets dropped in the cycle fill all ten ports.
+
+The testbench counts the packets of thread 0 dropped in the cancel cycle of
+each round, and at least four rounds must reach eight or more. Twenty
+cycles after the last retire the counter is read through APB, at the
+address that the register header gives, and it must equal the packets
+issued again after a cancel, as the reissue monitor counts them at the
+ports. The table below gives the run at b7e56c9, which holds the mend,
+and at cc44280, the revision before it.
+
+=========  ===============  ===========  ========  =======
+Revision   Dropped a round  Reissues     Counter   Result
+=========  ===============  ===========  ========  =======
+b7e56c9    10 10 10 10      40           40        pass
+cc44280    10 10 10 10      40           28        fail
+=========  ===============  ===========  ========  =======
+
 5 Coincidence and Limit Tests
 =============================
 
@@ -607,6 +638,52 @@ it. The unnamed threads kept at least 94.9% of their ops after an unpark
 and 89.5% after an online on the main build. On the edge build thread 0
 kept 83.7% after an unpark and 80.0% after an online, which meets the rule
 with no margin.
+
+5.6 Retire After a Mispredicted Branch
+--------------------------------------
+
+``retire_after_mispredict`` (main build) and ``retire_after_mispredict_edge``
+(edge build) check the retire width of the Safi-SMT Engine Interface
+Specification, section 5.10, in the cycles after a mispredicted branch
+whose new path completed before the branch could retire. They run
+``retire_mispredict`` and ``retire_mispredict_edge`` on thread 0 with a front
+end that never mispredicts. Each of the four rounds starts with a fence,
+after seven registers were loaded with immediates. A divide of a 63-bit
+quotient follows, which the divider accepts with a latency of 36, then
+``W-1`` ALU ops, a conditional branch on x1 and x2, and a new path of
+``14*W`` ALU ops whose sources are ready at rename (``W`` is the retire
+width). The testbench makes the branch mispredict when its packet is on its
+port and the op ``W`` places before it is a divide. The kill must come at
+the op after the branch, and the divide must be accepted with latency 36.
+
+An op counts as ready when its completion was on the pins no later than the
+divide's. The divide is the oldest op of the round, so from the cycle in
+which it retires every ready op has been complete at least as long as an op
+that has already retired. From that cycle on, each cycle in which thread 0
+has ``W`` or more ready ops from its oldest unretired op must retire ``W``
+ops of the thread, until fewer than ``W`` are ready. The only walk of a
+round releases the ops that the kill removed, more than 30 cycles before the
+divide retires, so the walker's turn does not apply. A round is reached when
+the branch and at least ``W-1`` new-path ops are ready in the cycle after
+the divide retires. The test fails when fewer than four rounds are reached,
+when a measured cycle retires fewer than ``W`` ops, or when a retired op
+differs from the reference model.
+
+The table below gives the runs at b7e56c9, which holds the mend, and at
+cc44280, the revision before it.
+
+================================  ==========  ===============  ==============  ===============
+Test                              Revision    Rounds reached   New path ready  Measured cycles
+================================  ==========  ===============  ==============  ===============
+``retire_after_mispredict``       b7e56c9     4                76 - 80 of 84   55, none short
+``retire_after_mispredict``       cc44280     stopped at 1     76 of 84        2, 1 short
+``retire_after_mispredict_edge``  b7e56c9     4                51 - 52 of 56   56, none short
+``retire_after_mispredict_edge``  cc44280     stopped at 1     52 of 56        2, 1 short
+================================  ==========  ===============  ==============  ===============
+
+At cc44280 the cycle after the divide's retires the branch alone, with 77
+ops ready on the main build and 53 on the edge build, and the test stops
+at that error.
 
 6 Starvation Bound
 ==================
