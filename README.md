@@ -52,7 +52,7 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes, park and unpark, interrupts, offline and online in drain and flush policy and with the drain bound expiring, offline with a divide in flight, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle, park and offline in flush policy while every branch of the other threads mispredicts, the throughput of the unnamed threads on a steady loop, under random traffic and under streams of applies and parks of other threads | same (tests `reconf_*` not listed in dv/tb/known_failures.list) |
 | A thread brought back from OFFLINE while its park is requested goes to PARKED without an ACTIVE cycle; `STATUS` in the set-up phase after a `MODE` or `FENCE` write, `FENCE_STATE` during a fence, `THREAD_REQ` with live requests | same (tests `reconf_offline_hold_park`, `reconf_status` and `reconf_offline_to_park` on both builds), `make test-cfg` |
 | Atomics (LR/SC and AMOs) in a program of the project's own, taking a load credit only | same (tests `atomics_*`) |
-| Stall-reason counters at the top against idle, limit-held and credit-starved threads and a thread parked with ops staged; every thread's reason against the documented order in the unit test; renamed, replay and fallback counters at the end of every test, by value for threads with no kills and within ranges from the ports for killed threads; occupancy of the threads that a mode change stops or brings online | same (tests `mt_stall_*`, `regs_count_exact`, `reconf_mode`), `make test-thread_sel` |
+| Stall-reason counters at the top against idle, limit-held and credit-starved threads and a thread parked with ops staged; every thread's reason against the documented order in the unit test; renamed, replay and fallback counters at the end of every test, the replay counter also with a cancel on every port in one cycle, by value for threads with no kills and within ranges from the ports for killed threads; occupancy of the threads that a mode change stops or brings online | same (tests `mt_stall_*`, `regs_count_exact`, `reconf_mode`, `replay_count_full`), `make test-thread_sel` |
 | Whole register map at the top on both builds from the register header | same (tests `regs_*`) |
 | Rename tables, move elimination with reference counts, banked free lists with one write and one read per bank | `make test-rat`, `make test-freelist` |
 | Thread select with fits formed a cycle ahead of the pick, up to four threads a rename group on the main build (two on edge) with the shared pools and reach cut as a prefix over the rank order, partitions and allowances in two registered stages, dispatch steering by open ports | `make test-thread_sel` (scenario `group_ranks`), `make test-top-main` |
@@ -62,7 +62,7 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Checkpoint store; configuration registers, thread state machines and handshakes at unit level | `make test-ckpt`, `make test-cfg` |
 | Issue queues with age matrices, producer-entry wakeup and spare picks between sibling ports | `make test-iq` |
 | Busy table with cancels and hit clears taken a cycle late and applied by the queue to the entry it writes, scheduled and speculative wakeups, selective replay | `make test-sched`, `make model` |
-| Reorder buffer with the kill taken from a register before the walker's thread choice, each thread's tail room formed from registers and held at zero the cycle after a kill, release flags summed a cycle after they are registered, the dispatch group written a cycle late from held copies, load and store frees counted from registers, retire at full width outside the walker's offline turn with the releasing lanes packed low and the lanes above them left to the walker, recovery merge, walker; a unit test that checks retire by order, completion, kills and a bound and the released registers of a cycle as a set, and shows the walker's offline turn is needed | `make test-rob`, tests `mt_retire_walk`, `mt_retire_walk_edge` |
+| Reorder buffer with the kill taken from a register before the walker's thread choice, each thread's tail room formed from registers and held at zero the cycle after a kill, release flags summed a cycle after they are registered, the dispatch group written a cycle late from held copies, load and store frees counted from registers, retire at full width outside the walker's offline turn, also past a mispredicted branch once its kill has removed the wrong path, with the releasing lanes packed low and the lanes above them left to the walker, recovery merge, walker; a unit test that checks retire by order, completion, kills and a bound and the released registers of a cycle as a set, and shows the walker's offline turn is needed | `make test-rob` (scenario `mispredict_burst`), tests `mt_retire_walk`, `mt_retire_walk_edge`, `retire_after_mispredict`, `retire_after_mispredict_edge` |
 | Where every rename slot of a rate window goes: each empty slot charged to exactly one cause, checked to sum to the slot count, with the packets per cycle of every port and the hold time of every queue entry | rate tests with `+slots` (`make test-top-main`, `make test-top-edge`) |
 | Three rate kernel sets, the third held to a class-mix rule (loads, stores, branches, ALU-port share) checked from the commit traces alone | `make class-mix-check` (run by `make programs`) |
 | Tests aimed at coincidences (a kill at a refill, an offline request at a mispredict, an offline release beside a walk, a flush stop beside another thread's backward walk) find or sweep their cycle and fail when they reach none; the latencies the Interface Specification fixes and those it only bounds are stated there | tests `mt_kill_mix`, `reconf_mix`, `reconf_offline_to_park`, `reconf_off_walk`, `reconf_park_walks`, `mt_reserve_fill` |
