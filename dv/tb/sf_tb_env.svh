@@ -3,6 +3,7 @@
 // =============================================================================
 
 `include "sf_tb_slots.svh"
+`include "sf_tb_power.svh"
 
 class sf_tb_env;
 
@@ -75,6 +76,7 @@ class sf_tb_env;
   sf_tb_bound_regs bound_regs;
   sf_tb_slots      slots;
   sf_tb_acct       acct;
+  sf_tb_power      power;
 
   int              reset_left;
   bit              reset_first;
@@ -131,6 +133,7 @@ class sf_tb_env;
     slots     = new(vif, cfg);
     acct      = new(vif, cfg, apb);
     acct.units = units;
+    power     = new(vif, state);
     monitor.verbose = cfg.verbose;
   endfunction
 
@@ -466,6 +469,16 @@ class sf_tb_env;
     reset_first = 1'b1;
     vif.rst_n   = 1'b0;
 
+    // Power-up reset of a few edges, held from time zero. The first reset
+    // cycle seen here already follows a reset edge, so every output is
+    // checked in it.
+    if (power.edges > 0) begin
+      reset_left        = power.edges - 1;
+      reset_first       = 1'b0;
+      first_after_reset = (reset_left == 0);
+      power.start();
+    end
+
     forever begin
       @(negedge vif.clk);
       tb_cycle++;
@@ -503,6 +516,7 @@ class sf_tb_env;
             tb_error($sformatf("in_ready[%0d] high in the first cycle after reset", t));
       end
 
+      power.step(first_after_reset);
       if (setup_state != SETUP_DONE) setup_step();
       monitor.step();
       walks.step();
@@ -905,6 +919,7 @@ class sf_tb_env;
     bound_regs.report();
     stall.report();
     acct.report();
+    power.report(cfg.test_name, EDGE_BUILD ? "edge" : "main");
     errors = sfm_errors() + tb_errors;
     sfm_report();
     $display("[tb] %0d cycles, %0d issues, %0d shadow drops, %0d kill drops, %0d hits, %0d misses, %0d bank conflicts, %0d divider accepts, %0d rejects, %0d exceptions delivered, %0d kills, %0d traps",

@@ -21,7 +21,10 @@ TB_WAIVERS   := rtl/lint/verilator.vlt dv/tb/sf_tb.vlt
 # The generated C++ of the whole engine is large. Its fast path is built at
 # -O1, which runs the suites about seven times faster than -O0 for a third
 # more compile time, and the rest at -O0 because -Os takes far longer.
-TB_VFLAGS    := $(VL_SIM) --assert --top-module tb_top +incdir+dv/tb -O2
+#
+# Variables without an initial value start at zero unless a run asks for
+# random values with +verilator+rand+reset+2, as the power-up reset tests do.
+TB_VFLAGS    := $(VL_SIM) --assert --top-module tb_top +incdir+dv/tb -O2 --x-initial unique
 TB_OPT       := OPT_FAST=-O1 OPT_SLOW=-O0
 
 .PHONY: test-top-main test-top-edge top-sim-main top-sim-edge
