@@ -33,7 +33,7 @@ class sf_tb_power;
   // ---------------------------------------------------------------------------
   // The outputs are read before any edge, while every flop still holds its
   // power-up value. From zero values no output bit is high, and random
-  // values set about 45% of them, so a start with fewer than one bit in
+  // values set 45% to 52% of them, so a start with fewer than one bit in
   // eight high fails. Reset edges are counted from time zero.
   task start();
     fork
