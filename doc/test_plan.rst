@@ -864,3 +864,129 @@ Test                   In the walks  Before the kill  Share  Judged cycles  Long
 On the main build every window cycle in which another thread had ops staged
 and ``in_ready`` low was held by that thread's own limits, so no wait was
 judged. Each test runs in under 10 s, and all three are in the CI list.
+
+9 Power-Up Reset
+================
+
+9.1 Stimulus
+------------
+
+The Safi-SMT Engine Interface Specification, section 7, sets no minimum
+length for reset, and the reset of the engine is synchronous. The power-up
+reset tests therefore start every flop of the engine from a random value
+and hold ``rst_n`` low from time zero for one or two rising clock edges only.
+The top-level simulators are built with ``--x-initial unique``. A run with
+``+verilator+rand+reset+2`` gives every variable without an initial value a
+random value drawn from ``+verilator+seed``, and a run without it starts
+them at zero as before. Each test uses one number as its Verilator seed and
+as its testbench seed. The inputs carry random values until the first
+falling edge and the random traffic of the other reset cycles after it.
+The knobs are listed in the table below.
+
+==================  ==============================================================
+Knob                Effect
+==================  ==============================================================
+``+power_reset=N``  ``rst_n`` low from time zero for ``N`` rising clock edges
+                    (at least 1), in place of the six edges of the other tests
+``+random_state``   the run fails when the engine did not start from random values
+``+idle=N``         every front end offers nothing for ``N`` cycles after reset
+==================  ==============================================================
+
+9.2 Checks
+----------
+
+Every output is read one time unit after time zero, before the first clock
+edge. ``in_ready`` must be low, because ``rst_n`` is. From zero values no
+output bit is high, while random values set 632 to 692 of the 1,371 output
+bits of the main build and 387 to 449 of the 859 of the edge build in the
+runs of section 9.4. With ``+random_state`` a run with fewer than one output bit in eight high
+fails, so a test run on a simulator built without ``--x-initial unique`` or
+without the Verilator plusargs fails at once. The testbench counts the
+rising edges with ``rst_n`` low and fails when the count differs from
+``+power_reset``. With two edges, every output must be low in the cycle
+between them, as in any reset cycle after the first. In the first cycle
+after reset ``in_ready[0]`` must be high and ``in_ready`` of every other
+thread low.
+
+While the front ends are held by ``+idle``, no op has been given to the
+engine, so ``is_valid``, ``rt_valid``, ``kill_valid``, ``trap_valid`` and
+``skill_mask`` must stay low. The set-up writes of the partition and of
+``MODE`` are made in that time. The programs then run to the end, and every
+retired op is checked against the reference model with every bound checker
+in place, as in every top-level test. Each test reports the edges and idle
+cycles in a ``power_reset`` line and the output bits in a ``start_outputs``
+line.
+
+9.3 Tests
+---------
+
+The table below lists the tests, which are in ``dv/tb/tests_reset.list``
+and run on both builds. Each of the letters ``a`` to ``d`` stands for one
+seed and stimulus.
+
+==============================  =====  ====================================================
+Tests                           Edges  Stimulus
+==============================  =====  ====================================================
+``power_reset1_idle_a-d``       1      ``+idle=400``, thread 0 alone (``a``, ``b``) or
+                                       every thread of the build (``c``, ``d``)
+``power_reset1_traffic_a-d``    1      every thread with misses and mispredicts (``a``),
+                                       backpressure and bank conflicts (``b``), exceptions
+                                       and refetches (``c``), thread 0 alone (``d``)
+``power_reset2_idle_a-d``       2      as ``power_reset1_idle_a-d``
+``power_reset2_traffic_a-d``    2      as ``power_reset1_traffic_a-d``
+==============================  =====  ====================================================
+
+9.4 Results
+-----------
+
+The seeds were chosen so that every test makes ``sf_cfg_chk`` or
+``sf_busy_chk`` fire on both builds at b7e56c9, where the checkers were
+written before these tests. The runs below used
+``+verilator+error+limit+100000`` to see every checker that fires, and the
+table gives the tests of the 16 of each build in which each checker fired.
+
+==============================================  ==========  ==========  ===================
+Checker and assertion                           Main build  Edge build  Cycle
+==============================================  ==========  ==========  ===================
+``sf_iq_pick_prop_chk`` ``a_pick_inputs``       14          11          time 0, before the
+                                                                        first edge
+``sf_cfg_chk`` ``a_mode_change_not_busy``       7           7           first after a reset
+                                                                        of one edge
+``sf_busy_chk`` ``a_ds_third_source_fp``        11          14          first or second
+                                                                        after reset
+==============================================  ==========  ==========  ===================
+
+``a_pick_inputs`` judges the pickers of the issue queues on their power-up
+values while ``rst_n`` is low and before any clock edge has reset them. It
+fires on 59 of 64 seeds of a one-thread run on the main build and on 59
+of 100 on the edge build. ``a_mode_change_not_busy`` fires after a reset of
+one edge only, on 41 of 64 seeds of the main build and 62 of 100 of the edge
+build. ``a_ref_counts`` of ``sf_freelist_prop_chk`` fired in none of these
+runs. Apart from the checkers, every run retired every op as the reference
+model did and passed every check of the testbench. Without
+``+verilator+rand+reset+2`` a test fails the ``+random_state`` check in its
+first cycle. Run without that check as well, seeds 501, 503, 504 and 516 of
+``int_kernels`` pass on both builds and fire no checker.
+
+Every test that fails is listed in ``dv/tb/known_failures.list`` with the
+checkers that fire on its seed.
+
+9.5 Simulator Build
+-------------------
+
+``--x-initial unique`` changes nothing in a run without the Verilator
+plusargs. The tests of ``dv/tb/ci_tests.list`` were run on simulators of
+b7e56c9 built with and without the option, side by side on the same
+machine. Every log is the same line for line apart from the source line of
+``$finish`` and the wall-clock lines. The table below gives the summed
+simulator CPU time of each suite.
+
+=====  =====  =======================  ====================
+Build  Tests  Without the option (s)   With the option (s)
+=====  =====  =======================  ====================
+main   64     671                      647
+edge   57     185                      179
+=====  =====  =======================  ====================
+
+The compile took 11.4 and 11.7 CPU minutes for the main build and 6.5 and
+6.4 for the edge build, without and with the option.
