@@ -152,12 +152,18 @@ module sf_replay_chk
     return 1'b0;
   endfunction
 
-  shadow_t reg_mask   [ptag_t];
-  bit      reg_waiting[ptag_t];
+  // Registers woken with a shadow mask, one vector of tags per shadow bit,
+  // and registers whose wakeup was cancelled, indexed by the whole tag
+  localparam int TAGS = 1 << $bits(ptag_t);
+
+  typedef logic [TAGS-1:0] tag_set_t;
+
+  tag_set_t [SHADOW_W-1:0] reg_by_bit;
+  tag_set_t                reg_waiting;
 
   function automatic logic sources_waiting(srcs_t srcs);
     for (int j = 0; j < 3; j++) begin
-      if (srcs[j].valid && reg_waiting.exists(srcs[j].tag) && reg_waiting[srcs[j].tag]) return 1'b1;
+      if (srcs[j].valid && reg_waiting[srcs[j].tag]) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -194,8 +200,8 @@ module sf_replay_chk
       wait_srcs.delete();
       owed_since.delete();
       owed_srcs.delete();
-      reg_mask.delete();
-      reg_waiting.delete();
+      reg_by_bit  = '0;
+      reg_waiting = '0;
       cycle_count <= 0;
       for (int k = 0; k < KILL_WINDOW; k++) kill_hist_valid[k] <= '0;
     end else begin
@@ -257,25 +263,23 @@ module sf_replay_chk
 
       // registers woken with a mask, cancels first and then this cycle's lanes
       begin
-        ptag_t tags[$];
-        foreach (reg_mask[tag]) tags.push_back(tag);
-        foreach (tags[i]) begin
-          if ((reg_mask[tags[i]] & cancel_mask) != '0) begin
-            reg_mask[tags[i]]    = '0;
-            reg_waiting[tags[i]] = 1'b1;
-          end else begin
-            reg_mask[tags[i]] = reg_mask[tags[i]] & ~clear_mask;
-            if (reg_mask[tags[i]] == '0 && !reg_waiting[tags[i]]) begin
-              reg_mask.delete(tags[i]);
-              reg_waiting.delete(tags[i]);
-            end
-          end
+        tag_set_t cancelled;
+        cancelled = '0;
+        for (int b = 0; b < SHADOW_W; b++) if (cancel_mask[b]) cancelled = cancelled | reg_by_bit[b];
+        reg_waiting = reg_waiting | cancelled;
+        for (int b = 0; b < SHADOW_W; b++) begin
+          if (clear_mask[b]) reg_by_bit[b] = '0;
+          reg_by_bit[b] = reg_by_bit[b] & ~cancelled;
         end
       end
       for (int l = 0; l < NUM_WK; l++) begin
+        logic cancel_now;
         if (!wk_valid[l] || wk_tag[l].preg == '0) continue;
-        reg_waiting[wk_tag[l]] = (wk_shadow[l] & cancel_mask) != '0;
-        reg_mask[wk_tag[l]]    = reg_waiting[wk_tag[l]] ? '0 : wk_shadow[l] & ~clear_mask;
+        cancel_now = (wk_shadow[l] & cancel_mask) != '0;
+        reg_waiting[wk_tag[l]] = cancel_now;
+        for (int b = 0; b < SHADOW_W; b++) begin
+          reg_by_bit[b][wk_tag[l]] = !cancel_now && wk_shadow[l][b] && !clear_mask[b];
+        end
       end
 
       // ops owed a packet, timed while every source is ready
