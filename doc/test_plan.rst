@@ -1096,8 +1096,10 @@ model did and passed every check of the testbench. Without
 first cycle. Run without that check as well, seeds 501, 503, 504 and 516 of
 ``int_kernels`` pass on both builds and fire no checker.
 
-Every test that fails is listed in ``dv/tb/known_failures.list`` with the
-checkers that fire on its seed.
+With the checkers judged out of reset and on legal lanes only (the pick
+properties of the issue queues, the mode change rule of ``sf_cfg_chk`` and
+the third-source rule of ``sf_busy_chk``), all 32 tests pass at revision
+7552407 with no checker firing.
 
 10.5 Simulator Build
 --------------------
