@@ -49,6 +49,7 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Every thread of the build at once, each running its own program and checked against its own commit trace, with SMT mode and limits set through APB before traffic: per-thread backpressure, misses, bank conflicts, mispredictions with and without checkpoints, exceptions and refetches, kills of several threads in one cycle, exception and park or offline flush kills landed in the cancel cycle of a missed load of the same thread, a load miss meeting its own flush, moves across a checkpoint restore, one thread at its limit while the others rename from their reserves, weights 1 and 15, reset in mid-traffic | same (tests `mt_*`) |
 | Branches without a checkpoint: a thread renames past several open branches without a checkpoint, and a misprediction walks back from the oldest; checkpoints run out on every thread with branches waiting on divides and slow load misses | same (tests `mt_branch_cap*`, and `mt_walk_long`, `mt_walk_deep`, `mt_walk_long_edge` for walks from the ROB limit), `make test-thread_sel` (scenario `branch_cap`) |
 | Top-level monitors: reissue once per cancel and shadow kill after every miss at the ports, worst rename wait of each thread; bound checkers for per-thread retire order, thread isolation of kills, walks, alias tables and checkpoints, mapped registers with nonzero counts, APB4 handshake | every top-level test |
+| Power-up reset of one and of two clock edges from random flop values, idle and under traffic, four seeds each, with every bound checker judging from the end of reset | tests `power_reset*` on both builds, the power-up runs of `make test-cfg`, `make test-freelist` and `make test-sched` |
 | Reconfiguration under four-thread traffic (edge: two), checked against the model with every other thread's retire stream exact: mode changes, park and unpark, interrupts, offline and online in drain and flush policy and with the drain bound expiring, offline with a divide in flight, fence and unfence of every ALU and FP port, apply with every refused case, a mispredict, an exception and a mode switch in one cycle, park and offline in flush policy while every branch of the other threads mispredicts, the throughput of the unnamed threads on a steady loop, under random traffic and under streams of applies and parks of other threads | same (tests `reconf_*` not listed in dv/tb/known_failures.list) |
 | A thread brought back from OFFLINE while its park is requested goes to PARKED without an ACTIVE cycle; `STATUS` in the set-up phase after a `MODE` or `FENCE` write, `FENCE_STATE` during a fence, `THREAD_REQ` with live requests | same (tests `reconf_offline_hold_park`, `reconf_status` and `reconf_offline_to_park` on both builds), `make test-cfg` |
 | Atomics (LR/SC and AMOs) in a program of the project's own, taking a load credit only | same (tests `atomics_*`) |
