@@ -75,6 +75,9 @@ class sf_tb_env;
   sf_tb_bound_regs bound_regs;
   sf_tb_slots      slots;
   sf_tb_acct       acct;
+  sf_tb_rob_limit  rob_limit;
+  sf_tb_zero_refill zero_refill;
+  sf_tb_long_refill long_refill;
 
   int              reset_left;
   bit              reset_first;
@@ -131,6 +134,9 @@ class sf_tb_env;
     slots     = new(vif, cfg);
     acct      = new(vif, cfg, apb);
     acct.units = units;
+    rob_limit   = new(vif, cfg, units);
+    zero_refill = new(vif, cfg, units);
+    long_refill = new(vif, cfg, lsq);
     monitor.verbose = cfg.verbose;
   endfunction
 
@@ -212,6 +218,7 @@ class sf_tb_env;
         starve.set_limit(t, r, limit[t][r]);
         starve.set_reserve(t, r, reserve[t][r]);
       end
+    for (int t = 0; t < NUM_THREADS; t++) rob_limit.set_limit(t, limit[t][ROB_RES]);
   endfunction
 
   // Limits in force for the wait monitor. The reconfiguration class starts
@@ -282,6 +289,9 @@ class sf_tb_env;
     stall.reset();
     slots.reset();
     acct.reset();
+    rob_limit.reset();
+    zero_refill.reset();
+    long_refill.reset();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -506,7 +516,10 @@ class sf_tb_env;
       if (setup_state != SETUP_DONE) setup_step();
       monitor.step();
       walks.step();
+      rob_limit.step();
       units.step();
+      zero_refill.step();
+      long_refill.step();
       kill_cancel.step();
       retire_walk.step();
       walk_long.step();
@@ -905,6 +918,9 @@ class sf_tb_env;
     bound_regs.report();
     stall.report();
     acct.report();
+    rob_limit.report();
+    zero_refill.report();
+    long_refill.report();
     errors = sfm_errors() + tb_errors;
     sfm_report();
     $display("[tb] %0d cycles, %0d issues, %0d shadow drops, %0d kill drops, %0d hits, %0d misses, %0d bank conflicts, %0d divider accepts, %0d rejects, %0d exceptions delivered, %0d kills, %0d traps",

@@ -22,6 +22,7 @@ class sf_tb_op;
   bit        missed;
   bit        div_wait;
   bit        held;
+  bit        pair_wait;
   longint    miss_cycle;
   int        force_kind;
 
@@ -42,6 +43,7 @@ class sf_tb_exec;
   virtual sf_tb_if vif;
   sf_tb_cfg        cfg;
   sf_tb_lsq        lsq;
+  bit              zero_pair;
 
   sf_tb_op         ops [$];
   sf_tb_op         div_busy;
@@ -324,6 +326,7 @@ class sf_tb_exec;
     op.missed     = 1'b0;
     op.div_wait   = 1'b0;
     op.held       = 1'b0;
+    op.pair_wait  = 1'b0;
     op.force_kind = -1;
 
     if (op.tid >= NUM_THREADS) begin
@@ -763,6 +766,15 @@ class sf_tb_exec;
       op.missed    = 1'b1;
       op.held      = 1'b1;
       op.refill_at = tb_cycle + 64'(cfg.steer_max);
+      done = 1'b0;
+    end else if (zero_pair && cfg.state.config_done && op.dst == TAG_ZERO) begin
+      misses++;
+      op.miss_cycle = tb_cycle;
+      vif.ld_resp_kind[lane] = LR_MISS;
+      op.missed    = 1'b1;
+      op.held      = 1'b1;
+      op.pair_wait = 1'b1;
+      op.refill_at = tb_cycle + 64'(cfg.max_cycles);
       done = 1'b0;
     end else if (op.force_kind == int'(LR_BANK) || (op.force_kind < 0 && roll < cfg.bank_rate)) begin
       bank_conflicts++;

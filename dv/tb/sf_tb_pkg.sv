@@ -143,6 +143,9 @@ package sf_tb_pkg;
   `include "sf_tb_kill_cancel.svh"
   `include "sf_tb_regs.svh"
   `include "sf_tb_acct.svh"
+  `include "sf_tb_rob_limit.svh"
+  `include "sf_tb_zero_refill.svh"
+  `include "sf_tb_long_refill.svh"
   `include "sf_tb_env.svh"
 
 endpackage
