@@ -1,0 +1,42 @@
+# =============================================================================
+# rob_fill.S : a load ahead of nops and ready branches
+# =============================================================================
+
+  .section .text.start, "ax"
+  .globl _start
+_start:
+  la    sp, __stack_top
+  la    s0, words
+  li    s1, 60
+  li    s2, 0
+  li    s3, 5
+  li    s4, 6
+
+loop:
+  # Nops complete at dispatch and the branches are ready at rename, so the
+  # window behind a missed load grows without a register or a queue entry.
+  # A branch in every eight ops puts an issued op in every ROB segment.
+  ld    a0, 0(s0)
+  .rept 16
+  .rept 6
+  addi  x0, x0, 0
+  .endr
+  beq   s3, s4, skip
+  .endr
+  add   s2, s2, a0
+skip:
+  addi  s1, s1, -1
+  bnez  s1, loop
+
+  la    t1, out
+  sd    s2, 0(t1)
+  li    a0, 0
+  li    a7, 93
+  ecall
+
+  .data
+  .align 3
+words:
+  .dword 0x77
+out:
+  .zero 8
