@@ -13,10 +13,18 @@ _start:
   li    s4, 6
 
 loop:
-  # Nops complete at dispatch and the branches are ready at rename, so the
-  # window behind a missed load grows without a register or a queue entry.
-  # A branch in every eight ops puts an issued op in every ROB segment.
+  # The load and the five ALU ops behind it take the thread's integer
+  # registers until the load retires. Nops complete at dispatch and the
+  # branches are ready at rename, so the window behind a missed load grows
+  # without a register or a queue entry, while most ops of a wrong path
+  # wait for a register. A branch in every eight ops puts an issued op in
+  # every ROB segment.
   ld    a0, 0(s0)
+  addi  t0, s3, 1
+  addi  t1, s3, 2
+  addi  t2, s3, 3
+  addi  t3, s3, 4
+  addi  t4, s3, 5
   .rept 16
   .rept 6
   addi  x0, x0, 0
@@ -24,6 +32,7 @@ loop:
   beq   s3, s4, skip
   .endr
   add   s2, s2, a0
+  add   s2, s2, t4
 skip:
   addi  s1, s1, -1
   bnez  s1, loop
