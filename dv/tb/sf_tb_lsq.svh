@@ -25,8 +25,7 @@ class sf_tb_lsq;
 
   // Long refill of one missed load of hold_thread at a time (+hold_thread,
   // +hold_cycles, +hold_gap), hold_gap cycles apart. The load's cancelled
-  // dependents wait for the refill, so hold_cycles stays below the replay
-  // checker's bound of 2,048 cycles for a reissue.
+  // dependents wait for the refill, however long it is held.
   int              hold_thread = -1;
   int              hold_cycles = 1000;
   int              hold_gap    = 200;
