@@ -17,8 +17,9 @@ loop:
   # registers until the load retires. Nops complete at dispatch and the
   # branches are ready at rename, so the window behind a missed load grows
   # without a register or a queue entry, while most ops of a wrong path
-  # wait for a register. A branch in every eight ops puts an issued op in
-  # every ROB segment.
+  # wait for a register. The second branch of each pair often finds the
+  # only checkpoint taken by the first, and then recovers by a walk. A branch in
+  # every eight ops puts an issued op in every ROB segment.
   ld    a0, 0(s0)
   addi  t0, s3, 1
   addi  t1, s3, 2
@@ -26,10 +27,11 @@ loop:
   addi  t3, s3, 4
   addi  t4, s3, 5
   .rept 16
-  .rept 6
+  .rept 5
   addi  x0, x0, 0
   .endr
   beq   s3, s4, skip
+  bne   s3, s3, skip
   .endr
   add   s2, s2, a0
   add   s2, s2, t4
