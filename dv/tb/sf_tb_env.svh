@@ -79,6 +79,9 @@ class sf_tb_env;
   sf_tb_slots      slots;
   sf_tb_acct       acct;
   sf_tb_power      power;
+  sf_tb_rob_limit  rob_limit;
+  sf_tb_zero_refill zero_refill;
+  sf_tb_long_refill long_refill;
 
   int              reset_left;
   bit              reset_first;
@@ -138,6 +141,9 @@ class sf_tb_env;
     retire_mispredict = new(vif, cfg, units);
     replay_count = new(vif, cfg, units, apb, replay_mon);
     power     = new(vif, state);
+    rob_limit   = new(vif, cfg, units);
+    zero_refill = new(vif, cfg, units);
+    long_refill = new(vif, cfg, lsq);
     monitor.verbose = cfg.verbose;
   endfunction
 
@@ -219,6 +225,7 @@ class sf_tb_env;
         starve.set_limit(t, r, limit[t][r]);
         starve.set_reserve(t, r, reserve[t][r]);
       end
+    for (int t = 0; t < NUM_THREADS; t++) rob_limit.set_limit(t, limit[t][ROB_RES]);
   endfunction
 
   // Limits in force for the wait monitor. The reconfiguration class starts
@@ -291,6 +298,9 @@ class sf_tb_env;
     stall.reset();
     slots.reset();
     acct.reset();
+    rob_limit.reset();
+    zero_refill.reset();
+    long_refill.reset();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -526,7 +536,10 @@ class sf_tb_env;
       if (setup_state != SETUP_DONE) setup_step();
       monitor.step();
       walks.step();
+      rob_limit.step();
       units.step();
+      zero_refill.step();
+      long_refill.step();
       kill_cancel.step();
       retire_walk.step();
       walk_long.step();
@@ -930,6 +943,9 @@ class sf_tb_env;
     stall.report();
     acct.report();
     power.report(cfg.test_name, EDGE_BUILD ? "edge" : "main");
+    rob_limit.report();
+    zero_refill.report();
+    long_refill.report();
     errors = sfm_errors() + tb_errors;
     sfm_report();
     $display("[tb] %0d cycles, %0d issues, %0d shadow drops, %0d kill drops, %0d hits, %0d misses, %0d bank conflicts, %0d divider accepts, %0d rejects, %0d exceptions delivered, %0d kills, %0d traps",
