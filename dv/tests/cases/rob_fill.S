@@ -7,7 +7,7 @@
 _start:
   la    sp, __stack_top
   la    s0, words
-  li    s1, 60
+  li    s1, 30
   li    s2, 0
   li    s3, 5
   li    s4, 6
