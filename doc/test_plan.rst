@@ -1120,3 +1120,45 @@ edge   57     185                      179
 
 The compile took 11.4 and 11.7 CPU minutes for the main build and 6.5 and
 6.4 for the edge build, without and with the option.
+
+
+11 Legal Inputs for the Bound Checkers
+======================================
+
+The bound checkers are bound into every top-level test, so each must hold
+for every input that the Safi-SMT Engine Interface Specification allows. The
+tests of ``dv/tb/tests_checkers.list`` drive three such inputs on both
+builds, and each is in the CI list. Every retired op is checked against the
+reference model as in every test, and each test fails when its input was
+not reached.
+
+The table below gives the tests and the count that each must reach.
+
+======================  =============================================  ===================================
+Test                    Input                                          Reached when
+======================  =============================================  ===================================
+``mt_floor_walks``,     four threads (edge two), every limit and       at least 20 mispredict kills of a
+``mt_floor_walks_b``    reserve at its floor, no checkpoints, a        thread counted at its ROB segment
+                        fifth of the branches mispredicted             limit
+``mt_rob10_walks``,     the same with ten ROB segments and one         at least 10 such kills
+``mt_rob10_walks_b``    checkpoint, two threads filling their
+                        segments behind loads that miss for 300 to
+                        600 cycles
+``zero_refill_pair``    two loads to x0 of one thread miss, and the    at least 20 pairs of refills on
+                        load-store queue drives both refills in one    lanes 0 and 1 in one cycle
+                        cycle, each naming register zero
+``refill_long_wait``    refills held 2,500 cycles after the miss,      at least 4 holds whose cancelled
+                        with the ALU ops that read the load            ALU dependents (two on the main
+                        cancelled by the shadow kill                   build, one on the edge build) are
+                                                                       issued again after the refill
+======================  =============================================  ===================================
+
+The segments of a thread are counted from the ROB entries of its packets on
+the issue ports, so the count is a lower bound, and a thread counted at its
+limit holds exactly its limit. The tests also fail when a thread is counted
+above its limit. At revision b7e56c9 the thread select checker
+(``a_within_allowance``), the busy checker (``a_lane_tags_distinct``) and
+the replay checker (``a_reissue_within_bound``) fired on these tests. At
+revision 7552407 with these tests every test passes on both builds. In
+``refill_long_wait`` the longest wait of a cancelled dependent from its
+cancel to its reissue was 2,502 cycles on both builds.
