@@ -1159,6 +1159,6 @@ limit holds exactly its limit. The tests also fail when a thread is counted
 above its limit. At revision b7e56c9 the thread select checker
 (``a_within_allowance``), the busy checker (``a_lane_tags_distinct``) and
 the replay checker (``a_reissue_within_bound``) fired on these tests. At
-revision 7552407 with these tests every test passes on both builds. In
+the current revision every test passes on both builds. In
 ``refill_long_wait`` the longest wait of a cancelled dependent from its
 cancel to its reissue was 2,502 cycles on both builds.
