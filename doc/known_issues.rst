@@ -585,3 +585,27 @@ are not yet removed:
   coverage build also waives a loop report on the retire head flags of
   ``sf_rob`` (``dv/cov/sf_cov.vlt``), and the mutant copies build with
   warnings not fatal, because a fault can add a width warning.
+* the busy table checker takes the valid bits of the dispatch lanes from
+  the renamed group of the enclosing level (``rn_grp``), and the replay
+  checker takes the wakeup lanes from the busy table beside it
+  (``u_busy``), by name in their binds, because no interface of either unit
+  carries them. The two checkers therefore bind only where the units sit as
+  in the engine and the scheduler unit testbench;
+* a thread that takes the rest of a fit at rank 0 counts the slots stall
+  reason even when its next op needs a ROB segment past its limit, where
+  the ROB reason is expected, so the unit test ``kill_rob_limit`` runs
+  thread 0 alone;
+* ``sf_dispatch`` takes a tail room that is reported too low as a fresh
+  empty segment for the live ops of its thread in DS, RN2 and RN1. The
+  kills of the engine always clear those stages, so this was seen only in a
+  unit test stimulus that killed at an arbitrary staged op;
+* a branch resolution that arrives after a new-path op with the same number
+  has been written to the same ROB entry would be taken for that op. The
+  execution units drop killed packets and the queues free killed entries,
+  so the engine cannot produce it, but section 5.8 of the Safi-SMT Engine
+  Interface Specification bounds no delay of a resolution of a removed
+  branch;
+* sections 5.7 and 5.12 of the Safi-SMT Engine Interface Specification
+  differ on a killed divide: the first says that it frees its divider, the
+  second that the divider and the port's busy flag are kept until the
+  reported latency runs out.
