@@ -33,16 +33,17 @@ groups the listed tests by cause.
    * - ``reconf_rand_park``, ``reconf_rand_off_flush``,
        ``reconf_rand_off_drain``, ``reconf_rand_mode``
      - edge
-     - Under random traffic the one unnamed thread keeps 72.9% to 76.8%
+     - Under random traffic the one unnamed thread keeps 72.6% to 78.4%
        after an unpark, an online or a MODE write that brings the other
        thread back, because the returning thread competes again for rename
-       slots and ALU ports (``make test-top-edge`` at 77f1c4e,
-       section 2).
-   * - ``reconf_rand_fence``
+       slots and ALU ports (``make regress`` at 3464394, section 2).
+   * - ``reconf_off_walks_edge``
      - edge
-     - While ALU2 is fenced, the two threads keep 78.7% of their summed
-       ops, because one of the three ALU ports is gone and the open INT_B
-       port saturates (``make test-top-edge`` at 77f1c4e, section 2).
+     - After the onlines of thread 1 beside the backward walks of thread 0,
+       thread 0 keeps 69.0% to 92.5% of its ops (``make regress`` at
+       3464394). The lowest was 80.0% at 98dae76, before retire continued
+       past a mispredicted branch and the replay throttle took whole
+       replay counts. The cause is not analysed.
    * - ``reconf_apply_stream``, ``reconf_apply_stream_edge``,
        ``reconf_park_stream``
      - main, edge
@@ -313,8 +314,10 @@ phase, keep 99.4% and 98.7%. The first of them was the lowest window of
 ``reconf_share_park_weight`` before, and the apply that raises the weight
 again, formerly the lowest of ``reconf_share_park_steps``, keeps 80.7%.
 
-A fence under random traffic on the edge build misses as well. In
-``reconf_rand_fence`` the fence of ALU2 at cycle 20,622 keeps 78.7% of the
+A fence under random traffic on the edge build kept too little at
+77f1c4e. ``make regress`` at 3464394 gives 80.3%, which meets the rule with
+no margin, so ``reconf_rand_fence`` is no longer listed. At 77f1c4e, in
+``reconf_rand_fence`` the fence of ALU2 at cycle 20,622 kept 78.7% of the
 two threads' summed ops (9,171 of 11,650), thread 0 78.0% and thread 1
 79.4%. Neither program changes phase, and the packets of the ALU ports
 (ALU, branch, multiply and divide) stay at 68% of all packets, but they

@@ -637,8 +637,10 @@ take 2.6 to 3.1 times as long as without mispredicts, and every one of them
 stays far inside the change bound. The runs measure the wait and do not bound
 it. The unnamed threads kept at least 94.9% of their ops after an unpark
 and 89.5% after an online on the main build. On the edge build thread 0
-kept 83.7% after an unpark and 80.0% after an online, which meets the rule
-with no margin.
+kept 83.7% after an unpark and 80.0% after an online at 98dae76, which met
+the rule with no margin. ``make regress`` at 3464394 gives 81.5% after an
+unpark and 69.0% after an online, so ``reconf_off_walks_edge`` is listed as
+a known failure.
 
 5.6 Picks After a Kill at the ROB Limit
 ---------------------------------------

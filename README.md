@@ -183,7 +183,7 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 163, 466, 47, 27, 11 | 311, 110, 77, 23, 9 | `make regress` at d353ad2, MEASURE `change_*` of the `reconf_*` tests |
 | Throughput kept by unnamed threads during a change, steady loop, lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3): interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 89.6% or more, every `reconf_steady_*` test passes | 91.3% or more, every `reconf_steady_*` test passes | same, tests `reconf_steady_*` |
 | Same, four rate kernels that together exceed the rename rate | at least 80% | 67.1% in the park of the sixth round of `reconf_share_park_weight` and 65.7% after the weight apply of `reconf_share_park_steps`, where one thread is left in the sum and slows in its own last phase (missed); every other `reconf_share_*` test passes, 82.8% or more | not run (main-only tests) | same, tests `reconf_share_*` |
-| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 80.3% or more, every `reconf_rand_*` test passes | apply, interrupt and FP fence pass, 83.7% or more; mode 73.4%, unpark 76.5%, online 73.5% and 76.8%, fence of ALU2 78.7% (missed) | same, tests `reconf_rand_*` |
+| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 80.3% or more, every `reconf_rand_*` test passes | apply, interrupt and both fences pass, 80.3% or more; mode 76.6%, unpark 72.6%, online 73.6% and 78.4% (missed, `make regress` at 3464394) | same, tests `reconf_rand_*` |
 | Same, a stream of changes of one or two named threads, back to back for 4,096 cycles: integer limit and reserve applies, weight applies, parks and unparks (Safi-SMT Engine Test Plan, section 3.4) | at least 80% | weight applies 97.3%; limit and reserve applies 70.8%, parks 63.1% (missed) | parks 97.4%; limit and reserve applies 68.0% (missed) | `make regress` at d353ad2, tests `reconf_*_stream*` |
 | Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.51 | 3.13 (3.27 before the larger edge queues, see the Safi-SMT Known Issues) | same, test `int_rate` |
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +875 ps | not run | `make synth-iq` at f244f9b |
