@@ -153,6 +153,9 @@ a new machine adds their download and installation (about 260 MB).
 | `make regress` | 4b241b0 (mutant copies built with warnings not fatal) | 8, compiler cache and coverage builds kept from the run before | 17 min 51 s | not measured | passed: main 139 tests (131 passed, 8 known); edge 127 tests (115 passed, 12 known); coverage 98.5% of lines and 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches, 62 of 63 cover points with the other listed; 56 rows, 54 killed, 2 waived |
 | `bash .ci/run` | 4b241b0 | 8, beside one mutant run, cold compiler cache, empty HOME | 11 min 29 s | not measured | passed: every proof, every unit test, main 64 tests (61 passed, 3 known), edge 57 tests (54 passed, 3 known); the clone grew to 8.3 GB |
 | `bash .ci/run` | c80c29e | 8, no other jobs, cold compiler cache, empty HOME | 9 min 41 s | not measured | passed, the same verdicts |
+| `make regress` | 3464394 | 8, beside the last top-level runs of other work, compiler cache shared | 35 min 57 s | not measured | failed in tests: two entries of the known failures were out of date (`reconf_rand_fence` passed at 80.3%, `reconf_off_walks_edge` failed at 69.0%); main 163 tests (155 passed, 8 known), edge 150 tests (137 passed, 11 known, 1 fixed, 1 failed); coverage and mutants as in the next row |
+| `bash .ci/run` | c2aa2a6 | 8, beside the end of the mutant run before, shared compiler cache, empty HOME | 13 min 13 s | 93.6 min (5,215 s user, 401 s system) | passed: every proof, every unit test, main 76 tests (73 passed, 3 known), edge 68 tests (65 passed, 3 known); the clone grew to 8.3 GB |
+| `make regress` | c2aa2a6 | 8, no other jobs, compiler cache shared | 21 min 52 s | not measured | passed: main 163 tests (155 passed, 8 known), edge 150 tests (138 passed, 12 known); coverage 98.5% of lines and 98.2% of branches, every unit 92.0% or more of lines and 95.3% or more of branches, 62 of 63 cover points with the other listed; mutants 56 rows, 54 killed, 2 waived as proved equivalent |
 
 The layout flow takes the engine unit by unit, and every unit but
 `sf_replay` and `sf_cfg` from the reduced layout build (`SYN_BUILD=small`:
@@ -194,8 +197,8 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Whole engine, linked unit netlists | 0 ps or more, in three hours | -331.5 ps (missed, inside `sf_rob`, from a thread's idle flag through the walker's clear of an entry into a bank flag), 2,076,013 cells; every path leaving a unit meets, the closest +115.1 ps from `sf_rob`; move-elimination count path +637.5 ps; 1,991 s from start to report | +367.7 ps, 948,363 cells, 693 s | `make synth` and `make synth-edge` at b7e56c9, every part from that revision (Safi-SMT Engine Implementation Data Sheet, section 7.5) |
 | Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 4,311 cells, 21%, WC +178 / +59 ps, BC +634 / +49 ps, 0 DRC, 543 s, 3.5 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=sf_replay` at b7e56c9 (Safi-SMT Engine Implementation Data Sheet, section 10), `make pnr-check UNIT=<module>` |
 | Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` and `sf_freelist` stopped twice each (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
-| Line and branch coverage of the RTL, both builds merged | 90% each | 98.5% of lines, 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches; 62 of 63 cover points hit, the other listed | both builds merged | `make regress` at 4b241b0 |
-| Mutants killed | every row, at most two waived | 56 rows: 54 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make regress` (`make mutants-ci`) at 4b241b0 |
+| Line and branch coverage of the RTL, both builds merged | 90% each | 98.5% of lines, 98.2% of branches, every unit 92.0% or more of lines and 95.3% or more of branches; 62 of 63 cover points hit, the other listed | both builds merged | `make regress` at c2aa2a6 |
+| Mutants killed | every row, at most two waived | 56 rows: 54 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make regress` (`make mutants-ci`) at c2aa2a6 |
 
 The class mix of the ops renamed in each rate window, in percent, and the
 rate that the ALU ports allow are given below (`make class-mix-window`).
