@@ -150,6 +150,17 @@ def main():
             for match in re.finditer(r"^(leaving u_\S+)\s+(\S+ ps|none|unconstrained)", text, re.M):
                 lines.append(f"{match.group(1):<24} {slack_text(match.group(2))}")
             lines.append(f"{label + ' timing time':<24} {figures['timing']} s")
+
+            # Pass rule: timed paths, and no negative setup slack in any path group
+            if not figures["worst"].endswith(" ps"):
+                problems.append(f"{label} worst setup slack is {figures['worst']}")
+            for group in ["worst"] + GROUPS:
+                value = figures[group]
+                if value.endswith(" ps") and float(value[:-3]) < 0:
+                    name = "worst setup" if group == "worst" else group
+                    problems.append(f"{label} {name} slack {slack_text(value)} ps misses the clock")
+            if chain is not None and chain.endswith(" ps") and float(chain[:-3]) < 0:
+                problems.append(f"{args.chain} path slack {slack_text(chain)} ps misses the clock")
         except ReportError as error:
             problems.append(str(error))
 

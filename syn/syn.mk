@@ -39,11 +39,10 @@ SYN_LOOP_SIDE_sf_iq_loop := u_queue[./](issued_r|valid_r)\[
 PNR_UTIL_sf_replay   := 20
 PNR_UTIL_sf_dispatch := 20
 
-# Layout of a unit whose first run stalled in detailed routing on pin access
-# in dense rows: a lower utilization and one empty site on each side of every
-# cell in placement
-PNR_UTIL_sf_freelist     := 30
-PNR_CELL_PAD_sf_freelist := 1
+# Hold buffers of the checkpoint store, whose flops capture inputs through a
+# mux and so need about 22% of the cells as hold buffers once the clock tree
+# is built (Implementation Data Sheet, section 10)
+PNR_HOLD_sf_ckpt := 40
 
 # Hierarchical mapping everywhere, because flat mapping of the larger units
 # does not finish in reasonable time
@@ -291,32 +290,68 @@ syn-time: syn-check-flow $(SYN_LIBS)
 	@sed -n '/^worst setup path/q;p' $(SYN_WORK)/report.txt
 
 # -----------------------------------------------------------------------------
-# Layout, one unit at a time
+# Layout
 # -----------------------------------------------------------------------------
+# Every unit is laid out from the reduced layout build, because the engine and
+# its larger units are far past the size that the stock flow routes on one
+# machine. PNR_BUILD=main (or SYN_BUILD on the command line) lays out the
+# unit of another build. Without UNIT, make pnr lays out every unit.
+PNR_BUILD ?= $(if $(filter command line,$(origin SYN_BUILD)),$(SYN_BUILD),small)
+PNR_UNITS := sf_rob sf_iq sf_busy sf_thread_sel sf_rat sf_ckpt sf_freelist sf_dispatch sf_cfg sf_replay
+
 PNR_WORK = $(abspath $(PNR_DIR)/$(SYN_TAG))
+PNR_ALL  = $(abspath $(PNR_DIR)/$(if $(filter main,$(PNR_BUILD)),,$(PNR_BUILD)/))
 
 PNR_FLOW_VARS = DESIGN_CONFIG=$(CURDIR)/syn/orfs/config.mk \
   SF_ROOT=$(CURDIR) SF_UNIT=$(UNIT) SF_TOP=$(SYN_TOP) \
   SF_SOURCES="$(addprefix $(CURDIR)/,$(SYN_SRC))" \
   SDC_FILE=$(CURDIR)/$(PNR_SDC) \
-  SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(SYN_CORES) \
+  SYNTH_HIERARCHICAL=$(SYN_HIERARCHICAL) NUM_CORES=$(PNR_CORES) \
   $(if $(PNR_UTIL_$(UNIT)),SF_UTILIZATION=$(PNR_UTIL_$(UNIT))) \
-  $(if $(PNR_HOLD_BUFFERS),SF_HOLD_BUFFER_PERCENT=$(PNR_HOLD_BUFFERS)) \
+  $(if $(PNR_HOLD_$(UNIT)),SF_HOLD_BUFFER_PERCENT=$(PNR_HOLD_$(UNIT))) \
   $(if $(PNR_CELL_PAD_$(UNIT)),SF_CELL_PAD=$(PNR_CELL_PAD_$(UNIT))) \
   WORK_HOME=$(PNR_WORK)
 
 # Hold buffers allowed at the clock tree step in percent of the cells, the
 # flow's 20% when empty
 PNR_HOLD_BUFFERS ?=
+PNR_HOLD_$(UNIT) ?= $(PNR_HOLD_BUFFERS)
 
-# Wall-clock limit of the whole layout run in seconds, none when empty
+# Wall-clock limit of one unit's layout run in seconds, none when empty
 PNR_TIME_LIMIT ?=
 PNR_LIMIT_CMD   = $(if $(strip $(PNR_TIME_LIMIT)),timeout -k 60 $(PNR_TIME_LIMIT))
 
+# Units laid out at once, and the cores of each. The detailed router of the
+# largest unit holds up to PNR_JOB_GB, so the job count follows the memory as
+# well as the cores.
+PNR_JOB_GB ?= 11
+PNR_JOBS   ?= $(shell cores=$$(( $$(nproc) / 2 )); \
+                mem=$$(( $$(awk '/^MemAvailable/ {print int($$2 / 1048576)}' /proc/meminfo) / $(PNR_JOB_GB) )); \
+                jobs=$$(( cores < mem ? cores : mem )); echo $$(( jobs > 0 ? jobs : 1 )))
+PNR_CORES  ?= $(if $(filter command line,$(origin SYN_CORES)),$(SYN_CORES),$(shell \
+                cores=$$(( $$(nproc) / $(if $(UNIT),1,$(PNR_JOBS)) )); echo $$(( cores > 0 ? cores : 1 ))))
+
+.PHONY: pnr pnr-unit pnr-units pnr-report $(addprefix pnr-unit-,$(PNR_UNITS))
+
 pnr: syn-check-flow
+	@if [ -n "$(UNIT)" ]; then \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT) SYN_BUILD=$(PNR_BUILD) PNR_CORES=$(PNR_CORES); \
+	else \
+	  echo "pnr: every unit of the $(PNR_BUILD) build, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"; \
+	  mkdir -p $(PNR_ALL); date +%s > $(PNR_ALL)/start_seconds; \
+	  $(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-units PNR_CORES=$(PNR_CORES) || true; \
+	  $(MAKE) --no-print-directory pnr-report; \
+	fi
+
+pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
+
+$(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%: syn-check-flow
+	@$(MAKE) --no-print-directory pnr-unit UNIT=$* SYN_BUILD=$(PNR_BUILD)
+
+pnr-unit: syn-check-flow
 	@test -n "$(UNIT)" || { echo "pnr: set UNIT=<module>" >&2; exit 1; }
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
-	@echo "pnr: $(UNIT) (top $(SYN_TOP))"
+	@echo "pnr: $(UNIT) of the $(SYN_BUILD) build (top $(SYN_TOP)) started"
 	@set -o pipefail; start=$$(date +%s); status=0; \
 	TMPDIR=/tmp $(PNR_LIMIT_CMD) $(SYN_FLOW_MAKE) $(PNR_FLOW_VARS) finish 2>&1 | \
 	  while IFS= read -r line; do printf '%6d %s\n' $$(( SECONDS )) "$$line"; done \
@@ -325,7 +360,7 @@ pnr: syn-check-flow
 	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
 	  echo "pnr: $(UNIT) stopped at the limit of $(PNR_TIME_LIMIT) s, see $(PNR_WORK)/flow.log" >&2; exit 1; fi; \
 	if [ $$status -ne 0 ]; then \
-	  echo "pnr: layout flow failed, see $(PNR_WORK)/flow.log" >&2; \
+	  echo "pnr: $(UNIT) layout flow failed, see $(PNR_WORK)/flow.log" >&2; \
 	  grep -m5 -E '\[ERROR' $(PNR_WORK)/flow.log >&2; exit 1; fi
 	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) SYN_BUILD=$(SYN_BUILD)
 
@@ -333,6 +368,10 @@ pnr: syn-check-flow
 pnr-check:
 	@test -n "$(UNIT)" || { echo "pnr-check: set UNIT=<module>" >&2; exit 1; }
 	python3 scripts/pnr_check.py --work $(PNR_WORK) --unit $(UNIT) --top $(SYN_TOP)
+
+# Figures of every unit, failing when a unit has none or fails its check
+pnr-report:
+	@python3 scripts/pnr_report.py --dir $(PNR_ALL) --build $(PNR_BUILD) --units "$(PNR_UNITS)"
 
 # -----------------------------------------------------------------------------
 # Gate level

@@ -59,6 +59,9 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(SF_CELL_PAD)
 endif
 export GDS_ALLOW_EMPTY     = fake.*
 
+# Global routing capacity of the lower layers
+export FASTROUTE_TCL       = $(SF_ROOT)/syn/orfs/fastroute.tcl
+
 # Hold buffers allowed in the clock tree step, as a percentage of the cells.
 # The flow's own cap of 20% applies when it is not set.
 ifneq ($(SF_HOLD_BUFFER_PERCENT),)
