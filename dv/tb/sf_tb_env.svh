@@ -82,6 +82,7 @@ class sf_tb_env;
   sf_tb_rob_limit  rob_limit;
   sf_tb_zero_refill zero_refill;
   sf_tb_long_refill long_refill;
+  sf_tb_rob_kill   rob_kill;
 
   int              reset_left;
   bit              reset_first;
@@ -144,6 +145,7 @@ class sf_tb_env;
     rob_limit   = new(vif, cfg, units);
     zero_refill = new(vif, cfg, units);
     long_refill = new(vif, cfg, lsq);
+    rob_kill    = new(vif, cfg, units, apb);
     monitor.verbose = cfg.verbose;
   endfunction
 
@@ -225,7 +227,10 @@ class sf_tb_env;
         starve.set_limit(t, r, limit[t][r]);
         starve.set_reserve(t, r, reserve[t][r]);
       end
-    for (int t = 0; t < NUM_THREADS; t++) rob_limit.set_limit(t, limit[t][ROB_RES]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rob_limit.set_limit(t, limit[t][ROB_RES]);
+      rob_kill.set_partition(t, limit[t][ROB_RES], reserve[t][ROB_RES]);
+    end
   endfunction
 
   // Limits in force for the wait monitor. The reconfiguration class starts
@@ -301,6 +306,7 @@ class sf_tb_env;
     rob_limit.reset();
     zero_refill.reset();
     long_refill.reset();
+    rob_kill.reset();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -540,6 +546,7 @@ class sf_tb_env;
       units.step();
       zero_refill.step();
       long_refill.step();
+      rob_kill.step();
       kill_cancel.step();
       retire_walk.step();
       walk_long.step();
@@ -567,7 +574,7 @@ class sf_tb_env;
       // Verdict
       if (sfm_errors() + tb_errors >= cfg.max_errors) finish("errors found");
       if (done_at < 0 && programs_done() && setup_state == SETUP_DONE && reconfig.done() &&
-          regs.done() && stall.done() && bound_regs.done()) begin
+          regs.done() && stall.done() && bound_regs.done() && rob_kill.done()) begin
         done_at   = tb_cycle;
         end_cycle = tb_cycle;
       end
@@ -946,6 +953,7 @@ class sf_tb_env;
     rob_limit.report();
     zero_refill.report();
     long_refill.report();
+    rob_kill.report();
     errors = sfm_errors() + tb_errors;
     sfm_report();
     $display("[tb] %0d cycles, %0d issues, %0d shadow drops, %0d kill drops, %0d hits, %0d misses, %0d bank conflicts, %0d divider accepts, %0d rejects, %0d exceptions delivered, %0d kills, %0d traps",

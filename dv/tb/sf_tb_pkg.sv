@@ -149,6 +149,7 @@ package sf_tb_pkg;
   `include "sf_tb_rob_limit.svh"
   `include "sf_tb_zero_refill.svh"
   `include "sf_tb_long_refill.svh"
+  `include "sf_tb_rob_kill.svh"
   `include "sf_tb_env.svh"
 
 endpackage
