@@ -708,6 +708,136 @@ At cc44280 the cycle after the divide's retires the branch alone, with 77
 ops ready on the main build and 53 on the edge build, and the test stops
 at that error.
 
+5.8 Kills Against the Reorder Buffer's Room
+-------------------------------------------
+
+The tests of ``dv/tb/tests_rob_kill.list`` aim kills at the tail room, the
+allowances and the freed-entry counts of the reorder buffer, whose timing
+the Safi-SMT Engine Interface Specification, section 5.14, bounds but does
+not fix. Each runs on both builds, every thread of the build at once, and
+is checked against the reference model as every top-level test is. Thread 0
+runs ``rob_fill``, which puts an issued op in every segment, so the
+segments of a thread are seen at the ports. In the hold phases every load
+of a held thread misses and its refill waits, so the window fills to its
+ROB limit behind the load. Kills come from mispredicts forced on branches
+on their ports and from load faults (cause 13) given with the release of a
+held refill.
+
+An op holds the entry that its packets show from its first packet until it
+retires or is killed, and its segment is the entry shifted right by three.
+The checks below are made in every cycle of these tests.
+
+* No entry is given to an op while another op holds it.
+* No segment holds ops of two threads.
+* An op issued again keeps its entry.
+* A thread holds ops in no more segments than its ROB limit, and its ROB
+  occupancy read through APB, one thread every two cycles, stays within the
+  limit.
+* After the last retire each thread reads at most one segment, the one of
+  its last retired op, within the progress bound.
+
+The knobs are listed in the table below.
+
+=========================  ====================================================
+Knob                       Effect
+=========================  ====================================================
+``+rob_kill``              scenario: ``burst``, ``limit``, ``pair`` or ``drain``
+``+expect_rob_kill``       times that each judged case must be reached
+``+rob_kill_hold``         cycles of a hold phase (600)
+``+rob_kill_free``         cycles between hold phases (150)
+``+rob_kill_target``       thread aimed at by ``limit`` and ``pair`` (0)
+``+rob_kill_neighbour``    thread whose share ``limit`` requires held (1)
+=========================  ====================================================
+
+The scenarios and the cases they judge are given in the table below. A case
+is counted at the ports whatever aim led to it. The buffer is near full
+when the segments seen hold at least seven eighths of the ROB.
+
+===============  =====================================  =================================================
+Scenario         Case                                   Reached when
+===============  =====================================  =================================================
+``burst``        one thread                             a thread resolves mispredicts, or is killed, in
+                                                        two cycles in a row, near full, with another
+                                                        thread taking ops
+``burst``        two threads                            two threads are killed in a run of kill cycles
+                                                        in a row, near full, with another thread taking
+                                                        ops on the main build
+``burst``        all threads                            every thread is killed in such a run, near full
+``limit``        at limit                               thread 0 is killed holding its ROB limit while
+                                                        thread 1 holds its limit or one segment less
+``limit``        at reserve                             the same, with thread 0 holding its reserve
+                                                        or falling to it at the kill
+``limit``        whole window                           thread 0 is killed from its oldest load at its
+                                                        limit
+``limit``        refill to limit                        thread 0 comes back to its limit after a kill
+                                                        there, before its next kill
+``pair``         mispredict, then exception two cycles  an exception kill of thread 0 two cycles after
+                 later                                  a mispredict kill of it
+``pair``         exception, then mispredict one cycle   a mispredict resolution of a branch that the
+                 later                                  exception kill removes, one cycle before it
+``pair``         exception, then mispredict two cycles  the same resolution in the cycle of the kill,
+                 later                                  given by the testbench
+``drain``        every segment held                     an exception kill with every segment of the
+                                                        ROB seen held
+``drain``        refill to full                         the thread so killed refills to its limit
+                                                        with every segment held again
+``drain``        kill to empty                          an exception kill leaves its thread with
+                                                        nothing in flight while the front ends are held
+``drain``        kill in refill from empty              a kill within 40 cycles of the front ends
+                                                        opening on an empty buffer
+===============  =====================================  =================================================
+
+A ``burst`` round starts on a branch packet once the buffer is near full
+and forces branches of the threads that its kind still needs in the cycles
+that follow. When every thread has sat at its limit for four cycles, or no
+aim was possible for 256 cycles, each is killed from its oldest load, the
+refills a cycle apart, so that all of them fill again at once. The
+``limit`` partitions range from thread 0 at
+its floor of two segments to an even split. A ``pair`` round takes the
+held load that is the oldest op of thread 0, releases its refill with the
+fault and forces a younger branch, with the refill-to-kill delay assumed
+as in section 5.1. The mispredict kill follows its packet by a fixed three
+cycles. A ``drain`` round fills every thread to its limit, kills one of
+them from its oldest load, holds the front ends until no op is in flight,
+with the same thread killed again on the way, and then forces the first
+branch of each thread. A thread killed in one round is left alone in the
+next, so that it keeps its progress.
+
+Each ``pair`` round also aims at an exception kill in the cycle after a
+mispredict kill of the same thread, which the specification allows but does
+not require. The case is reported and not judged, because the engine never
+gave it. The refill-to-kill delay is 3 cycles, and 4 cycles when a
+mispredict kill of the thread falls two cycles after the refill, so those
+rounds land two cycles apart.
+
+The table below gives the counts of the five tests of each scenario on the
+RTL of the branch point, with their minimum.
+
+===============  ===========================  ==========  ==========  =======
+Scenario         Case                         Main        Edge        Minimum
+===============  ===========================  ==========  ==========  =======
+``burst``        one thread                   19 - 48     11 - 23     5
+``burst``        two threads                  7 - 36      14 - 39     5
+``burst``        all threads                  14 - 44     14 - 39     5
+``limit``        at limit                     89 - 160    77 - 208    20
+``limit``        at reserve                   94 - 192    111 - 208   20
+``limit``        whole window                 27 - 232    26 - 328    20
+``limit``        refill to limit              70 - 599    51 - 739    20
+``pair``         mispredict, exception 2      18 - 30     21 - 34     2
+``pair``         exception, mispredict 1      3 - 8       11 - 18     2
+``pair``         exception, mispredict 2      2 - 8       4 - 18      2
+``pair``         mispredict, exception 1      0           0           none
+``drain``        every segment held           32 - 62     56 - 108    10
+``drain``        refill to full               16 - 31     28 - 54     10
+``drain``        kill to empty                42 - 46     41 - 56     10
+``drain``        kill in refill from empty    126 - 155   83 - 113    10
+===============  ===========================  ==========  ==========  =======
+
+Every test passes on both builds and runs for 5,100 to 15,000 cycles, in
+13 s or less on the main build and 6 s or less on the edge build. Note that the
+programs set how many rounds a test has, so runs of different seeds can
+give the same counts.
+
 6 Starvation Bound
 ==================
 

@@ -67,6 +67,7 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Where every rename slot of a rate window goes: each empty slot charged to exactly one cause, checked to sum to the slot count, with the packets per cycle of every port and the hold time of every queue entry | rate tests with `+slots` (`make test-top-main`, `make test-top-edge`) |
 | Three rate kernel sets, the third held to a class-mix rule (loads, stores, branches, ALU-port share) checked from the commit traces alone | `make class-mix-check` (run by `make programs`) |
 | Tests aimed at coincidences (a kill at a refill, an offline request at a mispredict, an offline release beside a walk, a flush stop beside another thread's backward walk) find or sweep their cycle and fail when they reach none; the latencies the Interface Specification fixes and those it only bounds are stated there | tests `mt_kill_mix`, `reconf_mix`, `reconf_offline_to_park`, `reconf_off_walk`, `reconf_park_walks`, `mt_reserve_fill` |
+| Kills against the reorder buffer's room, with every thread of the build: kills of one, two and every thread in cycles in a row near a full buffer, a thread killed at its ROB limit or reserve and refilling beside a neighbour at its share, a mispredict kill and an exception kill of one thread two cycles apart and a mispredict resolved beside an exception kill that removes it, every segment held at a kill, and the buffer drained to empty under a kill and refilled under mispredicts; no entry held by two ops and no segment by two threads, at the ports | tests `rob_kill_*` on both builds |
 | Formal proofs at small sizes: free list heads, reference counts, free totals and occupancy against a shadow of every register's state; the age-matrix pick of a port pair; the flush, release, park and offline handshakes with their response bounds; the segment pool and lists of the reorder buffer, bounded; alias tables and checkpoints of one thread left alone by another thread's recovery; retire order and retired contents of each thread across kills, walks, park and offline, bounded; one reissue per cancel in the issue queues with the replay unit, bounded; mutants m29 and m47 proved equivalent (m47 at the formal and reduced sizes) | `make formal` (in CI), `make formal-full` (outside CI) |
 | Line and branch coverage of the RTL over the unit and top-level suites of both builds, merged, per unit against 90%, and the test plan's cover points at the ports, APB and reference model | `make coverage`, `make regress` |
 | Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run; the copies build with warnings not fatal | `make mutants-ci` (in `make regress`), `make mutants-check` |
