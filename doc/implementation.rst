@@ -1285,16 +1285,25 @@ The items below have no figure from the flow described above.
 10 Layout
 =========
 
-The layout flow takes the engine unit by unit, because only ``sf_replay``
-and ``sf_cfg`` are near the size that the stock flow routes in reasonable
-time, and a unit's ports carry its I/O budget. The larger units are to be
-laid out from the reduced layout build (``rtl/pkg/sf_build_small_pkg.sv``
-with ``rtl/sf_small.f``), the same unit RTL at smaller sizes. One flow
-configuration (``syn/orfs/config.mk``) and one constraint file
+The layout flow takes the engine unit by unit, because the engine is far
+past 40,000 cells and a unit's ports carry its I/O budget. Every unit is laid
+out from the reduced layout build (``rtl/pkg/sf_build_small_pkg.sv`` with
+``rtl/sf_small.f``), the same unit RTL at smaller sizes. ``make pnr`` without
+``UNIT`` lays out all ten units of that build, as many at a time as the cores
+and memory allow (``PNR_JOBS``, ``PNR_CORES``), checks each with ``make
+pnr-check`` and ends with a table of every unit (``scripts/pnr_report.py``).
+It fails when a unit has no figures or fails its check. ``make pnr
+UNIT=<module>`` lays out one unit of the reduced build, and ``PNR_BUILD=main``
+one unit of the main build. The top module ``sf_engine`` holds wiring and
+the reset gating of its outputs only, no flop, so it is laid out within no
+unit.
+
+One flow configuration (``syn/orfs/config.mk``) and one constraint file
 (``syn/orfs/constraint.sdc``) serve every unit, with the settings of section
-2, both corners (``CORNERS = WC BC``), no macros, ``MACRO_PLACE_HALO = 2 2``
-and ``GDS_ALLOW_EMPTY = fake.*``. The 400 MHz clock and separate minimum and
-maximum delays apply to every port, and no timing exception is declared.
+2, both corners (``CORNERS = WC BC``), no macros, ``MACRO_PLACE_HALO = 2 2``,
+``GDS_ALLOW_EMPTY = fake.*`` and the global routing layers of section 10.1.
+The 400 MHz clock and separate minimum and maximum delays apply to every
+port, and no timing exception is declared.
 
 ``sf_replay`` has 1,950 ports, more than the die edge of a 40% core holds,
 so its core utilization is set to 20% (``PNR_UTIL_sf_replay``). A run has a
@@ -1307,9 +1316,10 @@ The worst slack of each corner is read from that corner's own paths
 it names the stage in which the run stopped.
 
 The flow caps the buffers of one timing repair at 20% of the cells.
-``PNR_HOLD_BUFFERS`` raises that cap for the hold repair of the clock tree
-step (``syn/orfs/hold.tcl``, for example ``PNR_HOLD_BUFFERS=40``). The
-constraints are the same with or without it.
+``PNR_HOLD_<unit>`` (or ``PNR_HOLD_BUFFERS`` for any unit) raises that cap
+for the hold repair of the clock tree step (``syn/orfs/hold.tcl``). It is
+set to 40% for ``sf_ckpt`` (``PNR_HOLD_sf_ckpt``), whose run below needed
+21.5%. The constraints and the checks are the same with or without it.
 
 The reduced layout build keeps the two threads and four lanes of the edge
 build and reduces its register files to 96 integer and 96 floating-point
@@ -1542,6 +1552,74 @@ Router DRC violations              0
 Run time                           543 s
 Peak memory                        3.50 GB
 =================================  ======================
+
+10.1 Global Routing of the Lower Layers
+---------------------------------------
+
+Every stopped run of ``sf_cfg``, ``sf_ckpt`` and ``sf_freelist`` above
+stalled in detailed routing, with most violations on M2 and M3 where the cell
+pins are reached. The platform's global routing script lowers the capacity of
+every layer from M2 to M7 by the same 25%, so the global router filled M2 and
+M3 and left the layers above nearly empty. In a repeat of the padded
+``sf_freelist`` run 55,000 um of its 161,000 um of wire lay on M2 and
+67,000 um on M3, against 12,000 um on M5 and above, and 4,242 of the 8,867
+violations after the first iteration were end-of-line keepouts on M2 beside
+the cell pins. The same counts as in the stopped run came out, so the stall
+was not caused by the load of the machine.
+
+The flow therefore reads the project's own global routing script
+(``syn/orfs/fastroute.tcl``, ``FASTROUTE_TCL``), which lowers the capacity
+of M2 and M3 by 60% and keeps 25% on M4 to M7. The clock and signal layers
+are those of the platform. With it the per-unit settings of the earlier
+``sf_freelist`` runs (30% utilization, one empty site beside each cell) are
+no longer needed and are removed. The table below gives the violations
+after each iteration of detailed routing.
+
+=====================================  =======================================================
+Run                                    Violations after each iteration
+=====================================  =======================================================
+``sf_freelist``, platform script       8,867, 1,778, 1,573, stopped in the fourth (dfc05bb)
+``sf_freelist``, 30%, padded           6,299, 1,023, 688, 36, 5, 5, 0
+``sf_freelist``, 40%, not padded       6,522, 1,074, 886, 35, 1, 0
+``sf_cfg``                             3,806, 243, 161, 0
+``sf_dispatch``                        1,615, 53, 12, 0
+``sf_replay``                          379, 13, 5, 0
+=====================================  =======================================================
+
+The two ``sf_freelist`` runs with the new script ran from the working tree
+before revision ee88adf, with its settings, three cores each beside each
+other and the synthesis of other work. The other runs are of ee88adf
+(``make pnr UNIT=<module> SYN_CORES=<n>``, which lays out the reduced build
+and ends with ``make pnr-check``). The table below gives their figures.
+
+=================================  ==============  ==============  ==============  ==============
+Figure                             ``sf_replay``   ``sf_dispatch`` ``sf_cfg``      ``sf_freelist``
+=================================  ==============  ==============  ==============  ==============
+Cells, without fill and tap cells  2,253           12,197          17,744          25,353
+Area                               290 um2         1,529 um2       2,424 um2       3,243 um2
+Utilization                        22%             23%             42%             40%
+Setup slack, WC                    +302.3 ps       +246.1 ps       +460.1 ps       +197.2 ps
+Hold slack, WC                     +29.0 ps        +31.3 ps        +42.7 ps        +46.5 ps
+Setup slack, BC                    +685.1 ps       +659.6 ps       +843.3 ps       +639.2 ps
+Hold slack, BC                     +49.3 ps        +29.3 ps        +46.3 ps        +54.3 ps
+Nets not routed                    0 of 2,405      0 of 13,444     0 of 17,815     0 of 25,222
+Router DRC violations              0               0               0               0
+Cores                              2               2               2               3
+Run time                           551 s           2,108 s         3,481 s         4,181 s
+Peak memory                        1.80 GB         5.26 GB         5.93 GB         8.45 GB
+=================================  ==============  ==============  ==============  ==============
+
+The runs shared the machine and are not measures of the flow's speed. The
+first run of ``sf_ckpt`` at ee88adf had 4,960 violations after the first
+iteration (5,990 with the platform script) and was stopped by the kernel for
+lack of memory 40% into the second, at 10.4 GB, while three other layout runs
+and a simulator build held the rest of the machine's 24 GB.
+
+The detailed router held about 0.33 GB per thousand cells in these runs.
+``sf_rat``, ``sf_thread_sel``, ``sf_busy``, ``sf_iq`` and ``sf_rob`` hold
+48,957 to 97,393 cells at the reduced sizes (section 10), which puts their
+routers at 16 GB to 32 GB, and they have not been laid out. ``make pnr``
+therefore does not pass yet (Safi-SMT Known Issues).
 
 11 Gate Level
 =============
