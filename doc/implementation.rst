@@ -1592,22 +1592,22 @@ other and the synthesis of other work. The other runs are of ee88adf
 (``make pnr UNIT=<module> SYN_CORES=<n>``, which lays out the reduced build
 and ends with ``make pnr-check``). The table below gives their figures.
 
-=================================  ==============  ==============  ==============  ==============
-Figure                             ``sf_replay``   ``sf_dispatch`` ``sf_cfg``      ``sf_freelist``
-=================================  ==============  ==============  ==============  ==============
-Cells, without fill and tap cells  2,253           12,197          17,744          25,353
-Area                               290 um2         1,529 um2       2,424 um2       3,243 um2
-Utilization                        22%             23%             42%             40%
-Setup slack, WC                    +302.3 ps       +246.1 ps       +460.1 ps       +197.2 ps
-Hold slack, WC                     +29.0 ps        +31.3 ps        +42.7 ps        +46.5 ps
-Setup slack, BC                    +685.1 ps       +659.6 ps       +843.3 ps       +639.2 ps
-Hold slack, BC                     +49.3 ps        +29.3 ps        +46.3 ps        +54.3 ps
-Nets not routed                    0 of 2,405      0 of 13,444     0 of 17,815     0 of 25,222
-Router DRC violations              0               0               0               0
-Cores                              2               2               2               3
-Run time                           551 s           2,108 s         3,481 s         4,181 s
-Peak memory                        1.80 GB         5.26 GB         5.93 GB         8.45 GB
-=================================  ==============  ==============  ==============  ==============
+=================================  =============  ===============  ===========  ===============
+Figure                             ``sf_replay``  ``sf_dispatch``  ``sf_cfg``   ``sf_freelist``
+=================================  =============  ===============  ===========  ===============
+Cells, without fill and tap cells  2,253          12,197           17,744       25,353
+Area                               290 um2        1,529 um2        2,424 um2    3,243 um2
+Utilization                        22%            23%              42%          40%
+Setup slack, WC                    +302.3 ps      +246.1 ps        +460.1 ps    +197.2 ps
+Hold slack, WC                     +29.0 ps       +31.3 ps         +42.7 ps     +46.5 ps
+Setup slack, BC                    +685.1 ps      +659.6 ps        +843.3 ps    +639.2 ps
+Hold slack, BC                     +49.3 ps       +29.3 ps         +46.3 ps     +54.3 ps
+Nets not routed                    0 of 2,405     0 of 13,444      0 of 17,815  0 of 25,222
+Router DRC violations              0              0                0            0
+Cores                              2              2                2            3
+Run time                           551 s          2,108 s          3,481 s      4,181 s
+Peak memory                        1.80 GB        5.26 GB          5.93 GB      8.45 GB
+=================================  =============  ===============  ===========  ===============
 
 The runs shared the machine and are not measures of the flow's speed. The
 first run of ``sf_ckpt`` at ee88adf had 4,960 violations after the first
