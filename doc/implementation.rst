@@ -117,11 +117,14 @@ Target                                Result
                                       ``sf_iq``), synthesis and timing
 ``make synth-unit UNIT=<module>``     Same, by module name
 ``make synth``                        The whole engine, main build, bottom
-                                      up (section 7)
+                                      up (section 7), failing on negative
+                                      setup slack in any engine path group
 ``make synth-edge``                   The same for the edge build
 ``make eng-time``                     Engine timing of the finished parts
                                       (``ENG_PARTIAL=1`` for a partial link)
 ``make syn-time UNIT=<module>``       Timing only, on the existing netlist
+``make pnr``                          Layout of every unit of the reduced
+                                      build and their table (section 10)
 ``make pnr UNIT=<module>``            Layout flow for one unit (section 10)
 ``make pnr-check UNIT=<module>``      Pass rule of a finished layout
 ``make gl-reset UNIT=<module>``       Reset from unknown values in Icarus on a
