@@ -146,32 +146,23 @@ Engine Implementation Data Sheet with their revisions.
        path inside ``sf_rob``, from a thread's idle flag through the
        walker's clear of an entry into a bank flag. Every path that leaves
        a unit meets, the closest +115.1 ps from ``sf_rob``. The edge build
-       meets, +367.7 ps in ``make synth-edge`` at the same revision
-   * - Layout of ``sf_cfg``
-     - every net routed, no DRC, no negative slack
-     - no figure, stopped in detailed routing twice
-     - ``make pnr UNIT=sf_cfg`` (main, 10,800 s limit, 7,742 violations
-       80% into the first iteration) and ``make pnr UNIT=sf_cfg
-       SYN_BUILD=small`` (5,100 s limit, 4,835 violations after the first
-       iteration)
-   * - Layout of ``sf_ckpt``, reduced build
-     - every net routed, no DRC, no negative slack
-     - no figure, stopped twice; the second run passed the clock tree step
-       and was 30% into the third iteration of detailed routing with 714
-       violations left
-     - ``make pnr UNIT=sf_ckpt SYN_BUILD=small`` (hold repair at the
-       flow's 20% buffer cap) and the same with ``PNR_HOLD_BUFFERS=40``
-       (router stopped by the kernel for lack of memory at 7,215 s, at
-       9.9 GB, on a machine shared with other runs)
-   * - Layout of ``sf_freelist``, reduced build
-     - every net routed, no DRC, no negative slack
-     - no figure, stopped twice in detailed routing; the second run was
-       halfway through the fourth iteration with 1,150 violations left
-       (1,573 after the third)
-     - ``make pnr UNIT=sf_freelist SYN_BUILD=small`` at 40% utilization
-       (three cores, 3,300 s limit, 2,456 violations after the second
-       iteration) and at 30% with one empty site beside every cell (four
-       cores, 7,200 s limit, router at 10.0 GB)
+       meets, +367.7 ps in ``make synth-edge`` at the same revision.
+       ``make synth`` now fails on a negative engine slack, so it fails
+       on this revision's RTL
+   * - ``make pnr``, every unit of the reduced build
+     - every unit laid out, every net routed, no DRC, no negative slack
+     - fails: ``sf_replay``, ``sf_dispatch``, ``sf_cfg`` and
+       ``sf_freelist`` pass; ``sf_ckpt`` CKPT_RESULT; ``sf_rat``,
+       ``sf_thread_sel``, ``sf_busy``, ``sf_iq`` and ``sf_rob`` have not
+       been laid out
+     - ``make pnr UNIT=<module>`` at ee88adf, one unit at a time (Data
+       Sheet, section 10.1). The five units not laid out hold 48,957 to
+       97,393 cells at the reduced sizes, and the router holds about
+       0.33 GB per thousand cells, which is 16 GB to 32 GB against the
+       machine's 24 GB. The sizes of a smaller layout build for them, and
+       whether the router of ``sf_thread_sel`` and ``sf_rat`` can be held
+       under the machine's memory without fewer threads or lanes, are open
+       (section 3). Plain ``make pnr`` has not been run whole
    * - Coverage cover points
      - every point hit
      - 62 of 63 hit
