@@ -297,7 +297,7 @@ syn-time: syn-check-flow $(SYN_LIBS)
 # machine. PNR_BUILD=main (or SYN_BUILD on the command line) lays out the
 # unit of another build. Without UNIT, make pnr lays out every unit.
 PNR_BUILD ?= $(if $(filter command line,$(origin SYN_BUILD)),$(SYN_BUILD),small)
-PNR_UNITS := sf_rob sf_iq sf_busy sf_thread_sel sf_rat sf_ckpt sf_freelist sf_dispatch sf_cfg sf_replay
+PNR_UNITS := sf_replay sf_dispatch sf_cfg sf_freelist sf_ckpt sf_rat sf_thread_sel sf_busy sf_iq sf_rob
 
 PNR_WORK = $(abspath $(PNR_DIR)/$(SYN_TAG))
 PNR_ALL  = $(abspath $(PNR_DIR)/$(if $(filter main,$(PNR_BUILD)),,$(PNR_BUILD)/))
@@ -321,6 +321,8 @@ PNR_HOLD_$(UNIT) ?= $(PNR_HOLD_BUFFERS)
 PNR_TIME_LIMIT ?=
 PNR_LIMIT_CMD   = $(if $(strip $(PNR_TIME_LIMIT)),timeout -k 60 $(PNR_TIME_LIMIT))
 
+# Units are started smallest first, so that the figures of the small units
+# are in before the routers of the large ones take the memory.
 # Units laid out at once, and the cores of each. The detailed router of the
 # largest unit holds up to PNR_JOB_GB, so the job count follows the memory as
 # well as the cores.
