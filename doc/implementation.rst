@@ -1616,7 +1616,13 @@ The runs shared the machine and are not measures of the flow's speed. The
 first run of ``sf_ckpt`` at ee88adf had 4,960 violations after the first
 iteration (5,990 with the platform script) and was stopped by the kernel for
 lack of memory 40% into the second, at 10.4 GB, while three other layout runs
-and a simulator build held the rest of the machine's 24 GB.
+and a simulator build held the rest of the machine's 24 GB. The second run
+(``make pnr UNIT=sf_ckpt SYN_CORES=5``, with the hold allowance of 40%)
+inserted 6,657 hold buffers for 4,116 failing flop ends, as before, and its
+iterations left 4,960, 349, 139, 4 and 0 violations. It passed with 37,565
+cells at 47% utilization, +897.0 ps and +58.9 ps at WC, +1,408.1 ps and
++41.3 ps at BC, every one of 38,539 nets routed, no router violation, in
+3,552 s at a peak of 10.59 GB.
 
 The detailed router held about 0.33 GB per thousand cells in these runs.
 ``sf_rat``, ``sf_thread_sel``, ``sf_busy``, ``sf_iq`` and ``sf_rob`` hold

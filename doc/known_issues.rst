@@ -152,7 +152,7 @@ Engine Implementation Data Sheet with their revisions.
    * - ``make pnr``, every unit of the reduced build
      - every unit laid out, every net routed, no DRC, no negative slack
      - fails: ``sf_replay``, ``sf_dispatch``, ``sf_cfg`` and
-       ``sf_freelist`` pass; ``sf_ckpt`` CKPT_RESULT; ``sf_rat``,
+       ``sf_freelist`` and ``sf_ckpt`` pass; ``sf_rat``,
        ``sf_thread_sel``, ``sf_busy``, ``sf_iq`` and ``sf_rob`` have not
        been laid out
      - ``make pnr UNIT=<module>`` at ee88adf, one unit at a time (Data
@@ -160,9 +160,13 @@ Engine Implementation Data Sheet with their revisions.
        97,393 cells at the reduced sizes, and the router holds about
        0.33 GB per thousand cells, which is 16 GB to 32 GB against the
        machine's 24 GB. The sizes of a smaller layout build for them, and
-       whether the router of ``sf_thread_sel`` and ``sf_rat`` can be held
-       under the machine's memory without fewer threads or lanes, are open
-       (section 3). Plain ``make pnr`` has not been run whole
+       at the smallest legal sizes (16 reorder buffer entries, 4
+       checkpoints) ``sf_rob`` holds 47,675 cells, ``sf_rat`` 48,888,
+       ``sf_thread_sel`` 45,632, ``sf_busy`` 75,356 and ``sf_iq`` 81,063
+       (``make synth-<unit> SYN_BUILD=small`` on a scratch package). Two
+       lanes bring the first three under 40,000 cells, while ``sf_busy``
+       and ``sf_iq`` would need to be laid out per ready table or per queue.
+       Plain ``make pnr`` has not been run whole
    * - Coverage cover points
      - every point hit
      - 62 of 63 hit
@@ -356,14 +360,11 @@ later (Safi-SMT Engine Implementation Data Sheet, section 7).
 The items below are part of the specification but are not built, not
 verified at the top level, or not measured:
 
-* ``make pnr`` passes on ``sf_replay`` and the reduced ``sf_dispatch``
-  only. The runs of ``sf_cfg`` (main and reduced build), of the reduced
-  ``sf_ckpt`` and of the reduced ``sf_freelist`` stopped twice each
-  (section 2). The reduced ``sf_rat``, ``sf_thread_sel``, ``sf_busy``,
-  ``sf_iq`` and ``sf_rob`` (48,957 to 97,393 cells) are synthesized but
-  have not been laid out, because the reduced ``sf_freelist`` at 26,538
-  cells did not finish detailed routing in 7,200 s with its router at
-  10.0 GB;
+* ``make pnr`` passes on the reduced ``sf_replay``, ``sf_dispatch``,
+  ``sf_cfg``, ``sf_freelist`` and ``sf_ckpt``, one unit at a time. The
+  reduced ``sf_rat``, ``sf_thread_sel``, ``sf_busy``, ``sf_iq`` and
+  ``sf_rob`` have not been laid out, because their routers would need more
+  memory than the machine has (section 2), so plain ``make pnr`` fails;
 * only the netlists of ``sf_replay`` and ``sf_cfg`` have run top-level
   tests (``make gl-top``, four and nine tests, every log the same as on
   RTL), without the checkers that read their internal signals. No

@@ -73,7 +73,7 @@ here, or listed in the Safi-SMT Known Issues, is not claimed.
 | Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run; the copies build with warnings not fatal | `make mutants-ci` (in `make regress`), `make mutants-check` |
 | Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
 | Unit synthesis through the stock OpenROAD flow's synthesis step with identical module bodies merged before mapping, timed with OpenSTA; bottom-up engine synthesis and timing of the linked unit netlists, failing on a negative slack of the engine | `make synth-<unit>`, `make synth`, `make synth-edge` (outside CI) |
-| Layout of the reduced-build `sf_replay`, `sf_dispatch`, `sf_cfg` and `sf_freelist` at both corners, with a check that fails on a missing figure or names the stage of a stopped run, and a table of every unit that fails when any unit has no figures or fails; reset from unknown values in Icarus on unit netlists | `make pnr UNIT=<module>`, `make pnr`, `make pnr-check`, `make gl-reset`, `make gl-reset-unit` (outside CI) |
+| Layout of the reduced-build `sf_replay`, `sf_dispatch`, `sf_cfg`, `sf_freelist` and `sf_ckpt` at both corners, with a check that fails on a missing figure or names the stage of a stopped run, and a table of every unit that fails when any unit has no figures or fails; reset from unknown values in Icarus on unit netlists | `make pnr UNIT=<module>`, `make pnr`, `make pnr-check`, `make gl-reset`, `make gl-reset-unit` (outside CI) |
 | Top-level tests with the netlist of `sf_replay` or `sf_cfg` in place of its RTL, with the ASAP7 cell models | `make gl-top UNIT=<module>` (outside CI) |
 
 ## Use
@@ -157,6 +157,8 @@ a new machine adds their download and installation (about 260 MB).
 | `make regress` | 3464394 | 8, beside the last top-level runs of other work, compiler cache shared | 35 min 57 s | not measured | failed in tests: two entries of the known failures were out of date (`reconf_rand_fence` passed at 80.3%, `reconf_off_walks_edge` failed at 69.0%); main 163 tests (155 passed, 8 known), edge 150 tests (137 passed, 11 known, 1 fixed, 1 failed); coverage and mutants as in the next row |
 | `bash .ci/run` | c2aa2a6 | 8, beside the end of the mutant run before, shared compiler cache, empty HOME | 13 min 13 s | 93.6 min (5,215 s user, 401 s system) | passed: every proof, every unit test, main 76 tests (73 passed, 3 known), edge 68 tests (65 passed, 3 known); the clone grew to 8.3 GB |
 | `make regress` | c2aa2a6 | 8, no other jobs, compiler cache shared | 21 min 52 s | not measured | passed: main 163 tests (155 passed, 8 known), edge 150 tests (138 passed, 12 known); coverage 98.5% of lines and 98.2% of branches, every unit 92.0% or more of lines and 95.3% or more of branches, 62 of 63 cover points with the other listed; mutants 56 rows, 54 killed, 2 waived as proved equivalent |
+| `bash .ci/run` | a608b22 | 4 (`taskset -c 0-3`), beside a layout run and `make regress`, cold compiler cache, empty HOME | 35 min | not measured | passed: every proof, every unit test, main 76 tests (73 passed, 3 known), edge 68 tests (65 passed, 3 known) |
+| `make regress` | 3d81bdf (the code of a608b22) | 4 (`taskset -c 4-7`), beside a layout run and `.ci/run` | not finished when this line was written | not measured | tests passed: main 183 tests (175 passed, 8 known), edge 170 tests (158 passed, 12 known); coverage and mutants not recorded |
 
 The layout flow takes the engine unit by unit from the reduced layout
 build (`SYN_BUILD=small`: two threads, four wide, 96 integer and 96 FP
@@ -198,12 +200,12 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Worst setup slack of `sf_rob` alone | 0 ps or more | -271.6 ps at best, 696,902 cells (missed: -958.5 ps at b259091 and -410.3 ps at ba2d2a3 after two attempts of the registered kill and lagged free sum, then -271.6 ps at b7e56c9 without the mispredict flag of retire), worst path the segment head into itself; -334.1 ps as a part of the engine run (682,950 cells), from the walker's clear of an entry into the bank flags | +212.3 ps, 269,890 cells (its part of the edge engine run) | `make synth-rob` at b259091, ba2d2a3 and b7e56c9; the parts of the engine runs at b7e56c9 |
 | Worst setup slack and size of `sf_thread_sel` alone, with up to four threads a group | 0 ps or more, well under 173,249 cells | +206.1 ps, 148,805 cells; +30.1 ps in-to-reg as a part of the engine run (163,354 cells) | +367.7 ps | `make synth-thread_sel` at 4ce3f23 (synthesized without resource sharing, the RTL of 98dae76); the parts of the engine runs at b7e56c9 |
 | Whole engine, linked unit netlists | 0 ps or more, in three hours | -331.5 ps (missed, and `make synth` now fails on it; inside `sf_rob`, from a thread's idle flag through the walker's clear of an entry into a bank flag), 2,076,013 cells; every path leaving a unit meets, the closest +115.1 ps from `sf_rob`; move-elimination count path +637.5 ps; 1,991 s from start to report | +367.7 ps, 948,363 cells, 693 s | `make synth` and `make synth-edge` at b7e56c9, every part from that revision (Safi-SMT Engine Implementation Data Sheet, section 7.5) |
-| Layout of each unit of the reduced build (two threads, four wide, the sizes of the layout build): cells, utilization, setup and hold slack at the slow and fast corner, DRC | every unit, every net routed, no DRC, no negative slack | `sf_replay` 2,253 cells, WC +302 / +29 ps, BC +685 / +49 ps; `sf_dispatch` 12,197 cells, WC +246 / +31 ps, BC +660 / +29 ps; `sf_cfg` 17,744 cells, WC +460 / +43 ps, BC +843 / +46 ps; `sf_freelist` 25,353 cells, WC +197 / +47 ps, BC +639 / +54 ps; each 0 DRC and every net routed. CKPT_README; `sf_rat`, `sf_thread_sel`, `sf_busy`, `sf_iq` and `sf_rob` not laid out (missed) | not a separate build | `make pnr UNIT=<module>` at ee88adf (Safi-SMT Engine Implementation Data Sheet, section 10.1) |
+| Layout of each unit of the reduced build (two threads, four wide, the sizes of the layout build): cells, utilization, setup and hold slack at the slow and fast corner, DRC | every unit, every net routed, no DRC, no negative slack | `sf_replay` 2,253 cells, WC +302 / +29 ps, BC +685 / +49 ps; `sf_dispatch` 12,197 cells, WC +246 / +31 ps, BC +660 / +29 ps; `sf_cfg` 17,744 cells, WC +460 / +43 ps, BC +843 / +46 ps; `sf_freelist` 25,353 cells, WC +197 / +47 ps, BC +639 / +54 ps; each 0 DRC and every net routed; `sf_ckpt` 37,565 cells with its hold buffers, WC +897 / +59 ps, BC +1,408 / +41 ps, 0 DRC; `sf_rat`, `sf_thread_sel`, `sf_busy`, `sf_iq` and `sf_rob` not laid out (missed) | not a separate build | `make pnr UNIT=<module>` at ee88adf (Safi-SMT Engine Implementation Data Sheet, section 10.1) |
 | Line and branch coverage of the RTL over the unit and top-level suites of both builds, merged, per unit against 90%, and the test plan's cover points at the ports, APB and reference model | `make coverage`, `make regress` |
 | Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run; the copies build with warnings not fatal | `make mutants-ci` (in `make regress`), `make mutants-check` |
 | Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
 | Unit synthesis through the stock OpenROAD flow's synthesis step with identical module bodies merged before mapping, timed with OpenSTA; bottom-up engine synthesis and timing of the linked unit netlists, failing on a negative slack of the engine | `make synth-<unit>`, `make synth`, `make synth-edge` (outside CI) |
-| Layout of the reduced-build `sf_replay`, `sf_dispatch`, `sf_cfg` and `sf_freelist` at both corners, with a check that fails on a missing figure or names the stage of a stopped run, and a table of every unit that fails when any unit has no figures or fails; reset from unknown values in Icarus on unit netlists | `make pnr UNIT=<module>`, `make pnr`, `make pnr-check`, `make gl-reset`, `make gl-reset-unit` (outside CI) |
+| Layout of the reduced-build `sf_replay`, `sf_dispatch`, `sf_cfg`, `sf_freelist` and `sf_ckpt` at both corners, with a check that fails on a missing figure or names the stage of a stopped run, and a table of every unit that fails when any unit has no figures or fails; reset from unknown values in Icarus on unit netlists | `make pnr UNIT=<module>`, `make pnr`, `make pnr-check`, `make gl-reset`, `make gl-reset-unit` (outside CI) |
 | Top-level tests with the netlist of `sf_replay` or `sf_cfg` in place of its RTL, with the ASAP7 cell models | `make gl-top UNIT=<module>` (outside CI) |
 
 ## Use
@@ -417,7 +419,7 @@ The release does not meet every figure of the requirements. The rename
 rate misses 5.4 and 3.6 on every kernel set, `sf_rob` and so the whole main
 engine miss 400 MHz inside `sf_rob`, the unnamed threads keep under 80%
 after some changes on the rate kernels and under random traffic on the edge
-build, and the layout covers four units of the reduced build (`make pnr` fails). The proofs of retire order and of
+build, and the layout covers five units of the reduced build (`make pnr` fails). The proofs of retire order and of
 one reissue per cancel are bounded. Every miss, failing test and weakness
 is listed in the Safi-SMT Known Issues.
 
