@@ -241,15 +241,33 @@ module sf_rob_chk
   // ---------------------------------------------------------------------------
   // Walker bookkeeping
   // ---------------------------------------------------------------------------
-  logic stray_pend;
-  logic stray_undo;
+  // The banks apply a walker clear in the cycle after its step, so an entry
+  // whose clear lands in this cycle may outlive the walk that owed it.
+  logic [ENTRIES-1:0] walk_step;
+  logic [ENTRIES-1:0] walk_land;
+  logic               stray_pend;
+  logic               stray_undo;
+
+  always_comb begin
+    walk_step = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (wk_clr_valid[i]) walk_step[wk_clr_rob[i]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) walk_land <= '0;
+    else walk_land <= walk_step;
+  end
 
   always_comb begin
     stray_pend = 1'b0;
     stray_undo = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (ent_pend[e] && !walk_pend[seg_owner[e>>OFF_W]]) stray_pend = 1'b1;
-      if (ent_undo[e] && !(ent_pend[e] && undo_pend[seg_owner[e>>OFF_W]])) stray_undo = 1'b1;
+      if (ent_pend[e] && !walk_land[e] && !walk_pend[seg_owner[e>>OFF_W]]) stray_pend = 1'b1;
+      if (ent_undo[e] && !walk_land[e] && !(ent_pend[e] && undo_pend[seg_owner[e>>OFF_W]])) begin
+        stray_undo = 1'b1;
+      end
     end
   end
 
@@ -453,7 +471,7 @@ module sf_rob_chk
   always_comb begin
     hit_kill     = '0;
     hit_retire   = '0;
-    hit_walk     = '0;
+    hit_walk     = walk_land;
     hit_restore  = '0;
     hit_write    = '0;
     walk_foreign = 1'b0;
@@ -467,7 +485,6 @@ module sf_rob_chk
       // the banks write a dispatch group a cycle after dispatch
       if (ds_valid_q[i]) hit_write[ds_rob_q[i]] = 1'b1;
       if (wk_clr_valid[i]) begin
-        hit_walk[wk_clr_rob[i]] = 1'b1;
         if (seg_owner[wk_clr_rob[i][ROB_ID_W-1:OFF_W]] != wk_chosen) walk_foreign = 1'b1;
         if (ent_live[wk_clr_rob[i]]) walk_live = 1'b1;
       end

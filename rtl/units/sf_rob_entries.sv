@@ -267,6 +267,42 @@ module sf_rob_entries
   end
 
   // ---------------------------------------------------------------------------
+  // Walker clears held for the banks
+  // ---------------------------------------------------------------------------
+  // The banks apply a walker clear a cycle after its step, from a copy per
+  // group of banks that only the lanes into that group load. That keeps the
+  // walker's thread choice and prefix off the entry number's fanout into
+  // every bank.
+  logic    [GROUPS-1:0][WIDTH-1:0] walk_load;
+  logic    [GROUPS-1:0][WIDTH-1:0] walk_valid_q;
+  rob_id_t [GROUPS-1:0][WIDTH-1:0] walk_rob_q;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        walk_load[g][i] = wk_clr_valid[i] &&
+            (int'(wk_clr_rob[i][ROB_ID_W-1:OFF_W]) / GROUP_BANKS == g);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_valid_q <= '0;
+    end else begin
+      walk_valid_q <= walk_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        if (walk_load[g][i]) walk_rob_q[g][i] <= wk_clr_rob[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Segment banks
   // ---------------------------------------------------------------------------
   // Each segment is its own instance of one module, so that synthesis maps
@@ -315,8 +351,8 @@ module sf_rob_entries
         .restored         (restored),
         .rt_clr_valid     (rt_clr_valid),
         .rt_clr_rob       (rt_clr_rob),
-        .wk_clr_valid     (wk_clr_valid),
-        .wk_clr_rob       (wk_clr_rob),
+        .wk_clr_valid     (walk_valid_q[s/GROUP_BANKS]),
+        .wk_clr_rob       (walk_rob_q[s/GROUP_BANKS]),
         .wb_valid         (wb_valid_q),
         .wb_tid           (wb_tid_q),
         .wb_rob           (wb_rob_q),

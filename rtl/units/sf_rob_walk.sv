@@ -151,9 +151,14 @@ module sf_rob_walk
     else kill_after_q <= kill_valid;
   end
 
+  // The banks apply a clear in the cycle after the step that makes it. A
+  // thread walked backward is therefore not walked forward in the next cycle,
+  // because the forward pass would read the entries of that step again.
+  logic [NUM_THREADS-1:0] undo_after_q;
+
   always_comb begin
     want_undo    = back_q & ~restore_pend & ~kill_after_q;
-    want_forward = walk_q & ~back_q & ~kill_after_q;
+    want_forward = walk_q & ~back_q & ~kill_after_q & ~undo_after_q;
     want_offline = release_q & ~offline_done_q & idle;
     if (want_offline != '0 && turn_q == '0) begin
       want = want_offline;
@@ -292,7 +297,6 @@ module sf_rob_walk
         remain = back_remain[chosen];
         spot   = back_spot[chosen];
       end
-      MODE_OFFLINE: remain = off_remain[chosen];
       default: ;
     endcase
 
@@ -400,86 +404,130 @@ module sf_rob_walk
     end
   end
 
+  logic [WIDTH-1:0] off_need;
+
   always_comb begin
     for (int j = 0; j < WIDTH; j++) begin
-      if (mode == MODE_OFFLINE) begin
-        need[j] = off_tag[chosen][j] != '0;
-      end else begin
-        need[j] = spot_word[j].pend && writes_map(spot_word[j].adst) &&
-            spot_word[j].pdst.preg != '0;
-      end
+      need[j] = spot_word[j].pend && writes_map(spot_word[j].adst) &&
+          spot_word[j].pdst.preg != '0;
+      off_need[j] = off_tag[chosen][j] != '0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Processed prefix and its lanes
   // ---------------------------------------------------------------------------
-  span_t taken;
-  logic  short_lanes;
+  // An offline step has a prefix of its own, so that the committed table
+  // clears do not wait for the window and column reads of the other modes.
+  span_t             taken;
+  logic              walk_short;
+  logic  [WIDTH-1:0] walk_rel_valid;
+  ptag_t [WIDTH-1:0] walk_rel_tag;
 
   always_comb begin
     logic               stop;
     span_t              lanes;
     logic               go;
     logic  [SLOT_W-1:0] lane;
-    stop         = 1'b0;
-    lanes        = '0;
-    go           = 1'b0;
-    lane         = '0;
-    taken        = '0;
-    short_lanes  = 1'b0;
-    rel_valid    = '0;
-    rel_tag      = '0;
-    occ_valid    = '0;
-    occ_tid      = '0;
-    occ_fp       = '0;
-    undo_valid   = '0;
-    undo_tid     = chosen;
-    undo_areg    = '0;
-    undo_preg    = '0;
-    clr_valid    = '0;
-    clr_rob      = spot;
-    cm_clr_valid = '0;
-    cm_clr_tid   = chosen;
-    cm_clr_idx   = '0;
+    stop           = 1'b0;
+    lanes          = '0;
+    go             = 1'b0;
+    lane           = '0;
+    taken          = '0;
+    walk_short     = 1'b0;
+    walk_rel_valid = '0;
+    walk_rel_tag   = '0;
+    occ_valid      = '0;
+    occ_tid        = '0;
+    occ_fp         = '0;
+    undo_valid     = '0;
+    undo_tid       = chosen;
+    undo_areg      = '0;
+    undo_preg      = '0;
+    clr_valid      = '0;
+    clr_rob        = spot;
 
     for (int j = 0; j < WIDTH; j++) begin
       go   = !stop && (step != MODE_NONE) && in_range[j] && (!need[j] || lanes < budget);
       lane = SLOT_W'(lane_base + (SLOT_W + 1)'(lanes));
       if (!stop && (step != MODE_NONE) && in_range[j] && need[j] && lanes >= budget) begin
-        short_lanes = 1'b1;
+        walk_short = 1'b1;
       end
       if (!go) stop = 1'b1;
       if (go) begin
-        taken = taken + 1'b1;
-        if (mode == MODE_OFFLINE) begin
-          cm_clr_valid[j] = 1'b1;
-          cm_clr_idx[j]   = MAP_W'(map_base + map_pos_t'(j));
-          if (need[j]) begin
-            rel_valid[lane] = 1'b1;
-            rel_tag[lane]   = '{fp: cm_clr_idx[j][MAP_W-1], preg: off_tag[chosen][j]};
-          end
-        end else begin
-          clr_valid[j] = 1'b1;
-          if (need[j]) begin
-            rel_valid[lane] = 1'b1;
-            rel_tag[lane]   = spot_word[j].pdst;
-            occ_valid[lane] = spot_word[j].alloc;
-            occ_tid[lane]   = chosen;
-            occ_fp[lane]    = spot_word[j].pdst.fp;
-          end
-          if (mode == MODE_UNDO && spot_word[j].pend && spot_word[j].undo && writes_map(
-                  spot_word[j].adst
-              )) begin
-            undo_valid[j] = 1'b1;
-            undo_areg[j]  = spot_word[j].adst;
-            undo_preg[j]  = spot_word[j].pold;
-          end
+        taken        = taken + 1'b1;
+        clr_valid[j] = 1'b1;
+        if (need[j]) begin
+          walk_rel_valid[lane] = 1'b1;
+          walk_rel_tag[lane]   = spot_word[j].pdst;
+          occ_valid[lane]      = spot_word[j].alloc;
+          occ_tid[lane]        = chosen;
+          occ_fp[lane]         = spot_word[j].pdst.fp;
+        end
+        if (mode == MODE_UNDO && spot_word[j].pend && spot_word[j].undo && writes_map(
+                spot_word[j].adst
+            )) begin
+          undo_valid[j] = 1'b1;
+          undo_areg[j]  = spot_word[j].adst;
+          undo_preg[j]  = spot_word[j].pold;
         end
         if (need[j]) lanes = lanes + 1'b1;
       end
     end
   end
+
+  // Offline step
+  span_t             off_span;
+  span_t             off_taken;
+  logic              off_short;
+  logic              short_lanes;
+  logic  [WIDTH-1:0] off_rel_valid;
+  ptag_t [WIDTH-1:0] off_rel_tag;
+
+  always_comb begin
+    logic               stop;
+    span_t              lanes;
+    logic               go;
+    logic  [SLOT_W-1:0] lane;
+    stop          = 1'b0;
+    lanes         = '0;
+    go            = 1'b0;
+    lane          = '0;
+    off_span      = off_remain[chosen];
+    off_taken     = '0;
+    off_short     = 1'b0;
+    off_rel_valid = '0;
+    off_rel_tag   = '0;
+    cm_clr_valid  = '0;
+    cm_clr_tid    = chosen;
+    cm_clr_idx    = '0;
+
+    for (int j = 0; j < WIDTH; j++) begin
+      go   = !stop && (mode == MODE_OFFLINE) && span_t'(j) < off_span &&
+             (!off_need[j] || lanes < budget);
+      lane = SLOT_W'(lane_base + (SLOT_W + 1)'(lanes));
+      if (!stop && (mode == MODE_OFFLINE) && span_t'(j) < off_span && off_need[j] &&
+          lanes >= budget) begin
+        off_short = 1'b1;
+      end
+      if (!go) stop = 1'b1;
+      if (go) begin
+        off_taken       = off_taken + 1'b1;
+        cm_clr_valid[j] = 1'b1;
+        cm_clr_idx[j]   = MAP_W'(map_base + map_pos_t'(j));
+        if (off_need[j]) begin
+          off_rel_valid[lane] = 1'b1;
+          off_rel_tag[lane]   = '{fp: cm_clr_idx[j][MAP_W-1], preg: off_tag[chosen][j]};
+          lanes               = lanes + 1'b1;
+        end
+      end
+    end
+  end
+
+  // At most one of the two prefixes is taken in a cycle.
+  assign rel_valid   = walk_rel_valid | off_rel_valid;
+  assign rel_tag     = walk_rel_tag | off_rel_tag;
+  assign short_lanes = walk_short || off_short;
 
   // Credits given back by the cleared entries, an atomic as a load
   always_comb begin
@@ -545,8 +593,8 @@ module sf_rob_walk
         end
       end
       MODE_OFFLINE: begin
-        offline_idx_d[chosen] = offline_idx_q[chosen] + map_pos_t'(taken);
-        if (taken == remain) offline_done_d[chosen] = 1'b1;
+        offline_idx_d[chosen] = offline_idx_q[chosen] + map_pos_t'(off_taken);
+        if (off_taken == off_span) offline_done_d[chosen] = 1'b1;
       end
       default: ;
     endcase
@@ -588,6 +636,7 @@ module sf_rob_walk
       turn_q         <= '0;
       short_q        <= 1'b0;
       release_q      <= '0;
+      undo_after_q   <= '0;
       walk_seg_q     <= '0;
       walk_off_q     <= '0;
       end_seg_q      <= '0;
@@ -602,6 +651,9 @@ module sf_rob_walk
       turn_q         <= turn_q + 1'b1;
       short_q        <= short_lanes || (short_q && !lane_turn);
       release_q      <= release_req;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        undo_after_q[t] <= step == MODE_UNDO && chosen == tid_t'(t);
+      end
       if (mode != MODE_NONE) rotate_q <= chosen + 1'b1;
       walk_seg_q <= walk_seg_n;
       walk_off_q <= walk_off_n;
@@ -615,13 +667,20 @@ module sf_rob_walk
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  // The busy flag takes the walk flags from before this cycle's step, which
+  // the next flags equal for every thread that the step leaves alone, so
+  // that the flag does not wait for the step's prefix.
   always_comb begin
     logic active;
+    logic grows;
     for (int t = 0; t < NUM_THREADS; t++) begin
       active = (mode != MODE_NONE) && (chosen == tid_t'(t));
+      grows  = (region_seg[t] != old_tail_seg[t]) || (region_off[t] != old_tail_off[t]);
       walk_hold[t] = back_d[t] || (active && mode == MODE_UNDO) ||
                      (walk_d[t] && walk_seg_n[t] == tail_seg_d[t]);
-      walk_busy[t] = walk_d[t] || back_d[t] || (active && mode != MODE_OFFLINE);
+      walk_busy[t] = walk_q[t] || (back_q[t] && !restored[t]) ||
+                     (kill_valid[t] && region_valid[t] && grows) ||
+                     (active && mode != MODE_OFFLINE);
     end
   end
 
