@@ -96,6 +96,7 @@ module sf_rob_recov
   logic     [NUM_BR_PORTS-1:0] br_ckpt_valid_q;
   ckpt_id_t [NUM_BR_PORTS-1:0] br_ckpt_q;
   logic     [NUM_BR_PORTS-1:0] br_mispredict_q;
+  rob_id_t  [NUM_BR_PORTS-1:0] br_read_q;
   logic     [ NUM_THREADS-1:0] irq_q;
 
   always_ff @(posedge clk) begin
@@ -115,6 +116,16 @@ module sf_rob_recov
     br_ckpt_valid_q <= br_ckpt_valid;
     br_ckpt_q       <= br_ckpt;
     br_mispredict_q <= br_mispredict;
+  end
+
+  // A second copy of the entry number drives only the live check, whose read
+  // across every entry would otherwise load the flop that also leaves the
+  // unit. It is loaded with the valid lane alone, which keeps synthesis from
+  // merging the two copies.
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_BR_PORTS; p++) begin
+      if (br_valid[p]) br_read_q[p] <= br_rob[p];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -148,7 +159,7 @@ module sf_rob_recov
     for (int p = 0; p < NUM_BR_PORTS; p++) begin
       rob_id_t e;
       tid_t    t;
-      e = br_rob_q[p];
+      e = br_read_q[p];
       t = br_tid_q[p];
       br_live[p] = br_valid_q[p] && ent_live[e] && (seg_owner[e[ROB_ID_W-1:OFF_W]] == t) &&
                    (ent_seq[e] == br_seq_q[p]) &&
@@ -226,12 +237,27 @@ module sf_rob_recov
     block = flush_take | irq_due;
   end
 
-  // Resolutions killed by a same-cycle event are dropped
+  // Resolutions killed by a same-cycle event are dropped. The event of the
+  // thread is either a flush, interrupt or exception from the next op, or the
+  // oldest mispredicted live branch, so each resolution is compared with
+  // every such branch from registers and the live checks come in last.
+  logic [NUM_THREADS-1:0]                   head_event;
+  logic [NUM_BR_PORTS-1:0]                  behind_head;
+  logic [NUM_BR_PORTS-1:0][NUM_BR_PORTS-1:0] behind_branch;
+
   always_comb begin
+    head_event = flush_take | irq_take | exc_take;
     for (int p = 0; p < NUM_BR_PORTS; p++) begin
       tid_t t;
       t = br_tid_q[p];
-      res_valid[p] = br_live[p] && !(event_valid[t] && seq_at_or_after(br_seq_q[p], event_seq[t]));
+      behind_head[p] = head_event[t] && seq_at_or_after(br_seq_q[p], next_seq[t]);
+      for (int q = 0; q < NUM_BR_PORTS; q++) begin
+        behind_branch[p][q] = !head_event[t] && br_mispredict_q[q] && br_tid_q[q] == t &&
+                              seq_at_or_after(br_seq_q[p], br_seq_q[q] + 1'b1);
+      end
+    end
+    for (int p = 0; p < NUM_BR_PORTS; p++) begin
+      res_valid[p] = br_live[p] && !behind_head[p] && (behind_branch[p] & br_live) == '0;
     end
     res_tid        = br_tid_q;
     res_seq        = br_seq_q;

@@ -356,6 +356,7 @@ module sf_rob_m47_retire_fv
       (g_recov[0].u_recov.br_ckpt_valid_q == g_recov[1].u_recov.br_ckpt_valid_q) &&
       (g_recov[0].u_recov.br_ckpt_q == g_recov[1].u_recov.br_ckpt_q) &&
       (g_recov[0].u_recov.br_mispredict_q == g_recov[1].u_recov.br_mispredict_q) &&
+      (g_recov[0].u_recov.br_read_q == g_recov[1].u_recov.br_read_q) &&
       (g_recov[0].u_recov.irq_q == g_recov[1].u_recov.irq_q) &&
       (g_recov[0].u_recov.kill_q == g_recov[1].u_recov.kill_q) &&
       (g_recov[0].u_recov.kill_seq_q == g_recov[1].u_recov.kill_seq_q) &&
