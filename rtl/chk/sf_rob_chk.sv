@@ -27,6 +27,15 @@ module sf_rob_chk
     input tid_t                      seg_owner[ROB_SEGS],
     input seq_t    [NUM_THREADS-1:0] tail_seq,
 
+    // segment lists
+    input seg_t                      seg_next [ROB_SEGS],
+    input logic    [NUM_THREADS-1:0] has_seg,
+    input seg_t    [NUM_THREADS-1:0] head_seg,
+    input seg_t    [NUM_THREADS-1:0] head_next,
+    input logic    [NUM_THREADS-1:0][OFF_W:0] head_off,
+    input logic    [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols,
+    input seg_t    [NUM_THREADS-1:0] tail_seg,
+
     // entries
     input logic [ENTRIES-1:0] ent_live,
     input logic [ENTRIES-1:0] ent_pend,
@@ -202,6 +211,25 @@ module sf_rob_chk
   a_pool_pops :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_t'(pops) <= seg_free)
   else $error("dispatch took more new segments than are free");
+
+  // Retire reads the segment after the head and the columns in the head
+  // segment from registers of their own
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_head
+    logic [SEG_ENTRIES-1:0] cols;
+
+    always_comb begin
+      for (int c = 0; c < SEG_ENTRIES; c++) cols[c] = c >= int'(head_off[t]);
+    end
+
+    a_head_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      has_seg[t] && head_seg[t] != tail_seg[t] |-> head_next[t] == seg_next[head_seg[t]])
+    else $error("thread %0d holds a stale successor of its head segment", t);
+
+    a_head_cols :
+    assert property (@(posedge clk) disable iff (!rst_n) has_seg[t] |-> head_cols[t] == cols)
+    else $error("thread %0d holds stale head columns", t);
+  end
 
   // ---------------------------------------------------------------------------
   // Dispatch writes

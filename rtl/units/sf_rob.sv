@@ -93,8 +93,12 @@ module sf_rob
   tid_t                                        seg_owner         [ROB_SEGS];
   logic    [ NUM_THREADS-1:0]                  has_seg;
   seg_t    [ NUM_THREADS-1:0]                  head_seg;
+  seg_t    [ NUM_THREADS-1:0]                  head_next;
   offs_t   [ NUM_THREADS-1:0]                  head_off;
+  logic    [ NUM_THREADS-1:0][  SEG_ENTRIES-1:0] head_cols;
   seg_t    [ NUM_THREADS-1:0]                  tail_seg;
+  offs_t   [ NUM_THREADS-1:0]                  tail_off;
+  seg_t    [ NUM_THREADS-1:0]                  candidates;
   seq_t    [ NUM_THREADS-1:0]                  tail_seq;
   logic    [ NUM_THREADS-1:0]                  has_seg_d;
   seg_t    [ NUM_THREADS-1:0]                  tail_seg_d;
@@ -268,7 +272,6 @@ module sf_rob
       .rst_n        (rst_n),
       .ds_valid     (rob_ds.valid),
       .ds_tid       (rob_ds.tid),
-      .ds_rob       (ds_rob),
       .kill_valid   (kill_valid),
       .kill_seq     (kill_seq),
       .kill_branch  (kill_branch),
@@ -287,9 +290,13 @@ module sf_rob
       .seg_owner    (seg_owner),
       .has_seg      (has_seg),
       .head_seg     (head_seg),
+      .head_next    (head_next),
       .head_off     (head_off),
+      .head_cols    (head_cols),
       .tail_seg     (tail_seg),
+      .tail_off     (tail_off),
       .tail_seq     (tail_seq),
+      .candidates   (candidates),
       .has_seg_d    (has_seg_d),
       .tail_seg_d   (tail_seg_d),
       .tail_off_d   (tail_off_d),
@@ -302,6 +309,50 @@ module sf_rob
       .seg_occ      (rob_ds.seg_occ),
       .seg_free     (rob_ds.seg_free)
   );
+
+  // ---------------------------------------------------------------------------
+  // Entry of every dispatch lane
+  // ---------------------------------------------------------------------------
+  // The lanes count their threads' runs again here, apart from the list
+  // updates in sf_rob_segs. There the crossing flags drive the link and owner
+  // writes of every segment, and that fanout would load the dispatch output.
+  // A lane past its thread's room takes the candidate segment after those of
+  // the crossing threads below its own.
+  always_comb begin
+    offs_t [NUM_THREADS-1:0]            room;
+    logic  [NUM_THREADS-1:0][OFF_W-1:0] base_off;
+    logic  [NUM_THREADS-1:0][SLOT_W:0]  run;
+    logic  [NUM_THREADS-1:0]            crossing;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      room[t]     = has_seg[t] ? offs_t'(SEG_ENTRIES) - tail_off[t] : '0;
+      base_off[t] = has_seg[t] ? tail_off[t][OFF_W-1:0] : '0;
+      run[t]      = '0;
+      for (int k = 0; k < WIDTH; k++) begin
+        run[t] = run[t] + (SLOT_W + 1)'(rob_ds.valid[k] && rob_ds.tid[k] == tid_t'(t));
+      end
+      crossing[t] = (OFF_W + 2)'(run[t]) > (OFF_W + 2)'(room[t]);
+    end
+    for (int i = 0; i < WIDTH; i++) begin
+      tid_t            t;
+      logic [SLOT_W:0] rank;
+      int unsigned     below;
+      t     = rob_ds.tid[i];
+      rank  = '0;
+      below = 0;
+      for (int k = 0; k < i; k++) begin
+        rank = rank + (SLOT_W + 1)'(rob_ds.valid[k] && rob_ds.tid[k] == t);
+      end
+      for (int u = 0; u < NUM_THREADS; u++) begin
+        if (tid_t'(u) < t && crossing[u]) below = below + 1;
+      end
+      if (!rob_ds.valid[i]) begin
+        ds_rob[i] = '0;
+      end else begin
+        ds_rob[i] = {((OFF_W + 2)'(rank) < (OFF_W + 2)'(room[t])) ? tail_seg[t] : candidates[below],
+                     OFF_W'(base_off[t] + OFF_W'(rank))};
+      end
+    end
+  end
 
   assign rob_ds.rob_id = ds_rob;
 
@@ -337,10 +388,11 @@ module sf_rob
       .ent_pold      (ent_pold),
       .ent_br_tag    (ent_br_tag),
       .ent_fflags    (ent_fflags),
-      .seg_next      (seg_next),
       .has_seg       (has_seg),
       .head_seg      (head_seg),
+      .head_next     (head_next),
       .head_off      (head_off),
+      .head_cols     (head_cols),
       .tail_seq      (written_seq_q),
       .kill_valid    (kill_valid),
       .kill_seq      (kill_seq),

@@ -23,10 +23,11 @@ module sf_rob_retire
     input preg_t                              ent_pold      [ ENTRIES],
     input brtag_t                             ent_br_tag    [ ENTRIES],
     input fflags_t                            ent_fflags    [ ENTRIES],
-    input seg_t                               seg_next      [ROB_SEGS],
     input logic    [NUM_THREADS-1:0]          has_seg,
     input seg_t    [NUM_THREADS-1:0]          head_seg,
+    input seg_t    [NUM_THREADS-1:0]          head_next,
     input logic    [NUM_THREADS-1:0][OFF_W:0] head_off,
+    input logic    [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols,
     input seq_t    [NUM_THREADS-1:0]          tail_seq,
 
     // limits on the picks
@@ -106,14 +107,14 @@ module sf_rob_retire
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       seg_t after;
-      after = seg_next[head_seg[t]];
+      after = head_next[t];
       for (int j = 0; j < WIDTH; j++) begin
         span_t spot;
         spot = span_t'(head_off[t]) + span_t'(j);
         window[t][j] = {(spot < span_t'(SEG_ENTRIES)) ? head_seg[t] : after, spot[OFF_W-1:0]};
       end
       for (int c = 0; c < SEG_ENTRIES; c++) begin
-        col_seg[t][c] = (span_t'(c) >= span_t'(head_off[t])) ? head_seg[t] : after;
+        col_seg[t][c] = head_cols[t][c] ? head_seg[t] : after;
       end
     end
   end
@@ -162,14 +163,15 @@ module sf_rob_retire
   // ---------------------------------------------------------------------------
   // RT1 completed prefixes
   // ---------------------------------------------------------------------------
-  count_t [NUM_THREADS-1:0] ready;
+  // Bit j of a thread's prefix is set when its first j+1 slots may retire.
+  // The fill compares nothing against it, so it stays a thermometer.
+  logic [NUM_THREADS-1:0][WIDTH-1:0] ready;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      seq_t   in_flight;
-      seq_t   to_kill;
-      logic   stop;
-      count_t run;
+      seq_t in_flight;
+      seq_t to_kill;
+      logic stop;
 
       // The kill point acts on each slot from registers, off the path
       // through the flags. A mispredicted branch completes in the cycle in
@@ -179,7 +181,6 @@ module sf_rob_retire
       in_flight = tail_seq[t] - next_seq_q[t];
       to_kill   = kill_seq[t] - next_seq_q[t];
       stop      = 1'b0;
-      run       = '0;
       for (int j = 0; j < WIDTH; j++) begin
         logic done;
         logic exc;
@@ -190,11 +191,10 @@ module sf_rob_retire
         open = has_seg[t] && (in_flight > seq_t'(j)) && !(kill_valid[t] && to_kill <= seq_t'(j));
         ok = open && done && !exc && !(serial && j != 0);
         if (!ok) stop = 1'b1;
-        if (!stop) run = run + 1'b1;
+        // The block comes from pins through recovery, so it clears each
+        // slot after the chain rather than entering the chain.
+        ready[t][j] = !stop && !block[t];
       end
-      // The block comes from pins through recovery, so it clears the run
-      // after the chain rather than every slot in it.
-      ready[t]                        = block[t] ? '0 : run;
 
       head_valid[t]                   = has_seg[t] && (in_flight != '0);
       head_exc[t]                     = head_valid[t] && flags[t][0][1];
@@ -249,16 +249,27 @@ module sf_rob_retire
       order_base[k] = '0;
       for (int u = 0; u <= WIDTH; u++) begin
         for (int l = 0; l <= u; l++) begin
-          count_t take;
-          take = '0;
-          for (int j = 1; j <= WIDTH - u; j++) begin
-            if (count_t'(j) <= ready[t] && count_t'(l) + lanes_before[t][j] <= lane_cap) begin
-              take = count_t'(j);
-            end
+          logic [WIDTH:0] fits;
+          logic [WIDTH:0] take;
+          // fits[j]: the first j slots fit, a prefix in j
+          fits[0] = 1'b1;
+          for (int j = 1; j <= WIDTH; j++) begin
+            fits[j] = j <= WIDTH - u && ready[t][j-1] &&
+                      count_t'(l) + lanes_before[t][j] <= lane_cap;
+          end
+          // take[j]: exactly j slots are taken
+          for (int j = 0; j <= WIDTH; j++) begin
+            take[j] = fits[j] && (j == WIDTH || !fits[j+1]);
           end
           if (state[u*(WIDTH+1)+l]) begin
-            next[(u+int'(take))*(WIDTH+1)+l+int'(lanes_before[t][take])] = 1'b1;
-            order_take[k] = order_take[k] | take;
+            for (int j = 0; j <= WIDTH - u; j++) begin
+              for (int n = 0; n <= j; n++) begin
+                if (take[j] && lanes_before[t][j] == count_t'(n)) begin
+                  next[(u+j)*(WIDTH+1)+l+n] = 1'b1;
+                end
+              end
+              if (take[j]) order_take[k] = order_take[k] | count_t'(j);
+            end
             order_base[k] = order_base[k] | count_t'(u);
           end
         end

@@ -11,9 +11,8 @@ module sf_rob_segs
     input logic rst_n,
 
     // dispatch
-    input  logic    [WIDTH-1:0] ds_valid,
-    input  tid_t    [WIDTH-1:0] ds_tid,
-    output rob_id_t [WIDTH-1:0] ds_rob,
+    input  logic [WIDTH-1:0] ds_valid,
+    input  tid_t [WIDTH-1:0] ds_tid,
 
     // kill, retire and walker
     input logic          [NUM_THREADS-1:0]           kill_valid,
@@ -36,9 +35,13 @@ module sf_rob_segs
     output tid_t                            seg_owner [ROB_SEGS],
     output logic [NUM_THREADS-1:0]          has_seg,
     output seg_t [NUM_THREADS-1:0]          head_seg,
+    output seg_t [NUM_THREADS-1:0]          head_next,
     output logic [NUM_THREADS-1:0][OFF_W:0] head_off,
+    output logic [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols,
     output seg_t [NUM_THREADS-1:0]          tail_seg,
+    output logic [NUM_THREADS-1:0][OFF_W:0] tail_off,
     output seq_t [NUM_THREADS-1:0]          tail_seq,
+    output seg_t [NUM_THREADS-1:0]          candidates,
     output logic [NUM_THREADS-1:0]          has_seg_d,
     output seg_t [NUM_THREADS-1:0]          tail_seg_d,
     output logic [NUM_THREADS-1:0][OFF_W:0] tail_off_d,
@@ -79,6 +82,7 @@ module sf_rob_segs
   cnt_t                                pool_cnt_q;
   logic  [  NUM_THREADS-1:0]           has_q;
   seg_t  [  NUM_THREADS-1:0]           head_seg_q;
+  seg_t  [  NUM_THREADS-1:0]           head_next_q;
   offs_t [  NUM_THREADS-1:0]           head_off_q;
   seg_t  [  NUM_THREADS-1:0]           tail_seg_q;
   offs_t [  NUM_THREADS-1:0]           tail_off_q;
@@ -96,6 +100,8 @@ module sf_rob_segs
   cnt_t                                pool_cnt_d;
   logic  [  NUM_THREADS-1:0]           has_d;
   seg_t  [  NUM_THREADS-1:0]           head_seg_d;
+  seg_t  [  NUM_THREADS-1:0]           head_next_d;
+  logic  [  NUM_THREADS-1:0]           head_step;
   offs_t [  NUM_THREADS-1:0]           head_off_d;
   seg_t  [  NUM_THREADS-1:0]           tail_seg_n;
   offs_t [  NUM_THREADS-1:0]           tail_off_n;
@@ -112,14 +118,13 @@ module sf_rob_segs
   // Runs per thread and new segments
   // ---------------------------------------------------------------------------
   logic  [  NUM_THREADS-1:0][SLOT_W:0] run;
-  logic  [        WIDTH-1:0][SLOT_W:0] slot_rank;
   logic  [  NUM_THREADS-1:0]           crossing;
   seg_t  [  NUM_THREADS-1:0]           new_seg;
   seg_t  [  NUM_THREADS-1:0]           candidate;
   logic  [         SLOT_W:0]           pops;
 
-  // Ranks and runs are counted from the lane compares side by side, which
-  // keeps the dispatch pins off a chain through the lanes.
+  // Runs are counted from the lane compares side by side, which keeps the
+  // dispatch pins off a chain through the lanes.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       run[t] = '0;
@@ -127,11 +132,14 @@ module sf_rob_segs
         run[t] = run[t] + (SLOT_W + 1)'(ds_valid[k] && ds_tid[k] == tid_t'(t));
       end
     end
-    for (int i = 0; i < WIDTH; i++) begin
-      slot_rank[i] = '0;
-      for (int k = 0; k < i; k++) begin
-        slot_rank[i] = slot_rank[i] + (SLOT_W + 1)'(ds_valid[k] && ds_tid[k] == ds_tid[i]);
-      end
+  end
+
+  // Entries left in each thread's tail segment, none without a segment
+  offs_t [NUM_THREADS-1:0] room;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      room[t] = has_q[t] ? SEG_FULL - tail_off_q[t] : '0;
     end
   end
 
@@ -142,31 +150,11 @@ module sf_rob_segs
       candidate[j] = pool_q[pool_index(pool_rd_q, j)];
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      crossing[t] = (run[t] != '0) &&
-                 (!has_q[t] || (span_t'(tail_off_q[t]) + span_t'(run[t]) > span_t'(SEG_ENTRIES)));
-      new_seg[t] = candidate[rank];
+      crossing[t] = span_t'(run[t]) > span_t'(room[t]);
+      new_seg[t]  = candidate[rank];
       if (crossing[t]) rank = rank + 1;
     end
     pops = (SLOT_W + 1)'(rank);
-  end
-
-  // Entry of every valid slot
-  always_comb begin
-    for (int i = 0; i < WIDTH; i++) begin
-      tid_t  t;
-      span_t spot;
-      t    = ds_tid[i];
-      spot = span_t'(tail_off_q[t]) + span_t'(slot_rank[i]);
-      if (!ds_valid[i]) begin
-        ds_rob[i] = '0;
-      end else if (has_q[t] && spot < span_t'(SEG_ENTRIES)) begin
-        ds_rob[i] = {tail_seg_q[t], spot[OFF_W-1:0]};
-      end else if (has_q[t]) begin
-        ds_rob[i] = {new_seg[t], OFF_W'(spot - span_t'(SEG_ENTRIES))};
-      end else begin
-        ds_rob[i] = {new_seg[t], OFF_W'(slot_rank[i])};
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -179,6 +167,7 @@ module sf_rob_segs
     has_d          = has_q;
     head_seg_d     = head_seg_q;
     head_off_d     = head_off_q;
+    head_step      = '0;
     tail_seg_n     = tail_seg_q;
     tail_off_n     = tail_off_q;
     tail_seq_n     = tail_seq_q;
@@ -257,7 +246,8 @@ module sf_rob_segs
       head_spot = span_t'(head_off_q[t]) + span_t'(rt_take[t]);
       if (has_q[t]) begin
         if (head_spot >= span_t'(SEG_ENTRIES) && head_seg_q[t] != limit_seg) begin
-          head_seg_d[t] = next_q[head_seg_q[t]];
+          head_step[t] = 1'b1;
+          head_seg_d[t] = head_next_q[t];
           head_off_d[t] = offs_t'(head_spot - span_t'(SEG_ENTRIES));
           own_free_valid[t] = 1'b1;
           own_free_seg[t] = head_seg_q[t];
@@ -275,6 +265,40 @@ module sf_rob_segs
         own_free_valid[NUM_THREADS+t] = 1'b1;
         own_free_seg[NUM_THREADS+t] = tail_seg_q[t];
         own_free_tid[NUM_THREADS+t] = tid_t'(t);
+      end
+    end
+  end
+
+  // Successor of the head segment, kept in a register so that retire reads
+  // its window without a list read. Only the thread's own tail links change
+  // the links that this reads, and both reads below see them through next_d.
+  // A thread that takes its first segment gets no valid successor, which
+  // retire never reads before the tail moves on and links one through next_d.
+  // The step picks between the two reads as an AND-OR, because a mux would
+  // let synthesis share one read behind a muxed index, after the step.
+  seg_t [NUM_THREADS-1:0] stay_next;
+  seg_t [NUM_THREADS-1:0] step_next;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      stay_next[t]   = next_d[head_seg_q[t]];
+      step_next[t]   = next_d[head_next_q[t]];
+      head_next_d[t] = (step_next[t] & {SEG_W{head_step[t]}}) |
+                       (stay_next[t] & {SEG_W{!head_step[t]}});
+    end
+  end
+
+  // Columns of the retire window that lie in the head segment, kept decoded
+  // so that retire's column reads select on a flop. Like the links they need
+  // no reset, because retire reads them only for a thread that holds a
+  // segment, and its first segment sets them.
+  logic [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols_q;
+  logic [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols_d;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int c = 0; c < SEG_ENTRIES; c++) begin
+        head_cols_d[t][c] = offs_t'(c) >= head_off_d[t];
       end
     end
   end
@@ -346,10 +370,12 @@ module sf_rob_segs
 
   // Links are only read inside a list, so they need no reset.
   always_ff @(posedge clk) begin
-    next_q     <= next_d;
-    prev_q     <= prev_d;
-    free_seg_q <= free_seg_d;
-    free_tid_q <= free_tid_d;
+    next_q      <= next_d;
+    prev_q      <= prev_d;
+    head_next_q <= head_next_d;
+    head_cols_q <= head_cols_d;
+    free_seg_q  <= free_seg_d;
+    free_tid_q  <= free_tid_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -360,8 +386,12 @@ module sf_rob_segs
   assign seg_owner  = owner_q;
   assign has_seg    = has_q;
   assign head_seg   = head_seg_q;
+  assign head_next  = head_next_q;
   assign head_off   = head_off_q;
+  assign head_cols  = head_cols_q;
   assign tail_seg   = tail_seg_q;
+  assign tail_off   = tail_off_q;
+  assign candidates = candidate;
   assign tail_seq   = tail_seq_q;
   assign has_seg_d  = has_d;
   assign tail_seg_d = tail_seg_n;

@@ -42,14 +42,17 @@ module sf_rob_m47_fv
   // ---------------------------------------------------------------------------
   // Unit and mutant
   // ---------------------------------------------------------------------------
-  rob_id_t [      WIDTH-1:0]          ds_rob       [COPIES];
   seg_t                               seg_next     [COPIES][ROB_SEGS];
   seg_t                               seg_prev     [COPIES][ROB_SEGS];
   tid_t                               seg_owner    [COPIES][ROB_SEGS];
   logic    [NUM_THREADS-1:0]          has_seg      [COPIES];
   seg_t    [NUM_THREADS-1:0]          head_seg     [COPIES];
+  seg_t    [NUM_THREADS-1:0]          head_next    [COPIES];
+  logic    [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols [COPIES];
   offs_t   [NUM_THREADS-1:0]          head_off     [COPIES];
   seg_t    [NUM_THREADS-1:0]          tail_seg     [COPIES];
+  offs_t   [NUM_THREADS-1:0]          tail_off     [COPIES];
+  seg_t    [NUM_THREADS-1:0]          candidates   [COPIES];
   seq_t    [NUM_THREADS-1:0]          tail_seq     [COPIES];
   logic    [NUM_THREADS-1:0]          has_seg_d    [COPIES];
   seg_t    [NUM_THREADS-1:0]          tail_seg_d   [COPIES];
@@ -68,7 +71,6 @@ module sf_rob_m47_fv
       .rst_n        (rst_n),
       .ds_valid     (ds_valid),
       .ds_tid       (ds_tid),
-      .ds_rob       (ds_rob[0]),
       .kill_valid   (kill_valid),
       .kill_seq     (kill_seq),
       .kill_branch  (kill_branch),
@@ -87,8 +89,12 @@ module sf_rob_m47_fv
       .seg_owner    (seg_owner[0]),
       .has_seg      (has_seg[0]),
       .head_seg     (head_seg[0]),
+      .head_next    (head_next[0]),
       .head_off     (head_off[0]),
+      .head_cols    (head_cols[0]),
       .tail_seg     (tail_seg[0]),
+      .tail_off     (tail_off[0]),
+      .candidates   (candidates[0]),
       .tail_seq     (tail_seq[0]),
       .has_seg_d    (has_seg_d[0]),
       .tail_seg_d   (tail_seg_d[0]),
@@ -108,7 +114,6 @@ module sf_rob_m47_fv
       .rst_n        (rst_n),
       .ds_valid     (ds_valid),
       .ds_tid       (ds_tid),
-      .ds_rob       (ds_rob[1]),
       .kill_valid   (kill_valid),
       .kill_seq     (kill_seq),
       .kill_branch  (kill_branch),
@@ -127,8 +132,12 @@ module sf_rob_m47_fv
       .seg_owner    (seg_owner[1]),
       .has_seg      (has_seg[1]),
       .head_seg     (head_seg[1]),
+      .head_next    (head_next[1]),
       .head_off     (head_off[1]),
+      .head_cols    (head_cols[1]),
       .tail_seg     (tail_seg[1]),
+      .tail_off     (tail_off[1]),
+      .candidates   (candidates[1]),
       .tail_seq     (tail_seq[1]),
       .has_seg_d    (has_seg_d[1]),
       .tail_seg_d   (tail_seg_d[1]),
@@ -165,13 +174,15 @@ module sf_rob_m47_fv
   logic same;
   logic same_heads;
 
-  assign same = (ds_rob[0] == ds_rob[1]) &&
-                (seg_next[0] == seg_next[1]) &&
+  assign same = (seg_next[0] == seg_next[1]) &&
                 (seg_prev[0] == seg_prev[1]) &&
                 (seg_owner[0] == seg_owner[1]) &&
                 (has_seg[0] == has_seg[1]) &&
                 (head_seg[0] == head_seg[1]) &&
+                (head_next[0] == head_next[1]) &&
                 (tail_seg[0] == tail_seg[1]) &&
+                (tail_off[0] == tail_off[1]) &&
+                (candidates[0] == candidates[1]) &&
                 (tail_seq[0] == tail_seq[1]) &&
                 (has_seg_d[0] == has_seg_d[1]) &&
                 (tail_seg_d[0] == tail_seg_d[1]) &&
@@ -189,6 +200,7 @@ module sf_rob_m47_fv
     same_heads = 1'b1;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (has_seg[0][t] && head_off[0][t] != head_off[1][t]) same_heads = 1'b0;
+      if (has_seg[0][t] && head_cols[0][t] != head_cols[1][t]) same_heads = 1'b0;
     end
   end
 
@@ -217,6 +229,7 @@ module sf_rob_m47_fv
                       (u_unit.pool_cnt_q == u_mutant.pool_cnt_q) &&
                       (u_unit.has_q == u_mutant.has_q) &&
                       (u_unit.head_seg_q == u_mutant.head_seg_q) &&
+                      (u_unit.head_next_q == u_mutant.head_next_q) &&
                       (u_unit.tail_seg_q == u_mutant.tail_seg_q) &&
                       (u_unit.tail_off_q == u_mutant.tail_off_q) &&
                       (u_unit.tail_seq_q == u_mutant.tail_seq_q) &&
@@ -229,6 +242,9 @@ module sf_rob_m47_fv
     same_offsets = 1'b1;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (u_unit.has_q[t] && u_unit.head_off_q[t] != u_mutant.head_off_q[t]) begin
+        same_offsets = 1'b0;
+      end
+      if (u_unit.has_q[t] && u_unit.head_cols_q[t] != u_mutant.head_cols_q[t]) begin
         same_offsets = 1'b0;
       end
     end
@@ -248,6 +264,7 @@ module sf_rob_m47_fv
     if (first_q) begin
       assume (same_state);
       assume (u_unit.head_off_q == u_mutant.head_off_q);
+      assume (u_unit.head_cols_q == u_mutant.head_cols_q);
     end
   end
 

@@ -21,11 +21,13 @@ module sf_rob_m47_retire_fv
     input preg_t                                   ent_pold      [ ENTRIES],
     input brtag_t                                  ent_br_tag    [ ENTRIES],
     input fflags_t                                 ent_fflags    [ ENTRIES],
-    input seg_t                                    seg_next      [ROB_SEGS],
     input logic    [NUM_THREADS-1:0]               has_seg,
     input seg_t    [NUM_THREADS-1:0]               head_seg,
+    input seg_t    [NUM_THREADS-1:0]               head_next,
     input logic    [NUM_THREADS-1:0][OFF_W:0]      head_off_unit,
     input logic    [NUM_THREADS-1:0][OFF_W:0]      head_off_mutant,
+    input logic    [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols_unit,
+    input logic    [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols_mutant,
     input seq_t    [NUM_THREADS-1:0]               tail_seq,
     input logic    [NUM_THREADS-1:0]               kill_valid,
     input seq_t    [NUM_THREADS-1:0]               kill_seq,
@@ -70,16 +72,23 @@ module sf_rob_m47_retire_fv
   // ---------------------------------------------------------------------------
   // Head offsets of the two segment lists
   // ---------------------------------------------------------------------------
-  // The miter of the segment lists proves the offsets equal for every thread
-  // that holds a segment. Elsewhere they are left free in each copy.
+  // The miter of the segment lists proves the offsets and their decoded
+  // columns equal for every thread that holds a segment. Elsewhere they are
+  // left free in each copy.
   logic [NUM_THREADS-1:0][OFF_W:0] head_off [COPIES];
 
   assign head_off[0] = head_off_unit;
   assign head_off[1] = head_off_mutant;
 
+  logic [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols [COPIES];
+
+  assign head_cols[0] = head_cols_unit;
+  assign head_cols[1] = head_cols_mutant;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (has_seg[t]) assume (head_off_unit[t] == head_off_mutant[t]);
+      if (has_seg[t]) assume (head_cols_unit[t] == head_cols_mutant[t]);
     end
   end
 
@@ -127,10 +136,11 @@ module sf_rob_m47_retire_fv
         .ent_pold      (ent_pold),
         .ent_br_tag    (ent_br_tag),
         .ent_fflags    (ent_fflags),
-        .seg_next      (seg_next),
         .has_seg       (has_seg),
         .head_seg      (head_seg),
+        .head_next     (head_next),
         .head_off      (head_off[c]),
+        .head_cols     (head_cols[c]),
         .tail_seq      (tail_seq),
         .kill_valid    (kill_valid),
         .kill_seq      (kill_seq),

@@ -41,14 +41,17 @@ module sf_rob_segs_fv
   // ---------------------------------------------------------------------------
   // Unit
   // ---------------------------------------------------------------------------
-  rob_id_t [      WIDTH-1:0]          ds_rob;
   seg_t                               seg_next     [ROB_SEGS];
   seg_t                               seg_prev     [ROB_SEGS];
   tid_t                               seg_owner    [ROB_SEGS];
   logic    [NUM_THREADS-1:0]          has_seg;
   seg_t    [NUM_THREADS-1:0]          head_seg;
+  seg_t    [NUM_THREADS-1:0]          head_next;
+  logic    [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols;
   offs_t   [NUM_THREADS-1:0]          head_off;
   seg_t    [NUM_THREADS-1:0]          tail_seg;
+  offs_t   [NUM_THREADS-1:0]          tail_off;
+  seg_t    [NUM_THREADS-1:0]          candidates;
   seq_t    [NUM_THREADS-1:0]          tail_seq;
   logic    [NUM_THREADS-1:0]          has_seg_d;
   seg_t    [NUM_THREADS-1:0]          tail_seg_d;
@@ -69,7 +72,6 @@ module sf_rob_segs_fv
       .rst_n        (rst_n),
       .ds_valid     (ds_valid),
       .ds_tid       (ds_tid),
-      .ds_rob       (ds_rob),
       .kill_valid   (kill_valid),
       .kill_seq     (kill_seq),
       .kill_branch  ('0),
@@ -88,8 +90,12 @@ module sf_rob_segs_fv
       .seg_owner    (seg_owner),
       .has_seg      (has_seg),
       .head_seg     (head_seg),
+      .head_next    (head_next),
       .head_off     (head_off),
+      .head_cols    (head_cols),
       .tail_seg     (tail_seg),
+      .tail_off     (tail_off),
+      .candidates   (candidates),
       .tail_seq     (tail_seq),
       .has_seg_d    (has_seg_d),
       .tail_seg_d   (tail_seg_d),
