@@ -1151,6 +1151,74 @@ unit run. ``sf_rob`` still misses 400 MHz, and the whole main engine with it.
 and 39,841 cells, +389.3 ps and +252.8 ps worst, and ``make gl-reset-unit``
 passes on both netlists (section 11.1).
 
+7.6 Registered Walker Clears and Head Successor
+-----------------------------------------------
+
+Revision 1bf3c15 restructures ``sf_rob`` so that every path group meets 400
+MHz alone and as a part of the engine run. The ports behave as before, and
+the latencies that the Safi-SMT Engine Interface Specification fixes are
+unchanged. The changes are the following.
+
+* The banks apply a walker clear in the cycle after its walk step. Each
+  group of four banks holds its own copy of the step's lanes, loaded only by
+  the lanes into that group, so the thread choice and the walk prefix end at
+  these copies instead of driving one entry number into every bank. A thread
+  walked backward is not walked forward in the next cycle, because that pass
+  would read the entries whose clears have not landed yet. The first clear
+  of an entry now lands three cycles after the kill of its thread at the
+  earliest.
+* The offline release forms its prefix apart from the window and column
+  reads of the other walk modes, so the committed table clears no longer
+  wait for them. The busy flag behind ``thr.idle`` is formed from the walk
+  flags of the cycle, with the same value as before.
+* The segment lists keep the successor of each thread's head segment and
+  the columns of the retire window that lie in the head segment in
+  registers, formed from the next links and the next head offset. Retire
+  therefore reads its window without a list read or an offset compare. The
+  successor is picked from its two link reads by an AND-OR, because with a
+  mux there synthesis shared one read behind a muxed index, which put the
+  read behind the retire step again.
+* Retire fills its slots from thermometer prefixes of the ready slots
+  instead of counts.
+* Recovery compares each branch resolution with the head event and with
+  every mispredicted resolution of its thread from registers, and its live
+  check reads the entry through a copy of the registered entry number that
+  only a valid lane loads.
+* The entry number of each dispatch lane is formed in ``sf_rob`` from run
+  counts of its own. Inside ``sf_rob_segs`` the crossing flags drive the link
+  and owner writes of every segment, and that fanout held back the dispatch
+  output.
+
+The table below gives ``make synth-rob`` and the ``sf_rob`` part of ``make
+eng-part PART=sf_rob`` on the main build at revision 1bf3c15, both timed with
+the unit constraints, beside the figures of b7e56c9 (section 7.5). Slack is
+in picoseconds.
+
+==========  =========================  =========================  =========================  =========================
+Figure      ``make synth-rob``         ``make synth-rob``         part, b7e56c9              part, 1bf3c15
+            b7e56c9                    1bf3c15
+==========  =========================  =========================  =========================  =========================
+Cells       696,902                    681,581                    682,950                    688,264
+Flops       32,472                     33,150                     not given                  33,150
+Reg-to-reg  -271.6                     +60.2                      -334.1                     +219.4
+In-to-reg   +42.3                      +169.3                     -19.6                      +180.2
+Reg-to-out  -71.4                      +702.2                     -230.2                     +616.9
+In-to-out   -22.4                      +274.8                     -51.4                      +253.7
+Synthesis   481 s                      879 s                      471 s                      872 s
+Timing      121 s                      193 s                      not given                  263 s
+==========  =========================  =========================  =========================  =========================
+
+The worst remaining path of both runs leaves the walker's position
+(``u_walk/walk_seg``) and runs through the walk step into the hold flag of
+recovery (``u_recov/hold``), 53 cells deep with 11 buffers in the unit run
+and 49 cells with 8 buffers in the part. The same step into the registered
+release lanes meets by 85.4 ps in the unit run, and every other path of that
+run meets by more than 100 ps. ``make synth-rob SYN_BUILD=edge`` at 1bf3c15
+gives 265,092 cells and 17,003 flops, +758.2 ps reg-to-reg, +677.8 ps
+in-to-reg, +747.5 ps reg-to-out and +552.4 ps in-to-out, in 375 s of
+synthesis and 67 s of timing. The whole engine has not been synthesized again
+at this revision.
+
 8 Runs Without a Result
 =======================
 
