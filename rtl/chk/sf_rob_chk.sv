@@ -27,6 +27,15 @@ module sf_rob_chk
     input tid_t                      seg_owner[ROB_SEGS],
     input seq_t    [NUM_THREADS-1:0] tail_seq,
 
+    // segment lists
+    input seg_t                      seg_next [ROB_SEGS],
+    input logic    [NUM_THREADS-1:0] has_seg,
+    input seg_t    [NUM_THREADS-1:0] head_seg,
+    input seg_t    [NUM_THREADS-1:0] head_next,
+    input logic    [NUM_THREADS-1:0][OFF_W:0] head_off,
+    input logic    [NUM_THREADS-1:0][SEG_ENTRIES-1:0] head_cols,
+    input seg_t    [NUM_THREADS-1:0] tail_seg,
+
     // entries
     input logic [ENTRIES-1:0] ent_live,
     input logic [ENTRIES-1:0] ent_pend,
@@ -203,6 +212,25 @@ module sf_rob_chk
   assert property (@(posedge clk) disable iff (!rst_n) cnt_t'(pops) <= seg_free)
   else $error("dispatch took more new segments than are free");
 
+  // Retire reads the segment after the head and the columns in the head
+  // segment from registers of their own
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_head
+    logic [SEG_ENTRIES-1:0] cols;
+
+    always_comb begin
+      for (int c = 0; c < SEG_ENTRIES; c++) cols[c] = c >= int'(head_off[t]);
+    end
+
+    a_head_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      has_seg[t] && head_seg[t] != tail_seg[t] |-> head_next[t] == seg_next[head_seg[t]])
+    else $error("thread %0d holds a stale successor of its head segment", t);
+
+    a_head_cols :
+    assert property (@(posedge clk) disable iff (!rst_n) has_seg[t] |-> head_cols[t] == cols)
+    else $error("thread %0d holds stale head columns", t);
+  end
+
   // ---------------------------------------------------------------------------
   // Dispatch writes
   // ---------------------------------------------------------------------------
@@ -241,15 +269,33 @@ module sf_rob_chk
   // ---------------------------------------------------------------------------
   // Walker bookkeeping
   // ---------------------------------------------------------------------------
-  logic stray_pend;
-  logic stray_undo;
+  // The banks apply a walker clear in the cycle after its step, so an entry
+  // whose clear lands in this cycle may outlive the walk that owed it.
+  logic [ENTRIES-1:0] walk_step;
+  logic [ENTRIES-1:0] walk_land;
+  logic               stray_pend;
+  logic               stray_undo;
+
+  always_comb begin
+    walk_step = '0;
+    for (int i = 0; i < WIDTH; i++) begin
+      if (wk_clr_valid[i]) walk_step[wk_clr_rob[i]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) walk_land <= '0;
+    else walk_land <= walk_step;
+  end
 
   always_comb begin
     stray_pend = 1'b0;
     stray_undo = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (ent_pend[e] && !walk_pend[seg_owner[e>>OFF_W]]) stray_pend = 1'b1;
-      if (ent_undo[e] && !(ent_pend[e] && undo_pend[seg_owner[e>>OFF_W]])) stray_undo = 1'b1;
+      if (ent_pend[e] && !walk_land[e] && !walk_pend[seg_owner[e>>OFF_W]]) stray_pend = 1'b1;
+      if (ent_undo[e] && !walk_land[e] && !(ent_pend[e] && undo_pend[seg_owner[e>>OFF_W]])) begin
+        stray_undo = 1'b1;
+      end
     end
   end
 
@@ -453,7 +499,7 @@ module sf_rob_chk
   always_comb begin
     hit_kill     = '0;
     hit_retire   = '0;
-    hit_walk     = '0;
+    hit_walk     = walk_land;
     hit_restore  = '0;
     hit_write    = '0;
     walk_foreign = 1'b0;
@@ -467,7 +513,6 @@ module sf_rob_chk
       // the banks write a dispatch group a cycle after dispatch
       if (ds_valid_q[i]) hit_write[ds_rob_q[i]] = 1'b1;
       if (wk_clr_valid[i]) begin
-        hit_walk[wk_clr_rob[i]] = 1'b1;
         if (seg_owner[wk_clr_rob[i][ROB_ID_W-1:OFF_W]] != wk_chosen) walk_foreign = 1'b1;
         if (ent_live[wk_clr_rob[i]]) walk_live = 1'b1;
       end
