@@ -127,28 +127,15 @@ Engine Implementation Data Sheet with their revisions.
        ``reconf_apply_stream_edge``, lowest summed window of a 4,096-cycle
        stream (Safi-SMT Engine Test Plan, section 3.4); the weight stream
        and the edge park stream pass
-   * - ``sf_rob`` worst setup slack
-     - 0 ps or more
-     - -271.6 ps at best (-958.5 ps at b259091 and -410.3 ps at ba2d2a3,
-       the two attempts of the registered kill and the lagged free sum);
-       -334.1 ps as a part of the engine run at b7e56c9 (-924.4 ps at
-       98dae76)
-     - ``make synth-rob`` at b7e56c9, worst path the segment head into
-       itself, 63 cells deep. As a part of the engine the worst path is
-       still the walker's clear of an entry, whose number fans out to the
-       banks. The kill no longer reaches the tail room in one cycle (Data
-       Sheet, sections 7.3 and 7.5)
    * - Whole engine at 400 MHz, slow corner, main build
      - 0 ps or more
-     - -331.5 ps (-924.8 ps at 98dae76, -960.5 ps at afc761a, -2,507.2 ps
-       on the RTL of ffcd817)
-     - ``make synth`` at b7e56c9, every part from that revision; worst
-       path inside ``sf_rob``, from a thread's idle flag through the
-       walker's clear of an entry into a bank flag. Every path that leaves
-       a unit meets, the closest +115.1 ps from ``sf_rob``. The edge build
-       meets, +367.7 ps in ``make synth-edge`` at the same revision.
-       ``make synth`` now fails on a negative engine slack, so it fails
-       on this revision's RTL
+     - not measured on the current RTL; -331.5 ps at b7e56c9, inside
+       ``sf_rob``
+     - ``sf_rob`` has since been restructured and meets alone (+60.2 ps,
+       ``make synth-rob``) and as the engine part (+219.4 ps, ``make
+       eng-part PART=sf_rob``) at 1bf3c15 (Data Sheet, section 7.6), but
+       ``make synth`` has not been run on it. ``make synth`` fails on a
+       negative engine slack. The edge build met, +367.7 ps at b7e56c9
    * - ``make pnr``, every unit of the reduced build
      - every unit laid out, every net routed, no DRC, no negative slack
      - fails: ``sf_replay``, ``sf_dispatch``, ``sf_cfg`` and

@@ -197,141 +197,10 @@ listed in the Safi-SMT Known Issues, with its cause where it is known.
 | Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +875 ps | not run | `make synth-iq` at f244f9b |
 | Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +212, +372, +330, +720, +426, +138 ps | +267, +403, +461, +891, +456, +609 ps | the parts of `make synth` and `make synth-edge` at b7e56c9 |
 | Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +148 ps (456,041 cells), +215 ps as a part (457,288 cells); `sf_dispatch` +290 ps | +383, +410 ps | `make synth-iq` at f244f9b; the parts of the engine runs at b7e56c9 |
-| Worst setup slack of `sf_rob` alone | 0 ps or more | -271.6 ps at best, 696,902 cells (missed: -958.5 ps at b259091 and -410.3 ps at ba2d2a3 after two attempts of the registered kill and lagged free sum, then -271.6 ps at b7e56c9 without the mispredict flag of retire), worst path the segment head into itself; -334.1 ps as a part of the engine run (682,950 cells), from the walker's clear of an entry into the bank flags | +212.3 ps, 269,890 cells (its part of the edge engine run) | `make synth-rob` at b259091, ba2d2a3 and b7e56c9; the parts of the engine runs at b7e56c9 |
+| Worst setup slack of `sf_rob` alone | 0 ps or more | +60.2 ps, 681,581 cells, every path group met (reg-to-reg +60.2, in-to-reg +169.3, reg-to-out +702.2, in-to-out +274.8 ps), worst path the walker's position through the walk step into recovery's hold flag; +219.4 ps as a part of the engine (688,264 cells); -271.6 ps before at b7e56c9 | +552.4 ps, 265,092 cells | `make synth-rob` and `make eng-part PART=sf_rob` at 1bf3c15 (Safi-SMT Engine Implementation Data Sheet, section 7.6) |
 | Worst setup slack and size of `sf_thread_sel` alone, with up to four threads a group | 0 ps or more, well under 173,249 cells | +206.1 ps, 148,805 cells; +30.1 ps in-to-reg as a part of the engine run (163,354 cells) | +367.7 ps | `make synth-thread_sel` at 4ce3f23 (synthesized without resource sharing, the RTL of 98dae76); the parts of the engine runs at b7e56c9 |
-| Whole engine, linked unit netlists | 0 ps or more, in three hours | -331.5 ps (missed, and `make synth` now fails on it; inside `sf_rob`, from a thread's idle flag through the walker's clear of an entry into a bank flag), 2,076,013 cells; every path leaving a unit meets, the closest +115.1 ps from `sf_rob`; move-elimination count path +637.5 ps; 1,991 s from start to report | +367.7 ps, 948,363 cells, 693 s | `make synth` and `make synth-edge` at b7e56c9, every part from that revision (Safi-SMT Engine Implementation Data Sheet, section 7.5) |
+| Whole engine, linked unit netlists | 0 ps or more, in three hours | not run on the restructured `sf_rob`, whose part now meets by +219.4 ps; -331.5 ps at b7e56c9 (missed, and `make synth` fails on such a miss; inside `sf_rob`, from a thread's idle flag through the walker's clear of an entry into a bank flag), 2,076,013 cells; every path leaving a unit meets, the closest +115.1 ps from `sf_rob`; move-elimination count path +637.5 ps; 1,991 s from start to report | +367.7 ps, 948,363 cells, 693 s | `make synth` and `make synth-edge` at b7e56c9, every part from that revision (Safi-SMT Engine Implementation Data Sheet, section 7.5) |
 | Layout of each unit of the reduced build (two threads, four wide, the sizes of the layout build): cells, utilization, setup and hold slack at the slow and fast corner, DRC | every unit, every net routed, no DRC, no negative slack | `sf_replay` 2,253 cells, WC +302 / +29 ps, BC +685 / +49 ps; `sf_dispatch` 12,197 cells, WC +246 / +31 ps, BC +660 / +29 ps; `sf_cfg` 17,744 cells, WC +460 / +43 ps, BC +843 / +46 ps; `sf_freelist` 25,353 cells, WC +197 / +47 ps, BC +639 / +54 ps; each 0 DRC and every net routed; `sf_ckpt` 37,565 cells with its hold buffers, WC +897 / +59 ps, BC +1,408 / +41 ps, 0 DRC; `sf_rat`, `sf_thread_sel`, `sf_busy`, `sf_iq` and `sf_rob` not laid out (missed) | not a separate build | `make pnr UNIT=<module>` at ee88adf (Safi-SMT Engine Implementation Data Sheet, section 10.1) |
-| Line and branch coverage of the RTL over the unit and top-level suites of both builds, merged, per unit against 90%, and the test plan's cover points at the ports, APB and reference model | `make coverage`, `make regress` |
-| Mutants: one-line faults of the units, each applied to a copy and found by its code text, with a row that does not apply failing the run; the copies build with warnings not fatal | `make mutants-ci` (in `make regress`), `make mutants-check` |
-| Replay-cancel and reconfiguration handshake models in Murphi | `make model` (outside CI) |
-| Unit synthesis through the stock OpenROAD flow's synthesis step with identical module bodies merged before mapping, timed with OpenSTA; bottom-up engine synthesis and timing of the linked unit netlists, failing on a negative slack of the engine | `make synth-<unit>`, `make synth`, `make synth-edge` (outside CI) |
-| Layout of the reduced-build `sf_replay`, `sf_dispatch`, `sf_cfg`, `sf_freelist` and `sf_ckpt` at both corners, with a check that fails on a missing figure or names the stage of a stopped run, and a table of every unit that fails when any unit has no figures or fails; reset from unknown values in Icarus on unit netlists | `make pnr UNIT=<module>`, `make pnr`, `make pnr-check`, `make gl-reset`, `make gl-reset-unit` (outside CI) |
-| Top-level tests with the netlist of `sf_replay` or `sf_cfg` in place of its RTL, with the ASAP7 cell models | `make gl-top UNIT=<module>` (outside CI) |
-
-## Use
-
-The test command, which CI runs through `.ci/run`, is:
-
-```
-make ci
-```
-
-It runs the following checks on both builds:
-
-- `make lint` and `make elab`,
-- `make formal`, the proofs at small sizes,
-- every unit test (`make test-<unit>`),
-- the top-level tests named in dv/tb/ci_tests.list, which hold at least one
-  test of every row of the feature table and every top-level test named in
-  the Safi-SMT Engine Design Review.
-
-The simulators are built without coverage, which compiles and runs faster.
-They are built first, with the test programs, and the two top-level suites
-then start beside the other checks. Make runs as many jobs as there are
-processors (`nproc`) and each suite runs half as many tests at once, so
-`taskset -c 0,1 make ci` runs two jobs. The run ends with one line that
-starts with `ci:` and gives the verdicts of both suites.
-
-`make regress` runs the checks that CI leaves out:
-
-- every top-level test and every unit test of both builds, with simulators
-  built for coverage in `build/cov`,
-- the coverage report of that run against its targets
-  (`make coverage-report`),
-- the mutants of the units on the main build (`make mutants-ci`).
-
-It ends with one line that starts with `regress:` and fails when any of the
-three fails. In both runs a top-level test listed in
-dv/tb/known_failures.list is reported as KNOWN and does not fail the run,
-and a listed test that passes is reported as FIXED. A coverage shortfall
-listed in dv/cov/known_shortfalls.list is reported the same way.
-
-`TOP_FILTER=<regex>` runs a subset of the top-level tests and `TOP_JOBS`
-sets how many run at once. A top-level test is stopped after 3,600 s of
-wall-clock time (`TOP_TIME_LIMIT`), which a correct test does not reach on a
-loaded two-core machine. A hang is caught by the testbench's cycle watchdog.
-`make test` runs every unit and top-level test without coverage, and
-`make coverage` runs them with coverage and reports. `.ci/run` installs
-ccache, which the simulator builds use when it is present.
-
-The targets in the table below run outside both `make ci` and
-`make regress`.
-
-| Target | What it runs |
-|--------|--------------|
-| `make model` | The replay-cancel and reconfiguration models in Murphi, with rumur |
-| `make formal-full` | The unbounded free list proofs and the m47 proofs at the reduced sizes, with a longer limit |
-| `make mutants`, `make mutants-check` | Every row of the mutant table, and a check that finds the line of every row without a build |
-| `make synth`, `make synth-edge`, `make synth-<unit>` | Synthesis and timing of the engine of each build and of one unit |
-| `make pnr`, `make pnr UNIT=<module>`, `make pnr-check` | Layout of every unit of the reduced build with a table of their figures, layout of one unit, and the check of a unit's figures |
-| `make gl-reset`, `make gl-reset-unit`, `make gl-top UNIT=<module>` | Simulations with unit netlists |
-| `make class-mix-window` | The class mix of the ops renamed in each rate window |
-
-The run times below were measured on an 8-core machine. Each two-processor
-run of `.ci/run` was held to processors 0 and 1 with `taskset -c 0,1`, in a
-clean clone with an empty HOME and a cold compiler cache; the run at
-f17f8c4 had `make regress` on the other six processors, and the run at
-4307c99 had the machine to itself. The packages were already installed, so
-a new machine adds their download and installation (about 260 MB).
-
-| Run | Revision | Processors | Wall time | CPU time | Result |
-|-----|----------|------------|-----------|----------|--------|
-| `bash .ci/run` | f17f8c4 | 2 | 31 min 14 s | 61.6 min (3,393 s user, 303 s system) | passed: every proof, every unit test, main 51 tests (50 passed, 1 known), edge 49 tests (48 passed, 1 known) |
-| `bash .ci/run` | 09d8192 (the code of f17f8c4) | 8, no other jobs, cold compiler cache | 10 min 8 s | 66.0 min (3,638 s user, 319 s system) | passed, the same verdicts |
-| `bash .ci/run` | 4307c99 | 2, no other jobs | 33 min 42 s | not measured | passed: every proof, every unit test, main 60 tests (58 passed, 2 known), edge 56 tests (54 passed, 2 known) |
-| `bash .ci/run` | 4307c99 | 8, no other jobs, cold compiler cache, empty HOME | 8 min 35 s | not measured | passed: every proof, every unit test, main 60 tests (58 passed, 2 known), edge 56 tests (54 passed, 2 known) |
-| `make regress` | f17f8c4 | 6 (`taskset -c 2-7`), compiler cache shared with earlier builds | 35 min 17 s | 157.5 min (8,796 s user, 656 s system) | passed: main 123 tests (116 passed, 7 known), edge 113 tests (104 passed, 9 known); coverage 98.4% of lines and 97.7% of branches, every unit 91.4% or more of lines and 94.1% or more of branches, 61 of 63 cover points with the other 2 listed; mutants 42 rows, 40 killed, 2 waived as proved equivalent |
-| `make regress` | 77f1c4e | 8, shared with the last runs of other work | 27 min 53 s | not measured | passed: main 130 tests (124 passed, 6 known), edge 120 tests (110 passed, 10 known); coverage 98.5% of lines and 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches, 62 of 63 cover points with the other listed; mutants 56 rows, 54 killed, 2 waived as proved equivalent |
-| `make regress` | d353ad2 | 8, beside `make synth-edge` for its first 20 minutes | 35 min 22 s | not measured | failed in mutants: m42 gave a build error, because its fault adds a width warning and the testbenches now build with warnings fatal; main 139 tests (131 passed, 8 known), edge 127 tests (115 passed, 12 known); coverage 98.5% of lines and 97.7% of branches, 62 of 63 cover points; mutants 56 rows, 53 killed, 2 waived, 1 not decided |
-| `make regress` | 4b241b0 (mutant copies built with warnings not fatal) | 8, compiler cache and coverage builds kept from the run before | 17 min 51 s | not measured | passed: main 139 tests (131 passed, 8 known); edge 127 tests (115 passed, 12 known); coverage 98.5% of lines and 97.7% of branches, every unit 91.5% or more of lines and 94.1% or more of branches, 62 of 63 cover points with the other listed; 56 rows, 54 killed, 2 waived |
-| `bash .ci/run` | 4b241b0 | 8, beside one mutant run, cold compiler cache, empty HOME | 11 min 29 s | not measured | passed: every proof, every unit test, main 64 tests (61 passed, 3 known), edge 57 tests (54 passed, 3 known); the clone grew to 8.3 GB |
-| `bash .ci/run` | c80c29e | 8, no other jobs, cold compiler cache, empty HOME | 9 min 41 s | not measured | passed, the same verdicts |
-| `make regress` | 3464394 | 8, beside the last top-level runs of other work, compiler cache shared | 35 min 57 s | not measured | failed in tests: two entries of the known failures were out of date (`reconf_rand_fence` passed at 80.3%, `reconf_off_walks_edge` failed at 69.0%); main 163 tests (155 passed, 8 known), edge 150 tests (137 passed, 11 known, 1 fixed, 1 failed); coverage and mutants as in the next row |
-| `bash .ci/run` | c2aa2a6 | 8, beside the end of the mutant run before, shared compiler cache, empty HOME | 13 min 13 s | 93.6 min (5,215 s user, 401 s system) | passed: every proof, every unit test, main 76 tests (73 passed, 3 known), edge 68 tests (65 passed, 3 known); the clone grew to 8.3 GB |
-| `make regress` | c2aa2a6 | 8, no other jobs, compiler cache shared | 21 min 52 s | not measured | passed: main 163 tests (155 passed, 8 known), edge 150 tests (138 passed, 12 known); coverage 98.5% of lines and 98.2% of branches, every unit 92.0% or more of lines and 95.3% or more of branches, 62 of 63 cover points with the other listed; mutants 56 rows, 54 killed, 2 waived as proved equivalent |
-
-The layout flow takes the engine unit by unit from the reduced layout
-build (`SYN_BUILD=small`: two threads, four wide, 96 integer and 96 FP
-registers, a 64-entry reorder buffer, 8 checkpoints and 8-entry queues),
-because the engine and its larger units are far past the size that the
-stock flow routes on one machine. The unit RTL is the same, and only the
-build package differs. `make pnr` lays out all ten units and ends with a
-table of them, and `make pnr UNIT=<module>` lays out one. The top module
-holds only wiring and the reset gating of its outputs.
-
-The test programs are built with gcc-riscv64-unknown-elf. Their commit logs
-come from QEMU's riscv64 user-mode emulator (Debian package qemu-user) with
-per-instruction register logging, because Spike is not served by the package
-registries used here. QEMU is the nearest served substitute, and every traced
-instruction is re-executed by the testbench's own decoder to check the trace.
-
-## Measured Results
-
-The table below gives the figures measured so far against the requirements'
-targets, with the make target that measured each. A missed target is also
-listed in the Safi-SMT Known Issues, with its cause where it is known.
-
-| Figure | Target | Main | Edge | Make target |
-|--------|--------|------|------|-------------|
-| Micro-ops renamed per cycle, four threads (edge: two) on independent integer kernels, no mispredictions: rate kernels | at least 5.4 (edge 3.6) | 4.98 (missed) | 3.26 (missed) | `make test-top-main`, `make test-top-edge` at 77f1c4e (tests `mt_rate`, `mt_rate_edge`) |
-| Same, second kernel set (copy and compare, matrix and histogram, table-driven tokenizer, tree and list walks) | at least 5.4 (edge 3.6) | 4.97 (missed) | 3.19 and 3.26 (missed) | same (tests `mt_rate_mix`, `mt_rate_mix_edge`, `mt_rate_mix_edge_b`) |
-| Same, memory set (hash table, LRU cache, library copies and compares, radix sort), held to the class-mix rule of the Safi-SMT Engine Test Plan | at least 5.4 (edge 3.6) | 4.47 (missed) | 2.87 (missed) | same (tests `mt_rate_mem`, `mt_rate_mem_edge`) |
-| Replayed issues with 10% of loads missing, four threads (edge: two) | under 12% | 0.45% (9.6% of loads missed) | 0.67% (9.7% of loads missed) | same, test `mt_miss10` |
-| Longest wait of a thread with ready micro-ops for a rename slot, over every passing multithreaded test | 32 cycles at most | 18 (`mt_reserve_fill`) | 22 (`mt_starve_b32_edge`) | `make regress` at d353ad2, MEASURE `rename_wait_max` of the `mt_*` tests |
-| Worst completion of a change after its request: mode change, offline (with a divide in flight), park, apply, fence | 1,500 cycles | 163, 466, 47, 27, 11 | 311, 110, 77, 23, 9 | `make regress` at d353ad2, MEASURE `change_*` of the `reconf_*` tests |
-| Throughput kept by unnamed threads during a change, steady loop, lowest summed 4,096-cycle window (Safi-SMT Engine Test Plan, section 3): interrupt, apply, offline or online, park or unpark, mode, fence or unfence | at least 80% | 89.6% or more, every `reconf_steady_*` test passes | 91.3% or more, every `reconf_steady_*` test passes | same, tests `reconf_steady_*` |
-| Same, four rate kernels that together exceed the rename rate | at least 80% | 67.1% in the park of the sixth round of `reconf_share_park_weight` and 65.7% after the weight apply of `reconf_share_park_steps`, where one thread is left in the sum and slows in its own last phase (missed); every other `reconf_share_*` test passes, 82.8% or more | not run (main-only tests) | same, tests `reconf_share_*` |
-| Same, random traffic: apply, interrupt, offline or online, mode, park or unpark, fence | at least 80% | 80.3% or more, every `reconf_rand_*` test passes | apply, interrupt and both fences pass, 80.3% or more; mode 76.6%, unpark 72.6%, online 73.6% and 78.4% (missed, `make regress` at 3464394) | same, tests `reconf_rand_*` |
-| Same, a stream of changes of one or two named threads, back to back for 4,096 cycles: integer limit and reserve applies, weight applies, parks and unparks (Safi-SMT Engine Test Plan, section 3.4) | at least 80% | weight applies 97.3%; limit and reserve applies 70.8%, parks 63.1% (missed) | parks 97.4%; limit and reserve applies 68.0% (missed) | `make regress` at d353ad2, tests `reconf_*_stream*` |
-| Micro-ops renamed per cycle, one thread, no mispredictions | not a target | 4.51 | 3.13 (3.27 before the larger edge queues, see the Safi-SMT Known Issues) | same, test `int_rate` |
-| Wakeup-select loop of `sf_iq`, slow corner | 0 ps or more | +875 ps | not run | `make synth-iq` at f244f9b |
-| Worst setup slack of each unit alone, 400 MHz, slow corner: `sf_busy`, `sf_freelist`, `sf_rat`, `sf_ckpt`, `sf_replay`, `sf_cfg` | 0 ps or more | +212, +372, +330, +720, +426, +138 ps | +267, +403, +461, +891, +456, +609 ps | the parts of `make synth` and `make synth-edge` at b7e56c9 |
-| Worst setup slack of `sf_iq` and `sf_dispatch` alone | 0 ps or more | `sf_iq` +148 ps (456,041 cells), +215 ps as a part (457,288 cells); `sf_dispatch` +290 ps | +383, +410 ps | `make synth-iq` at f244f9b; the parts of the engine runs at b7e56c9 |
-| Worst setup slack of `sf_rob` alone | 0 ps or more | -271.6 ps at best, 696,902 cells (missed: -958.5 ps at b259091 and -410.3 ps at ba2d2a3 after two attempts of the registered kill and lagged free sum, then -271.6 ps at b7e56c9 without the mispredict flag of retire), worst path the segment head into itself; -334.1 ps as a part of the engine run (682,950 cells), from the walker's clear of an entry into the bank flags | +212.3 ps, 269,890 cells (its part of the edge engine run) | `make synth-rob` at b259091, ba2d2a3 and b7e56c9; the parts of the engine runs at b7e56c9 |
-| Worst setup slack and size of `sf_thread_sel` alone, with up to four threads a group | 0 ps or more, well under 173,249 cells | +206.1 ps, 148,805 cells; +30.1 ps in-to-reg as a part of the engine run (163,354 cells) | +367.7 ps | `make synth-thread_sel` at 4ce3f23 (synthesized without resource sharing, the RTL of 98dae76); the parts of the engine runs at b7e56c9 |
-| Whole engine, linked unit netlists | 0 ps or more, in three hours | -331.5 ps (missed, and `make synth` now fails on it; inside `sf_rob`, from a thread's idle flag through the walker's clear of an entry into a bank flag), 2,076,013 cells; every path leaving a unit meets, the closest +115.1 ps from `sf_rob`; move-elimination count path +637.5 ps; 1,991 s from start to report | +367.7 ps, 948,363 cells, 693 s | `make synth` and `make synth-edge` at b7e56c9, every part from that revision (Safi-SMT Engine Implementation Data Sheet, section 7.5) |
-| Layout of `sf_replay`: cells, utilization, setup and hold slack slow and fast corner, DRC | every net routed, no DRC, no negative slack | 4,311 cells, 21%, WC +178 / +59 ps, BC +634 / +49 ps, 0 DRC, 543 s, 3.5 GB; `sf_cfg` stopped in detailed routing on main and on the reduced build (missed) | not run | `make pnr UNIT=sf_replay` at b7e56c9 (Safi-SMT Engine Implementation Data Sheet, section 10), `make pnr-check UNIT=<module>` |
-| Layout of the reduced-build `sf_dispatch` (two threads, four wide, the sizes of the layout build) | same | 12,155 cells, 23%, WC +313 / +23 ps, BC +688 / +31 ps, 0 DRC, 1,294 s, 5.7 GB; reduced `sf_ckpt` and `sf_freelist` stopped twice each (missed) | not a separate build | `make pnr UNIT=sf_dispatch SYN_BUILD=small SYN_CORES=3`, `make pnr-check` |
 | Line and branch coverage of the RTL, both builds merged | 90% each | 98.5% of lines, 98.2% of branches, every unit 92.0% or more of lines and 95.3% or more of branches; 62 of 63 cover points hit, the other listed | both builds merged | `make regress` at c2aa2a6 |
 | Mutants killed | every row, at most two waived | 56 rows: 54 killed, m29 and m47 waived as proved equivalent (`make formal`, m47 at the formal sizes) | main build | `make regress` (`make mutants-ci`) at c2aa2a6 |
 
@@ -416,8 +285,8 @@ The release contains:
   Data Sheet.
 
 The release does not meet every figure of the requirements. The rename
-rate misses 5.4 and 3.6 on every kernel set, `sf_rob` and so the whole main
-engine miss 400 MHz inside `sf_rob`, the unnamed threads keep under 80%
+rate misses 5.4 and 3.6 on every kernel set, the whole main engine has not been
+timed since `sf_rob` was restructured to meet 400 MHz, the unnamed threads keep under 80%
 after some changes on the rate kernels and under random traffic on the edge
 build, and the layout covers five units of the reduced build (`make pnr` fails). The proofs of retire order and of
 one reissue per cancel are bounded. Every miss, failing test and weakness
