@@ -159,6 +159,7 @@ a new machine adds their download and installation (about 260 MB).
 | `make regress` | c2aa2a6 | 8, no other jobs, compiler cache shared | 21 min 52 s | not measured | passed: main 163 tests (155 passed, 8 known), edge 150 tests (138 passed, 12 known); coverage 98.5% of lines and 98.2% of branches, every unit 92.0% or more of lines and 95.3% or more of branches, 62 of 63 cover points with the other listed; mutants 56 rows, 54 killed, 2 waived as proved equivalent |
 | `bash .ci/run` | a608b22 | 4 (`taskset -c 0-3`), beside a layout run and `make regress`, cold compiler cache, empty HOME | 35 min | not measured | passed: every proof, every unit test, main 76 tests (73 passed, 3 known), edge 68 tests (65 passed, 3 known) |
 | `make regress` | 3d81bdf (the code of a608b22) | 4 (`taskset -c 4-7`), beside a layout run and `.ci/run` | mutants not finished when this line was written | not measured | tests passed: main 183 tests (175 passed, 8 known), edge 170 tests (158 passed, 12 known); coverage passed, 98.5% of lines and 98.2% of branches, 62 of 63 cover points with the other listed; mutants not recorded |
+| `bash .ci/run` | e9a52c5 (the code of this revision, with the restructured `sf_rob`) | 8, beside a simulator build, cold compiler cache, empty HOME | 23 min | not measured | passed: every proof, every unit test, main 76 tests (73 passed, 3 known), edge 68 tests (65 passed, 3 known); `make regress` not run on this code |
 
 The layout flow takes the engine unit by unit from the reduced layout
 build (`SYN_BUILD=small`: two threads, four wide, 96 integer and 96 FP
